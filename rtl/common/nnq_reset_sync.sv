@@ -1,0 +1,41 @@
+// =============================================================================
+// nnq_reset_sync.sv : reset synchronizer wrapper
+// =============================================================================
+
+module nnq_reset_sync #(
+  parameter int unsigned STAGES = 2
+) (
+  input  logic clk,
+  input  logic rst_ni,
+  output logic rst_no
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  // Asserts at once, releases after STAGES rising edges
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[STAGES-1];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (STAGES >= 2)
+    else $fatal(1, "reset synchronizer needs at least two stages");
+  end
+
+  a_release_sync : assert property (
+    @(posedge clk) disable iff (!rst_ni) $rose(rst_no) |-> $past(rst_ni, STAGES)
+  );
+`endif
+
+endmodule

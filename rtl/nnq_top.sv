@@ -1,0 +1,309 @@
+// =============================================================================
+// nnq_top.sv : Nnewi-EQ equalizer and carrier recovery top level
+// =============================================================================
+
+`ifndef NNQ_BUILD
+`define NNQ_BUILD NNQ_CFG_DEFAULT
+`endif
+
+module nnq_top
+  import nnq_pkg::*;
+#(
+  parameter nnq_cfg_t CFG = nnq_pkg::`NNQ_BUILD,
+  localparam int unsigned P = CFG.SYMS_PER_CLK,
+  localparam int unsigned S = 2 * P
+) (
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+
+  // ADC lanes
+  input  logic                                 adc_valid_i,
+  input  logic [S-1:0][NNQ_ADC_W-1:0]          adc_xi_i,
+  input  logic [S-1:0][NNQ_ADC_W-1:0]          adc_xq_i,
+  input  logic [S-1:0][NNQ_ADC_W-1:0]          adc_yi_i,
+  input  logic [S-1:0][NNQ_ADC_W-1:0]          adc_yq_i,
+
+  // APB4 slave
+  input  logic [NNQ_APB_AW-1:0]                paddr_i,
+  input  logic                                 psel_i,
+  input  logic                                 penable_i,
+  input  logic                                 pwrite_i,
+  input  logic [NNQ_APB_DW-1:0]                pwdata_i,
+  input  logic [NNQ_APB_DW/8-1:0]              pstrb_i,
+  input  logic [2:0]                           pprot_i,
+  output logic [NNQ_APB_DW-1:0]                prdata_o,
+  output logic                                 pready_o,
+  output logic                                 pslverr_o,
+
+  // Symbols to the decoder
+  output logic                                 out_valid_o,
+  output logic [P-1:0][NNQ_SOFT_W-1:0]         out_x_soft_i_o,
+  output logic [P-1:0][NNQ_SOFT_W-1:0]         out_x_soft_q_o,
+  output logic [P-1:0][NNQ_SOFT_W-1:0]         out_y_soft_i_o,
+  output logic [P-1:0][NNQ_SOFT_W-1:0]         out_y_soft_q_o,
+  output logic [P-1:0][NNQ_BITS_W-1:0]         out_x_bits_o,
+  output logic [P-1:0][NNQ_BITS_W-1:0]         out_y_bits_o,
+
+  // Timing error to the synthesizer
+  output logic [NNQ_TED_W-1:0]                 ted_o,
+  output logic                                 ted_valid_o,
+
+  output logic                                 irq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Request and response types
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                                valid;
+    logic [NNQ_LANES-1:0][S-1:0][NNQ_ADC_W-1:0] lanes;
+  } adc_beat_t;
+
+  typedef struct packed {
+    logic                                        valid;
+    nnq_soft_t [NNQ_POLS-1:0][P-1:0]             soft;
+    logic [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0]  bits;
+  } out_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+
+  logic rst_sync_n;
+
+  nnq_reset_sync u_reset_sync (
+    .clk    (clk),
+    .rst_ni (rst_n),
+    .rst_no (rst_sync_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port packing
+  // ---------------------------------------------------------------------------
+
+  adc_beat_t    adc_beat;
+  out_beat_t    out_beat;
+  nnq_apb_req_t apb_req;
+  nnq_apb_rsp_t apb_rsp;
+
+  // Beats are dropped while the block is in reset
+  assign adc_beat.valid                = adc_valid_i & rst_sync_n;
+  assign adc_beat.lanes[NNQ_LANE_XI]   = adc_xi_i;
+  assign adc_beat.lanes[NNQ_LANE_XQ]   = adc_xq_i;
+  assign adc_beat.lanes[NNQ_LANE_YI]   = adc_yi_i;
+  assign adc_beat.lanes[NNQ_LANE_YQ]   = adc_yq_i;
+
+  assign apb_req.paddr   = paddr_i;
+  assign apb_req.psel    = psel_i;
+  assign apb_req.penable = penable_i;
+  assign apb_req.pwrite  = pwrite_i;
+  assign apb_req.pwdata  = pwdata_i;
+  assign apb_req.pstrb   = pstrb_i;
+  assign apb_req.pprot   = pprot_i;
+
+  assign prdata_o  = apb_rsp.prdata;
+  assign pready_o  = apb_rsp.pready;
+  assign pslverr_o = apb_rsp.pslverr;
+
+  assign out_valid_o = out_beat.valid;
+
+  for (genvar n = 0; n < P; n++) begin : g_out
+    assign out_x_soft_i_o[n] = out_beat.soft[NNQ_POL_X][n].re;
+    assign out_x_soft_q_o[n] = out_beat.soft[NNQ_POL_X][n].im;
+    assign out_y_soft_i_o[n] = out_beat.soft[NNQ_POL_Y][n].re;
+    assign out_y_soft_q_o[n] = out_beat.soft[NNQ_POL_Y][n].im;
+    assign out_x_bits_o[n]   = out_beat.bits[NNQ_POL_X][n];
+    assign out_y_bits_o[n]   = out_beat.bits[NNQ_POL_Y][n];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  nnq_rcfg_t      rcfg;
+  logic           cfg_activated;
+  nnq_tap_set_t   tap_bank;
+  nnq_tap_set_t   load_set;
+  logic           load_req;
+  logic           snap_req;
+  nnq_sup_state_e sup_state;
+  logic           lock;
+  logic [NNQ_EVT_W-1:0] events;
+
+  nnq_regs #(
+    .CFG       (CFG),
+    .apb_req_t (nnq_apb_req_t),
+    .apb_rsp_t (nnq_apb_rsp_t)
+  ) u_regs (
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .apb_i           (apb_req),
+    .apb_o           (apb_rsp),
+    .adc_valid_i     (adc_beat.valid),
+    .rcfg_o          (rcfg),
+    .cfg_activated_o (cfg_activated),
+    .tap_bank_i      (tap_bank),
+    .snap_req_o      (snap_req),
+    .load_set_o      (load_set),
+    .load_req_o      (load_req),
+    .sup_state_i     (sup_state),
+    .lock_i          (lock),
+    .events_i        (events),
+    .irq_o           (irq_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ingest
+  // ---------------------------------------------------------------------------
+
+  logic [NNQ_LANES-1:0][S-1:0][NNQ_BFI_W-1:0] bf_in;
+  nnq_tag_t                                   bf_in_tag;
+
+  nnq_ingest #(
+    .CFG        (CFG),
+    .adc_beat_t (adc_beat_t)
+  ) u_ingest (
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .adc_i           (adc_beat),
+    .rcfg_i          (rcfg),
+    .cfg_activated_i (cfg_activated),
+    .samples_o       (bf_in),
+    .tag_o           (bf_in_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Butterfly
+  // ---------------------------------------------------------------------------
+
+  nnq_tap_set_t                                          tap_dist;
+  nnq_y_t [NNQ_POLS-1:0][P-1:0]                          bf_y;
+  nnq_tag_t                                              bf_y_tag;
+  logic [NNQ_LANES-1:0][S+NNQ_HIST_BF-1:0][NNQ_BFI_W-1:0] bf_window;
+  nnq_tag_t                                              bf_window_tag;
+
+  nnq_butterfly #(
+    .CFG (CFG)
+  ) u_butterfly (
+    .clk          (clk),
+    .rst_n        (rst_sync_n),
+    .samples_i    (bf_in),
+    .tag_i        (bf_in_tag),
+    .taps_i       (tap_dist),
+    .y_o          (bf_y),
+    .tag_o        (bf_y_tag),
+    .window_o     (bf_window),
+    .window_tag_o (bf_window_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error
+  // ---------------------------------------------------------------------------
+
+  nnq_e_t [NNQ_POLS-1:0][CFG.GRAD_SYMS-1:0] err;
+  nnq_tag_t                                 err_tag;
+  logic [NNQ_ERRPOW_W-1:0]                  err_pow;
+
+  nnq_error #(
+    .CFG (CFG)
+  ) u_error (
+    .clk         (clk),
+    .rst_n       (rst_sync_n),
+    .y_i         (bf_y),
+    .tag_i       (bf_y_tag),
+    .rcfg_i      (rcfg),
+    .sup_state_i (sup_state),
+    .e_o         (err),
+    .tag_o       (err_tag),
+    .err_pow_o   (err_pow)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tap update
+  // ---------------------------------------------------------------------------
+
+  nnq_tap_update #(
+    .CFG (CFG)
+  ) u_tap_update (
+    .clk          (clk),
+    .rst_n        (rst_sync_n),
+    .window_i     (bf_window),
+    .window_tag_i (bf_window_tag),
+    .e_i          (err),
+    .e_tag_i      (err_tag),
+    .rcfg_i       (rcfg),
+    .sup_state_i  (sup_state),
+    .load_req_i   (load_req),
+    .load_set_i   (load_set),
+    .bank_o       (tap_bank),
+    .dist_o       (tap_dist)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Carrier recovery
+  // ---------------------------------------------------------------------------
+
+  nnq_soft_t [NNQ_POLS-1:0][P-1:0] cr_soft;
+  nnq_tag_t                        cr_tag;
+
+  nnq_carrier #(
+    .CFG (CFG)
+  ) u_carrier (
+    .clk    (clk),
+    .rst_n  (rst_sync_n),
+    .y_i    (bf_y),
+    .tag_i  (bf_y_tag),
+    .rcfg_i (rcfg),
+    .soft_o (cr_soft),
+    .tag_o  (cr_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+
+  nnq_decision #(
+    .CFG        (CFG),
+    .out_beat_t (out_beat_t)
+  ) u_decision (
+    .clk    (clk),
+    .rst_n  (rst_sync_n),
+    .soft_i (cr_soft),
+    .tag_i  (cr_tag),
+    .out_o  (out_beat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Supervisor and timing loop, not yet present
+  // ---------------------------------------------------------------------------
+
+  assign sup_state   = NNQ_SUP_ACQUIRE;
+  assign lock        = 1'b0;
+  assign events      = '0;
+  assign ted_o       = '0;
+  assign ted_valid_o = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  localparam int unsigned LatencyCheck = NNQ_LAT_TOTAL;
+
+  initial begin
+    assert (LatencyCheck <= 64)
+    else $fatal(1, "main path latency %0d exceeds 64 clocks", LatencyCheck);
+  end
+
+  a_out_invalid_in_reset : assert property (
+    @(posedge clk) !rst_sync_n |-> !out_valid_o
+  );
+
+  a_latency : assert property (
+    @(posedge clk) disable iff (!rst_sync_n)
+    out_valid_o |-> $past(adc_beat.valid, NNQ_LAT_TOTAL)
+  );
+`endif
+
+endmodule
