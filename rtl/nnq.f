@@ -1,10 +1,10 @@
 rtl/nnq_pkg.sv
 rtl/common/nnq_reset_sync.sv
-rtl/regs/nnq_regs.sv
-rtl/ingest/nnq_ingest.sv
-rtl/butterfly/nnq_butterfly.sv
-rtl/error/nnq_error.sv
-rtl/tap_update/nnq_tap_update.sv
-rtl/carrier/nnq_carrier.sv
-rtl/decision/nnq_decision.sv
+-f rtl/regs/regs.f
+-f rtl/ingest/ingest.f
+-f rtl/butterfly/butterfly.f
+-f rtl/error/error.f
+-f rtl/tap_update/tap_update.f
+-f rtl/carrier/carrier.f
+-f rtl/decision/decision.f
 rtl/nnq_top.sv

@@ -1,0 +1,213 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# =============================================================================
+"""Deliberate test bugs. Each row of dv/mutants/table.tsv is one planted fault,
+applied to a copy of the repository and run against the test named in the row.
+
+    mutants.py draw --unit UNIT --control N --data N --seed S --test TEST
+    mutants.py run [--only ID,ID] [--jobs N]
+
+draw appends rows and never rewrites existing ones. Lines are drawn with shuf
+from the unit's RTL files. The fault on a drawn line is the first operator of
+OPERATORS that applies to it."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
+
+# Fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne",        r"==",             "!="),
+    ("ne-to-eq",        r"!=",             "=="),
+    ("and-to-or",       r"&&",             "||"),
+    ("or-to-and",       r"\|\|",           "&&"),
+    ("lt-to-le",        r"(?<=[\w\)\]]) < (?=[\w\(])", " <= "),
+    ("gt-to-ge",        r"(?<=[\w\)\]]) > (?=[\w\(])", " >= "),
+    ("ashr-to-lshr",    r">>>",            ">>"),
+    ("plus-to-minus",   r" \+ ",           " - "),
+    ("minus-to-plus",   r" - ",            " + "),
+    ("one-to-zero",     r"1'b1",           "1'b0"),
+    ("zero-to-one",     r"1'b0",           "1'b1"),
+    ("fill-zero-one",   r"'0\b",           "'1"),
+    ("not-dropped",     r"!(?!=)",         ""),
+    ("invert-dropped",  r"~",              ""),
+    ("bitand-to-bitor", r"(?<![&]) & (?![&])", " | "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|else|case|state|valid|pending|enable|_en\b|count|busy|first|req|start|done|sel|"
+    r"freeze|load|discard|activ|commit|swap|phase|pready|pslverr|irq)", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
+                  r"logic|genvar|assert|assume|cover|a_\w+|\$|end\b|begin\b|\)|\(|else\s*begin\s*$)")
+
+
+def unit_files(unit):
+    listing = os.path.join(ROOT, "rtl", unit, f"{unit}.f")
+    with open(listing) as handle:
+        return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+
+
+def candidates(files):
+    lines = []
+    for path in files:
+        in_assertions = False
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                if "ifndef SYNTHESIS" in text:
+                    in_assertions = True
+                if in_assertions and "endif" in text:
+                    in_assertions = False
+                    continue
+                if in_assertions or not text.strip() or SKIP.match(text):
+                    continue
+                if operator_for(text) is None:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(text) else "data"
+                lines.append((path, number, kind, text.rstrip("\n")))
+    return lines
+
+
+def operator_for(text):
+    code = text.split("//", 1)[0]
+    for name, pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new = code[:match.start()] + replacement + code[match.end():]
+            return name, new.rstrip() + (("  //" + text.split("//", 1)[1].rstrip("\n")) if "//" in text else "")
+    return None
+
+
+def shuf(items, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
+    with tempfile.NamedTemporaryFile() as random_source:
+        random_source.write(source)
+        random_source.flush()
+        text = "\n".join(str(index) for index in range(len(items)))
+        order = subprocess.run(["shuf", f"--random-source={random_source.name}"], input=text.encode(),
+                               capture_output=True, check=True).stdout.decode().split()
+    return [items[int(index)] for index in order]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        rows = [line.rstrip("\n").split("\t") for line in handle][1:]
+    return [dict(zip(HEADER.strip().split("\t"), row)) for row in rows if row and row[0]]
+
+
+def draw(options):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for c in candidates(unit_files(options.unit)) if (c[0], str(c[1])) not in taken]
+    chosen = []
+    for kind, wanted in (("control", options.control), ("data", options.data)):
+        picked = [c for c in shuf([c for c in pool if c[2] == kind], options.seed)][:wanted]
+        if len(picked) < wanted:
+            sys.exit(f"only {len(picked)} {kind} lines available in {options.unit}")
+        chosen += picked
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    new_file = not os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if new_file:
+            handle.write(HEADER)
+        for path, number, kind, text in chosen:
+            name, new = operator_for(text)
+            handle.write(f"M{next_id:02d}\t{options.unit}\t{path}\t{number}\t{kind}\t"
+                         f"{text.strip()}\t{new.strip()}\t{options.test}\n")
+            next_id += 1
+
+
+def run_one(row, testlist, sim):
+    work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_")
+    try:
+        for folder in ("rtl", "dv", "scripts", "tools", "sw"):
+            if os.path.isdir(os.path.join(ROOT, folder)):
+                shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
+                                ignore=shutil.ignore_patterns("__pycache__"))
+        path = os.path.join(work, row["file"])
+        with open(path) as handle:
+            lines = handle.readlines()
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            return row, "LINE-GONE"
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"] + "\n"
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+        build = os.path.join(work, "build")
+        result = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
+                                 "--sim", os.path.join(work, os.path.relpath(sim, ROOT)),
+                                 "--build", build, "--jobs", "1", "--tier", "long",
+                                 "--only", row["test"], os.path.join(work, testlist)],
+                                cwd=work, capture_output=True, text=True)
+        log = os.path.join(build, row["test"], "sim.log")
+        results = os.path.join(build, row["test"], "results.xml")
+        if "TIMEOUT" in result.stdout:
+            return row, "SURVIVED (time-out)"
+        if not os.path.exists(results):
+            return row, "NO-BUILD"
+        return row, "KILLED" if result.returncode != 0 else "SURVIVED"
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run(options):
+    rows = read_table()
+    if options.only:
+        rows = [row for row in rows if row["id"] in options.only.split(",")]
+    if not rows:
+        print("no mutants in the table")
+        print("0 passed, 1 failed")
+        return 1
+    killed = survived = other = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_one, row, options.testlist, options.sim) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, status = future.result()
+            print(f"{row['id']}  {status:20s} {row['file']}:{row['line']}  {row['test']}", flush=True)
+            if status == "KILLED":
+                killed += 1
+            elif status.startswith("SURVIVED"):
+                survived += 1
+            else:
+                other += 1
+    print(f"mutants: {killed} killed, {survived} survived, {other} not run (no build or line gone)")
+    print(f"{killed} passed, {survived + other} failed")
+    return 0 if survived == 0 and other == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--control", type=int, required=True)
+    draw_parser.add_argument("--data", type=int, required=True)
+    draw_parser.add_argument("--seed", default="nnq")
+    draw_parser.add_argument("--test", required=True)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--only", default="")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--sim", required=True)
+    run_parser.add_argument("--testlist", default="dv/testlist")
+    options = parser.parse_args()
+    if options.command == "draw":
+        draw(options)
+        return 0
+    return run(options)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

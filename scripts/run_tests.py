@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : run the cocotb test list, one process per test
+# =============================================================================
+"""Each line of the test list is
+
+    name  tier  expect  toplevel  module  pythonpath  filelist  [simulator args...]
+
+tier is ci or long, expect is pass or known (a known failure, listed in the
+README, that is reported but does not fail the run)."""
+
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+TIERS = {"ci": ("ci",), "long": ("ci", "long")}
+
+
+def parse(path):
+    tests = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) < 7 or words[1] not in ("ci", "long") or words[2] not in ("pass", "known"):
+                sys.exit(f"{path}:{number}: cannot parse '{line}'")
+            name, tier, expect, top, module, pypath, filelist = words[:7]
+            tests.append(dict(name=name, tier=tier, expect=expect, top=top, module=module,
+                              pypath=pypath, filelist=filelist, args=words[7:]))
+    return tests
+
+
+def run(test, sim, build, timeout):
+    folder = os.path.join(build, test["name"])
+    os.makedirs(folder, exist_ok=True)
+    command = [sim, folder, test["top"], test["module"], test["pypath"], test["filelist"], *test["args"]]
+    start = time.time()
+    try:
+        with open(os.path.join(folder, "run.log"), "w") as log:
+            rc = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout).returncode
+        status = "PASS" if rc == 0 else "FAIL"
+    except subprocess.TimeoutExpired:
+        status = "TIMEOUT"
+    return test, status, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("testlist")
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--tier", default="ci", choices=sorted(TIERS))
+    parser.add_argument("--only", default="", help="comma-separated test names")
+    parser.add_argument("--timeout", type=int, default=3600)
+    options = parser.parse_args()
+
+    tests = [t for t in parse(options.testlist) if t["tier"] in TIERS[options.tier]]
+    if options.only:
+        wanted = set(options.only.split(","))
+        tests = [t for t in tests if t["name"] in wanted]
+    if not tests:
+        print("no tests selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run, t, options.sim, options.build, options.timeout) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, status, seconds = future.result()
+            note = ""
+            if status == "PASS":
+                passed += 1
+            elif test["expect"] == "known":
+                known += 1
+                note = " (known issue, see README)"
+            else:
+                failed += 1
+            print(f"{status:8s} {test['name']:40s} {seconds:8.1f} s{note}", flush=True)
+            if status != "PASS" and test["expect"] != "known":
+                log = os.path.join(options.build, test["name"], "run.log")
+                with open(log) as handle:
+                    print("".join(handle.readlines()[-30:]))
+
+    print(f"known issues failing: {known}")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
