@@ -255,7 +255,7 @@ set is (0, 0, 1024, 0, 0), a pure delay of I + 2 samples.
 
 **Skew set.** The integer parts and coefficients of all four lanes form one
 skew set, which changes as a whole. When a configuration commit is activated
-in cycle t_a (section 7.3), the set computed from the four SKEW values active
+in cycle t_a (section 7.4), the set computed from the four SKEW values active
 from that commit is used by every beat that arrives in a cycle at or after
 t_a + 128, and by no earlier beat. A further activation at t_a2 < t_a + 128
 abandons the first computation, and the set from t_a2 is used from
@@ -358,6 +358,9 @@ the frequency offset with an NCO and then the residual phase per sub-block.
        else:       x, v, a = x - (v >>> i), v + (x >>> i), a - T_i
    ang(z) = wrap_16(a)
 
+and ang(0) = 0, so an empty accumulator or an all-zero sub-block gives no
+rotation.
+
 with ``T_i = round(65536 * atan(2^-i) / (2 pi))``, that is T = (8192, 4836,
 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1). The updates of x and v
 within an iteration use the values from before the iteration.
@@ -451,7 +454,7 @@ every access phase. Addresses are byte addresses and must be word aligned.
 An access to an address that is not in the map completes with ``pslverr_o``
 high, read data 0 and no effect. A write to a read-only register is ignored
 without error. ``pstrb_i`` masks the bytes of a write to a read-write
-register. Read data is given for fields as listed and 0 elsewhere.
+register and is ignored for CMD and IRQ_STATUS. Read data is given for fields as listed and 0 elsewhere.
 
 7.2 Map
 -------
