@@ -1,0 +1,3 @@
+rtl/nnq_pkg.sv
+rtl/decision/nnq_decision.sv
+dv/unit/decision/nnq_decision_tb.sv

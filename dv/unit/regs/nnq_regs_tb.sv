@@ -1,0 +1,164 @@
+// =============================================================================
+// nnq_regs_tb.sv : register file wrapper with flat test ports
+// =============================================================================
+
+module nnq_regs_tb
+  import nnq_pkg::*;
+#(
+    parameter int unsigned SYMS_PER_CLK = 48,
+    parameter int unsigned GRAD_SYMS    = 8,
+    parameter int unsigned SUBBLOCK     = 8,
+    parameter bit          EN_16QAM     = 1'b1,
+    parameter bit          EN_PRBS      = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB
+    input  logic [  NNQ_APB_AW-1:0] paddr,
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [  NNQ_APB_DW-1:0] pwdata,
+    input  logic [NNQ_APB_DW/8-1:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic [  NNQ_APB_DW-1:0] prdata,
+    output logic                    pready,
+    output logic                    pslverr,
+
+    input  logic adc_valid,
+    output logic cfg_activated,
+
+    // Active configuration, field by field
+    output logic                                   cfg_fmt,
+    output logic                                   cfg_freeze,
+    output logic                                   cfg_cr_bypass,
+    output logic                                   cfg_leak_en,
+    output logic                                   cfg_dc_en,
+    output logic                                   cfg_agc_en,
+    output logic                                   cfg_freq_en,
+    output logic [ NNQ_SHIFT_W-1:0]                cfg_dc_shift,
+    output logic [ NNQ_SHIFT_W-1:0]                cfg_agc_shift,
+    output logic [  NNQ_GAIN_W-1:0]                cfg_agc_gain,
+    output logic [            15:0]                cfg_agc_target,
+    output logic [  NNQ_SKEW_W-1:0]                cfg_skew_xi,
+    output logic [  NNQ_SKEW_W-1:0]                cfg_skew_xq,
+    output logic [  NNQ_SKEW_W-1:0]                cfg_skew_yi,
+    output logic [  NNQ_SKEW_W-1:0]                cfg_skew_yq,
+    output logic [ NNQ_SHIFT_W-1:0]                cfg_step_acq,
+    output logic [ NNQ_SHIFT_W-1:0]                cfg_step_trk,
+    output logic [ NNQ_SHIFT_W-1:0]                cfg_leak_shift,
+    output logic [    NNQ_R2_W-1:0]                cfg_r2_qpsk,
+    output logic [    NNQ_R2_W-1:0]                cfg_r2_16qam,
+    output logic [    NNQ_R2_W-1:0]                cfg_rde_r1,
+    output logic [    NNQ_R2_W-1:0]                cfg_rde_r2,
+    output logic [    NNQ_R2_W-1:0]                cfg_rde_r3,
+    output logic [    NNQ_R2_W-1:0]                cfg_rde_th12,
+    output logic [    NNQ_R2_W-1:0]                cfg_rde_th23,
+    output logic [NNQ_GRAD_MAX-1:0][NNQ_POS_W-1:0] cfg_grad_pos,
+    output logic [             3:0]                cfg_freq_shift,
+
+    // Tap bank, tap k of filter f at index 15 f + k
+    input  logic [NNQ_FILTERS*NNQ_NUM_TAPS-1:0][NNQ_TAP_W-1:0] bank_re,
+    input  logic [NNQ_FILTERS*NNQ_NUM_TAPS-1:0][NNQ_TAP_W-1:0] bank_im,
+    input  logic                                               bank_phase,
+    output logic                                               snap_req,
+    output logic [NNQ_FILTERS*NNQ_NUM_TAPS-1:0][NNQ_TAP_W-1:0] load_re,
+    output logic [NNQ_FILTERS*NNQ_NUM_TAPS-1:0][NNQ_TAP_W-1:0] load_im,
+    output logic                                               load_phase,
+    output logic                                               load_req,
+
+    input  logic [          2:0] sup_state,
+    input  logic                 lock,
+    input  logic [NNQ_EVT_W-1:0] events,
+    output logic                 irq
+);
+
+  localparam nnq_cfg_t CFG = '{
+      SYMS_PER_CLK: SYMS_PER_CLK,
+      NUM_TAPS: NNQ_NUM_TAPS,
+      GRAD_SYMS: GRAD_SYMS,
+      SUBBLOCK: SUBBLOCK,
+      EN_16QAM: EN_16QAM,
+      EN_PRBS: EN_PRBS
+  };
+
+  nnq_apb_req_t apb_req;
+  nnq_apb_rsp_t apb_rsp;
+  nnq_rcfg_t    rcfg;
+  nnq_tap_set_t bank;
+  nnq_tap_set_t load_set;
+
+  assign apb_req.paddr   = paddr;
+  assign apb_req.psel    = psel;
+  assign apb_req.penable = penable;
+  assign apb_req.pwrite  = pwrite;
+  assign apb_req.pwdata  = pwdata;
+  assign apb_req.pstrb   = pstrb;
+  assign apb_req.pprot   = pprot;
+  assign prdata          = apb_rsp.prdata;
+  assign pready          = apb_rsp.pready;
+  assign pslverr         = apb_rsp.pslverr;
+
+  for (genvar f = 0; f < NNQ_FILTERS; f++) begin : g_filter
+    for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_tap
+      assign bank.taps[f][k].re        = bank_re[f*NNQ_NUM_TAPS+k];
+      assign bank.taps[f][k].im        = bank_im[f*NNQ_NUM_TAPS+k];
+      assign load_re[f*NNQ_NUM_TAPS+k] = load_set.taps[f][k].re;
+      assign load_im[f*NNQ_NUM_TAPS+k] = load_set.taps[f][k].im;
+    end
+  end
+  assign bank.phase = bank_phase;
+  assign load_phase = load_set.phase;
+
+  nnq_regs #(
+      .CFG      (CFG),
+      .apb_req_t(nnq_apb_req_t),
+      .apb_rsp_t(nnq_apb_rsp_t)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .apb_i          (apb_req),
+      .apb_o          (apb_rsp),
+      .adc_valid_i    (adc_valid),
+      .rcfg_o         (rcfg),
+      .cfg_activated_o(cfg_activated),
+      .tap_bank_i     (bank),
+      .snap_req_o     (snap_req),
+      .load_set_o     (load_set),
+      .load_req_o     (load_req),
+      .sup_state_i    (nnq_sup_state_e'(sup_state)),
+      .lock_i         (lock),
+      .events_i       (events),
+      .irq_o          (irq)
+  );
+
+  assign cfg_fmt        = rcfg.fmt;
+  assign cfg_freeze     = rcfg.freeze;
+  assign cfg_cr_bypass  = rcfg.cr_bypass;
+  assign cfg_leak_en    = rcfg.leak_en;
+  assign cfg_dc_en      = rcfg.dc_en;
+  assign cfg_agc_en     = rcfg.agc_en;
+  assign cfg_freq_en    = rcfg.freq_en;
+  assign cfg_dc_shift   = rcfg.dc_shift;
+  assign cfg_agc_shift  = rcfg.agc_shift;
+  assign cfg_agc_gain   = rcfg.agc_gain;
+  assign cfg_agc_target = rcfg.agc_target;
+  assign cfg_skew_xi    = rcfg.skew[NNQ_LANE_XI];
+  assign cfg_skew_xq    = rcfg.skew[NNQ_LANE_XQ];
+  assign cfg_skew_yi    = rcfg.skew[NNQ_LANE_YI];
+  assign cfg_skew_yq    = rcfg.skew[NNQ_LANE_YQ];
+  assign cfg_step_acq   = rcfg.step_acq;
+  assign cfg_step_trk   = rcfg.step_trk;
+  assign cfg_leak_shift = rcfg.leak_shift;
+  assign cfg_r2_qpsk    = rcfg.r2_qpsk;
+  assign cfg_r2_16qam   = rcfg.r2_16qam;
+  assign cfg_rde_r1     = rcfg.rde_r1;
+  assign cfg_rde_r2     = rcfg.rde_r2;
+  assign cfg_rde_r3     = rcfg.rde_r3;
+  assign cfg_rde_th12   = rcfg.rde_th12;
+  assign cfg_rde_th23   = rcfg.rde_th23;
+  assign cfg_grad_pos   = rcfg.grad_pos;
+  assign cfg_freq_shift = rcfg.freq_shift;
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/nnq_pkg.sv
+rtl/regs/nnq_regs.sv
+dv/unit/regs/nnq_regs_tb.sv

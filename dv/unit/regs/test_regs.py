@@ -1,0 +1,986 @@
+# =============================================================================
+# test_regs.py : register file unit tests against a cycle model
+# =============================================================================
+
+import os
+import random
+import re
+import shutil
+import subprocess
+import tempfile
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+ROOT = Path(__file__).resolve().parents[3]
+HEADER = ROOT / "sw" / "include" / "nnq_regs.h"
+
+# -----------------------------------------------------------------------------
+# Register map
+# -----------------------------------------------------------------------------
+
+NUM_FILTERS = 4
+NUM_TAPS = 15
+TAP_W = 10
+BLOCK_ID = 0x4E4E5101
+
+# name: (offset, access, implemented bits, reset value or None)
+REGS = {
+    "ID":         (0x000, "RO",  0xFFFFFFFF, None),
+    "BUILD":      (0x004, "RO",  0x00F3FFFF, None),
+    "CMD":        (0x008, "WO",  0x00000007, None),
+    "STATUS":     (0x00C, "RO",  0x00000073, None),
+    "IRQ_STATUS": (0x010, "W1C", 0x000000FF, None),
+    "IRQ_ENABLE": (0x014, "RW",  0x000000FF, 0),
+    "IRQ_RAW":    (0x018, "RO",  0x000000FF, None),
+    "CTRL":       (0x040, "RW",  0x0000007F, 0x70),
+    "INGEST":     (0x044, "RW",  0x0FFF1F1F, (256 << 16) | (12 << 8) | 10),
+    "AGC_TARGET": (0x048, "RW",  0x0000FFFF, 1024),
+    "SKEW_XI":    (0x050, "RW",  0x00001FFF, 0),
+    "SKEW_XQ":    (0x054, "RW",  0x00001FFF, 0),
+    "SKEW_YI":    (0x058, "RW",  0x00001FFF, 0),
+    "SKEW_YQ":    (0x05C, "RW",  0x00001FFF, 0),
+    "STEP":       (0x060, "RW",  0x001F1F1F, (16 << 16) | (11 << 8) | 8),
+    "R2_QPSK":    (0x064, "RW",  0x000FFFFF, 8192),
+    "R2_16QAM":   (0x068, "RW",  0x000FFFFF, 10813),
+    "RDE_R1":     (0x06C, "RW",  0x000FFFFF, 1638),
+    "RDE_R2":     (0x070, "RW",  0x000FFFFF, 8192),
+    "RDE_R3":     (0x074, "RW",  0x000FFFFF, 14746),
+    "RDE_TH12":   (0x078, "RW",  0x000FFFFF, 4915),
+    "RDE_TH23":   (0x07C, "RW",  0x000FFFFF, 11469),
+    "GRAD_POS0":  (0x080, "RW",  0x3F3F3F3F, None),
+    "GRAD_POS1":  (0x084, "RW",  0x3F3F3F3F, None),
+    "CR":         (0x088, "RW",  0x0000000F, 4),
+    "SNAP_PHASE": (0x500, "RO",  0x00000001, None),
+    "LOAD_PHASE": (0x900, "RW",  0x00000001, 0),
+}
+
+SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x088]
+BY_OFFSET = {spec[0]: name for name, spec in REGS.items()}
+SNAP_TAP_BASE = 0x400
+LOAD_TAP_BASE = 0x800
+
+# Active configuration port: (register, lsb, width)
+CFG_FIELDS = {
+    "cfg_fmt":        ("CTRL", 0, 1),
+    "cfg_freeze":     ("CTRL", 1, 1),
+    "cfg_cr_bypass":  ("CTRL", 2, 1),
+    "cfg_leak_en":    ("CTRL", 3, 1),
+    "cfg_dc_en":      ("CTRL", 4, 1),
+    "cfg_agc_en":     ("CTRL", 5, 1),
+    "cfg_freq_en":    ("CTRL", 6, 1),
+    "cfg_dc_shift":   ("INGEST", 0, 5),
+    "cfg_agc_shift":  ("INGEST", 8, 5),
+    "cfg_agc_gain":   ("INGEST", 16, 12),
+    "cfg_agc_target": ("AGC_TARGET", 0, 16),
+    "cfg_skew_xi":    ("SKEW_XI", 0, 13),
+    "cfg_skew_xq":    ("SKEW_XQ", 0, 13),
+    "cfg_skew_yi":    ("SKEW_YI", 0, 13),
+    "cfg_skew_yq":    ("SKEW_YQ", 0, 13),
+    "cfg_step_acq":   ("STEP", 0, 5),
+    "cfg_step_trk":   ("STEP", 8, 5),
+    "cfg_leak_shift": ("STEP", 16, 5),
+    "cfg_r2_qpsk":    ("R2_QPSK", 0, 20),
+    "cfg_r2_16qam":   ("R2_16QAM", 0, 20),
+    "cfg_rde_r1":     ("RDE_R1", 0, 20),
+    "cfg_rde_r2":     ("RDE_R2", 0, 20),
+    "cfg_rde_r3":     ("RDE_R3", 0, 20),
+    "cfg_rde_th12":   ("RDE_TH12", 0, 20),
+    "cfg_rde_th23":   ("RDE_TH23", 0, 20),
+    "cfg_freq_shift": ("CR", 0, 4),
+}
+
+POS_W = 6
+GRAD_MAX = 8
+
+
+def field(word, lsb, width):
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+def sext(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def byte_mask(strb):
+    return sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+
+
+def tap_offset(base, f, k):
+    return base + 64 * f + 4 * k
+
+
+def tap_word(re_part, im_part):
+    return ((sext(im_part, TAP_W) & 0xFFFF) << 16) | (sext(re_part, TAP_W) & 0xFFFF)
+
+
+class Build:
+    def __init__(self, p, g, b, en_16qam, en_prbs):
+        self.p, self.g, self.b = p, g, b
+        self.en_16qam, self.en_prbs = en_16qam, en_prbs
+
+    def build_word(self):
+        return (self.p | self.g << 8 | self.b << 12 | self.en_16qam << 16
+                | self.en_prbs << 17 | NUM_TAPS << 20)
+
+    def grad_pos_reset(self, word):
+        value = 0
+        for slot in range(4):
+            j = 4 * word + slot
+            if j < self.g:
+                value |= (j * (self.p // self.g)) << (8 * slot)
+        return value
+
+    def reset_value(self, name):
+        if name == "GRAD_POS0":
+            return self.grad_pos_reset(0)
+        if name == "GRAD_POS1":
+            return self.grad_pos_reset(1)
+        return REGS[name][3]
+
+
+# -----------------------------------------------------------------------------
+# Cycle model
+# -----------------------------------------------------------------------------
+
+class RegModel:
+    """Register behaviour as the interface specification states it.
+
+    Read data is taken in the setup phase of a read, and the access phase
+    returns it.
+    """
+
+    def __init__(self, build):
+        self.build = build
+        self.read_hold = 0
+        self.reset()
+
+    def reset(self):
+        self.words = {n: self.build.reset_value(n) for n in REGS if REGS[n][1] == "RW"}
+        self.staging = {n: self.words[n] for n in SHADOWED}
+        self.active = dict(self.staging)
+        self.pending = 0
+        self.activated = 0
+        self.snap_req = 0
+        self.load_req = 0
+        self.snap = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
+        self.snap_phase = 0
+        self.load = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
+        self.raw = 0
+
+    # Decode: (kind, key, error)
+    def decode(self, addr, write, data, strb):
+        if addr & 3:
+            return None, None, 1
+        if addr in BY_OFFSET:
+            name = BY_OFFSET[addr]
+            if (name == "CTRL" and write and not self.build.en_16qam
+                    and strb & 1 and data & 1):
+                return "reg", name, 1
+            return "reg", name, 0
+        for kind, base in (("snap", SNAP_TAP_BASE), ("load", LOAD_TAP_BASE)):
+            if base <= addr < base + 256 and (addr & 0x3F) >> 2 < NUM_TAPS:
+                f, k = (addr - base) >> 6, (addr & 0x3F) >> 2
+                return kind, f * NUM_TAPS + k, 0
+        return None, None, 1
+
+    def read(self, addr, lock, sup):
+        kind, key, err = self.decode(addr, 0, 0, 0)
+        if err:
+            return 0
+        if kind == "snap":
+            return tap_word(*self.snap[key])
+        if kind == "load":
+            return tap_word(*self.load[key])
+        if key == "ID":
+            return BLOCK_ID
+        if key == "BUILD":
+            return self.build.build_word()
+        if key == "CMD":
+            return 0
+        if key == "STATUS":
+            return self.pending | lock << 1 | sup << 4
+        if key == "IRQ_STATUS":
+            return self.raw & self.words["IRQ_ENABLE"]
+        if key == "IRQ_RAW":
+            return self.raw
+        if key == "SNAP_PHASE":
+            return self.snap_phase
+        return self.words[key]
+
+    def outputs(self, inp):
+        if not inp["rst_n"]:
+            self.reset()
+        out = {
+            "pready": inp["rst_n"],
+            "irq": int(self.raw & self.words["IRQ_ENABLE"] != 0),
+            "cfg_activated": self.activated,
+            "snap_req": self.snap_req,
+            "load_req": self.load_req,
+            "load_phase": self.words["LOAD_PHASE"],
+            "load_re": sum(re_part << (TAP_W * i) for i, (re_part, _) in enumerate(self.load)),
+            "load_im": sum(im_part << (TAP_W * i) for i, (_, im_part) in enumerate(self.load)),
+        }
+        for port, (name, lsb, width) in CFG_FIELDS.items():
+            out[port] = field(self.active[name], lsb, width)
+        pos = 0
+        for j in range(GRAD_MAX):
+            word = self.active["GRAD_POS0" if j < 4 else "GRAD_POS1"]
+            pos |= field(word, 8 * (j % 4), POS_W) << (POS_W * j)
+        out["cfg_grad_pos"] = pos
+        access = inp["rst_n"] and inp["psel"] and inp["penable"]
+        _, _, err = self.decode(inp["paddr"], inp["pwrite"], inp["pwdata"], inp["pstrb"])
+        out["pslverr"] = int(bool(access and err))
+        if access and not inp["pwrite"]:
+            out["prdata"] = self.read_hold
+        return out
+
+    def clock(self, inp):
+        if inp["psel"]:
+            self.read_hold = self.read(inp["paddr"], inp["lock"], inp["sup_state"])
+        if not inp["rst_n"]:
+            self.reset()
+            return
+
+        clear = commit = snap = load = 0
+        if inp["psel"] and inp["penable"] and inp["pwrite"]:
+            addr, data, strb = inp["paddr"], inp["pwdata"], inp["pstrb"]
+            kind, key, err = self.decode(addr, 1, data, strb)
+            mask = byte_mask(strb)
+            if not err and kind == "load":
+                re_old, im_old = self.load[key]
+                re_new = ((re_old & ~mask) | (data & mask)) & 0x3FF
+                im_new = (((im_old << 16) & ~mask) | (data & mask)) >> 16 & 0x3FF
+                self.load[key] = (re_new, im_new)
+            elif not err and kind == "reg":
+                access = REGS[key][1]
+                if access == "RW":
+                    impl = REGS[key][2]
+                    self.words[key] = (self.words[key] & ~(mask & impl)) | (data & mask & impl)
+                elif key == "IRQ_STATUS":
+                    clear = data & mask & 0xFF
+                elif key == "CMD":
+                    bits = data & mask
+                    commit, snap, load = bits & 1, bits >> 1 & 1, bits >> 2 & 1
+
+        activate = self.pending and inp["adc_valid"]
+        if activate:
+            self.active = dict(self.staging)
+        if commit:
+            self.staging = {n: self.words[n] for n in SHADOWED}
+        self.pending = int(bool(commit or (self.pending and not inp["adc_valid"])))
+        self.activated = int(bool(activate))
+        if self.snap_req:
+            self.snap = list(inp["bank"])
+            self.snap_phase = inp["bank_phase"]
+        self.snap_req = snap
+        self.load_req = load
+        self.raw = (self.raw & ~clear) | inp["events"]
+
+
+# -----------------------------------------------------------------------------
+# Bench
+# -----------------------------------------------------------------------------
+
+IDLE = {"psel": 0, "penable": 0, "pwrite": 0, "paddr": 0, "pwdata": 0, "pstrb": 0}
+
+OUTPUTS = ["pready", "pslverr", "prdata", "irq", "cfg_activated", "snap_req",
+           "load_req", "load_phase", "load_re", "load_im", "cfg_grad_pos"] + list(CFG_FIELDS)
+
+
+def pack_taps(taps, part):
+    return sum(t[part] << (TAP_W * i) for i, t in enumerate(taps))
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.build = Build(
+            int(dut.SYMS_PER_CLK.value), int(dut.GRAD_SYMS.value), int(dut.SUBBLOCK.value),
+            int(dut.EN_16QAM.value), int(dut.EN_PRBS.value))
+        self.model = RegModel(self.build)
+        self.cycle = 0
+        self.history = []
+        self.valid_fn = lambda cycle: 1
+        self.event_at = {}
+        self.random_events = 0.0
+        self.lock = 0
+        self.sup_state = 0
+        self.bank = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
+        self.bank_phase = 0
+        self.random_bank = True
+
+    async def start(self):
+        dut = self.dut
+        for name, value in IDLE.items():
+            getattr(dut, name).value = value
+        dut.pprot.value = 0
+        dut.rst_n.value = 0
+        dut.adc_valid.value = 0
+        dut.events.value = 0
+        dut.lock.value = 0
+        dut.sup_state.value = 0
+        dut.bank_re.value = 0
+        dut.bank_im.value = 0
+        dut.bank_phase.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        for _ in range(3):
+            await self.tick(rst_n=0)
+
+    async def drive_reset(self, rst_n):
+        # Reset is asserted a little after the edge, to keep the simulator's
+        # asynchronous reset out of the time step of the clock edge
+        if not rst_n and int(self.dut.rst_n.value):
+            await Timer(2, unit="ns")
+        self.dut.rst_n.value = rst_n
+
+    async def tick(self, apb=None, rst_n=1):
+        """Drive one clock cycle, check every output mid-cycle against the model."""
+        dut = self.dut
+        apb = dict(IDLE, **(apb or {}))
+        await RisingEdge(dut.clk)
+        await self.drive_reset(rst_n)
+        if self.random_bank:
+            self.bank = [(self.rng.getrandbits(TAP_W), self.rng.getrandbits(TAP_W))
+                         for _ in range(NUM_FILTERS * NUM_TAPS)]
+            self.bank_phase = self.rng.getrandbits(1)
+        events = self.event_at.pop(self.cycle, 0)
+        if self.random_events and self.rng.random() < self.random_events:
+            events |= 1 << self.rng.randrange(8)
+        inp = dict(apb, rst_n=rst_n, adc_valid=int(self.valid_fn(self.cycle)) & rst_n,
+                   events=events, lock=self.lock, sup_state=self.sup_state,
+                   bank=self.bank, bank_phase=self.bank_phase)
+        for name in IDLE:
+            getattr(dut, name).value = apb[name]
+        dut.pprot.value = self.rng.getrandbits(3)
+        dut.adc_valid.value = inp["adc_valid"]
+        dut.events.value = events
+        dut.lock.value = self.lock
+        dut.sup_state.value = self.sup_state
+        dut.bank_re.value = pack_taps(self.bank, 0)
+        dut.bank_im.value = pack_taps(self.bank, 1)
+        dut.bank_phase.value = self.bank_phase
+
+        await FallingEdge(dut.clk)
+        expected = self.model.outputs(inp)
+        sample = {"cycle": self.cycle, "inp": inp}
+        for name in OUTPUTS:
+            sample[name] = int(getattr(dut, name).value)
+        for name, value in expected.items():
+            assert sample[name] == value, (
+                f"cycle {self.cycle}: {name} is {sample[name]:#x}, expected {value:#x}")
+        self.model.clock(inp)
+        self.history.append(sample)
+        self.cycle += 1
+        return sample
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.tick()
+
+    async def transfer(self, write, addr, data=0, strb=0xF):
+        setup = {"psel": 1, "penable": 0, "pwrite": write, "paddr": addr,
+                 "pwdata": data if write else self.rng.getrandbits(32),
+                 "pstrb": strb if write else 0}
+        await self.tick(setup)
+        access = await self.tick(dict(setup, penable=1))
+        return access
+
+    async def write(self, addr, data, strb=0xF):
+        access = await self.transfer(1, addr, data, strb)
+        return access["pslverr"]
+
+    async def read(self, addr):
+        access = await self.transfer(0, addr)
+        return access["prdata"], access["pslverr"]
+
+    def next_access_cycle(self):
+        return self.cycle + 1
+
+
+def offset(name):
+    return REGS[name][0]
+
+
+async def make_bench(dut, seed):
+    bench = Bench(dut, seed)
+    b = bench.build
+    dut._log.info(f"build P={b.p} G={b.g} B={b.b} EN_16QAM={b.en_16qam} EN_PRBS={b.en_prbs}")
+    await bench.start()
+    await bench.tick()
+    return bench
+
+
+def first_valid_after(bench, cycle):
+    t = cycle + 1
+    while not bench.valid_fn(t):
+        t += 1
+    return t
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_reset_values(dut):
+    bench = await make_bench(dut, 1)
+    build = bench.build
+    for name, (addr, access, _, _) in REGS.items():
+        data, err = await bench.read(addr)
+        assert err == 0, f"{name} read gave an error"
+        if name == "ID":
+            assert data == BLOCK_ID
+        elif name == "BUILD":
+            assert data == build.build_word(), f"BUILD {data:#x}"
+        elif access == "RW":
+            assert data == build.reset_value(name), f"{name} resets to {data:#x}"
+        elif name == "STATUS":
+            assert data == 0
+        else:
+            assert data == 0, f"{name} resets to {data:#x}"
+    for f in range(NUM_FILTERS):
+        for k in range(NUM_TAPS):
+            for base in (SNAP_TAP_BASE, LOAD_TAP_BASE):
+                data, err = await bench.read(tap_offset(base, f, k))
+                assert (data, err) == (0, 0)
+
+    # Spot values typed from the reset table
+    assert build.reset_value("INGEST") == 0x01000C0A
+    assert build.reset_value("STEP") == 0x00100B08
+    expected_pos = [j * (build.p // build.g) if j < build.g else 0 for j in range(GRAD_MAX)]
+    sample = bench.history[-1]
+    for j in range(GRAD_MAX):
+        assert field(sample["cfg_grad_pos"], POS_W * j, POS_W) == expected_pos[j]
+    assert sample["cfg_dc_en"] == 1 and sample["cfg_agc_en"] == 1 and sample["cfg_freq_en"] == 1
+    assert sample["cfg_fmt"] == 0 and sample["cfg_agc_gain"] == 256
+
+
+@cocotb.test()
+async def test_read_write_strobes(dut):
+    bench = await make_bench(dut, 2)
+    rng = bench.rng
+    rw_regs = [n for n in REGS if REGS[n][1] == "RW"]
+    for _ in range(6):
+        for name in rw_regs:
+            addr, _, impl, _ = REGS[name]
+            before, _ = await bench.read(addr)
+            data = rng.getrandbits(32)
+            if name == "CTRL" and not bench.build.en_16qam:
+                data &= ~1
+            strb = rng.getrandbits(4)
+            assert await bench.write(addr, data, strb) == 0
+            after, err = await bench.read(addr)
+            mask = byte_mask(strb) & impl
+            assert err == 0
+            assert after == (before & ~mask) | (data & mask), f"{name}: {after:#x}"
+            assert after & ~impl == 0
+
+
+@cocotb.test()
+async def test_read_only_and_unmapped(dut):
+    bench = await make_bench(dut, 3)
+    rng = bench.rng
+    bench.lock = 1
+    bench.sup_state = 3
+    for name in ("ID", "BUILD", "STATUS", "IRQ_RAW", "SNAP_PHASE"):
+        before, _ = await bench.read(offset(name))
+        assert await bench.write(offset(name), rng.getrandbits(32)) == 0
+        after, err = await bench.read(offset(name))
+        assert err == 0 and after == before, name
+    status, _ = await bench.read(offset("STATUS"))
+    assert status == (1 << 1) | (3 << 4)
+
+    for f in range(NUM_FILTERS):
+        assert await bench.write(tap_offset(SNAP_TAP_BASE, f, 3), 0x1FF) == 0
+        data, _ = await bench.read(tap_offset(SNAP_TAP_BASE, f, 3))
+        assert data == 0
+    data, err = await bench.read(offset("CMD"))
+    assert (data, err) == (0, 0)
+
+    unmapped = [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x0FC, 0x100, 0x3FC, 0x504, 0x5FC,
+                0x7FC, 0x904, 0xA00, 0xFFC, 0x041, 0x042, 0x043, 0x402, 0x801]
+    for f in range(NUM_FILTERS):
+        unmapped += [tap_offset(SNAP_TAP_BASE, f, 15), tap_offset(LOAD_TAP_BASE, f, 15)]
+    unmapped += [rng.randrange(0x18C, 0x400) & ~3 for _ in range(8)]
+    for addr in unmapped:
+        data, err = await bench.read(addr)
+        assert (data, err) == (0, 1), f"read {addr:#x}"
+        assert await bench.write(addr, rng.getrandbits(32)) == 1, f"write {addr:#x}"
+
+    # Nothing changed: every read-write register still holds its reset value
+    for name in REGS:
+        if REGS[name][1] == "RW":
+            data, _ = await bench.read(offset(name))
+            assert data == bench.build.reset_value(name), name
+
+
+@cocotb.test()
+async def test_fmt_write(dut):
+    bench = await make_bench(dut, 4)
+    err = await bench.write(offset("CTRL"), 0x71)
+    data, _ = await bench.read(offset("CTRL"))
+    if bench.build.en_16qam:
+        assert err == 0 and data == 0x71
+    else:
+        assert err == 1 and data == 0x70
+        # A write that leaves FMT at 0 is accepted
+        assert await bench.write(offset("CTRL"), 0x72) == 0
+        data, _ = await bench.read(offset("CTRL"))
+        assert data == 0x72
+        # With byte 0 masked the write does not set FMT
+        assert await bench.write(offset("CTRL"), 0xFFFFFF01, strb=0xE) == 0
+        assert await bench.write(offset("CMD"), 1) == 0
+        await bench.idle(3)
+        assert bench.history[-1]["cfg_fmt"] == 0
+
+
+def active_word(sample, name):
+    value = 0
+    for port, (reg, lsb, width) in CFG_FIELDS.items():
+        if reg == name:
+            value |= sample[port] << lsb
+    return value
+
+
+@cocotb.test()
+async def test_commit_activation(dut):
+    bench = await make_bench(dut, 5)
+
+    # Valid every cycle: activation in the cycle after the commit
+    assert await bench.write(offset("AGC_TARGET"), 0x1234) == 0
+    assert await bench.write(offset("CMD"), 1) == 0
+    c = bench.cycle - 1
+    await bench.idle(4)
+    t_a = c + 1
+    hist = bench.history
+    assert [hist[t]["cfg_activated"] for t in range(c, c + 4)] == [0, 0, 1, 0]
+    assert hist[t_a]["cfg_agc_target"] == 1024 and hist[t_a + 1]["cfg_agc_target"] == 0x1234
+
+    # Long gap: the commit waits, and later shadow writes stay out
+    gap_start, gap_end = bench.cycle + 2, bench.cycle + 1000
+    bench.valid_fn = lambda t: not gap_start <= t < gap_end
+    assert await bench.write(offset("STEP"), 0x000A0505) == 0
+    assert await bench.write(offset("CMD"), 1) == 0
+    c = bench.cycle - 1
+    assert await bench.write(offset("STEP"), 0x00010101) == 0
+    status, _ = await bench.read(offset("STATUS"))
+    assert status & 1
+    while bench.cycle < gap_end - 3:
+        await bench.tick()
+    assert all(h["cfg_activated"] == 0 for h in hist[c:])
+    assert hist[-1]["cfg_step_acq"] == 8
+    status, _ = await bench.read(offset("STATUS"))
+    assert status & 1
+    await bench.idle(4)
+    t_a = first_valid_after(bench, c)
+    assert t_a == gap_end
+    assert hist[t_a]["cfg_activated"] == 0 and hist[t_a + 1]["cfg_activated"] == 1
+    assert active_word(hist[t_a], "STEP") == 0x00100B08
+    assert active_word(hist[t_a + 1], "STEP") == 0x000A0505
+    status, _ = await bench.read(offset("STATUS"))
+    assert status & 1 == 0
+    assert await bench.write(offset("CMD"), 1) == 0
+    await bench.idle(3)
+    assert active_word(hist[-1], "STEP") == 0x00010101
+
+    # Two commits in a gap: the last one wins, with one activation
+    gap_start, gap_end = bench.cycle + 1, bench.cycle + 60
+    bench.valid_fn = lambda t: not gap_start <= t < gap_end
+    assert await bench.write(offset("CR"), 7) == 0
+    assert await bench.write(offset("CMD"), 1) == 0
+    assert await bench.write(offset("CR"), 9) == 0
+    assert await bench.write(offset("CMD"), 1) == 0
+    while bench.cycle < gap_end + 4:
+        await bench.tick()
+    pulses = [h["cycle"] for h in hist[gap_start:] if h["cfg_activated"]]
+    assert pulses == [gap_end + 1]
+    assert hist[gap_end]["cfg_freq_shift"] == 4 and hist[gap_end + 1]["cfg_freq_shift"] == 9
+
+    # A commit in a cycle with a valid beat while an earlier one is pending
+    gap_start, gap_end = bench.cycle + 1, bench.cycle + 12
+    bench.valid_fn = lambda t: not gap_start <= t < gap_end
+    assert await bench.write(offset("SKEW_XI"), 0x0155) == 0
+    assert await bench.write(offset("CMD"), 1) == 0
+    assert await bench.write(offset("SKEW_XI"), 0x0AAA) == 0
+    while bench.cycle < gap_end - 1:
+        await bench.tick()
+    await bench.write(offset("CMD"), 1)
+    c = bench.cycle - 1
+    assert c == gap_end
+    await bench.idle(4)
+    assert hist[c + 1]["cfg_skew_xi"] == 0x0155 and hist[c + 1]["cfg_activated"] == 1
+    assert hist[c + 2]["cfg_skew_xi"] == 0x0AAA and hist[c + 2]["cfg_activated"] == 1
+
+    # Sparse valid beats with random commits, checked by the model
+    bench.valid_fn = lambda t: (t * 7919) % 13 < 3
+    for _ in range(40):
+        name = bench.rng.choice(SHADOWED)
+        data = bench.rng.getrandbits(32) & ~(0 if bench.build.en_16qam else 1)
+        await bench.write(offset(name), data)
+        if bench.rng.random() < 0.4:
+            await bench.write(offset("CMD"), 1)
+        await bench.idle(bench.rng.randrange(4))
+
+
+@cocotb.test()
+async def test_snapshot_and_load(dut):
+    bench = await make_bench(dut, 6)
+    rng = bench.rng
+    hist = bench.history
+
+    assert await bench.write(offset("CMD"), 2) == 0
+    c = bench.cycle - 1
+    await bench.idle(2)
+    assert [hist[t]["snap_req"] for t in range(c, c + 3)] == [0, 1, 0]
+    snapped = hist[c + 1]["inp"]["bank"]
+    snapped_phase = hist[c + 1]["inp"]["bank_phase"]
+    for f in range(NUM_FILTERS):
+        for k in range(NUM_TAPS):
+            data, _ = await bench.read(tap_offset(SNAP_TAP_BASE, f, k))
+            assert data == tap_word(*snapped[f * NUM_TAPS + k]), f"snap {f} {k}"
+    data, _ = await bench.read(offset("SNAP_PHASE"))
+    assert data == snapped_phase
+
+    # Load buffer through random strobes
+    buffer = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
+    for _ in range(3):
+        for f in range(NUM_FILTERS):
+            for k in range(NUM_TAPS):
+                data, strb = rng.getrandbits(32), rng.choice([0xF, 0xF, rng.getrandbits(4)])
+                assert await bench.write(tap_offset(LOAD_TAP_BASE, f, k), data, strb) == 0
+                mask = byte_mask(strb)
+                re_old, im_old = buffer[f * NUM_TAPS + k]
+                word = ((im_old << 16 | re_old) & ~mask) | (data & mask)
+                buffer[f * NUM_TAPS + k] = (word & 0x3FF, word >> 16 & 0x3FF)
+    assert await bench.write(offset("LOAD_PHASE"), 1) == 0
+    for f in range(NUM_FILTERS):
+        for k in range(NUM_TAPS):
+            data, _ = await bench.read(tap_offset(LOAD_TAP_BASE, f, k))
+            assert data == tap_word(*buffer[f * NUM_TAPS + k])
+
+    assert await bench.write(offset("CMD"), 4) == 0
+    c = bench.cycle - 1
+    await bench.idle(2)
+    assert [hist[t]["load_req"] for t in range(c, c + 3)] == [0, 1, 0]
+    assert hist[c + 1]["load_re"] == pack_taps(buffer, 0)
+    assert hist[c + 1]["load_im"] == pack_taps(buffer, 1)
+    assert hist[c + 1]["load_phase"] == 1
+
+    # Commit, snapshot and load in one write all act
+    assert await bench.write(offset("CTRL"), 0x72) == 0
+    assert await bench.write(offset("CMD"), 7) == 0
+    c = bench.cycle - 1
+    await bench.idle(3)
+    assert hist[c + 1]["snap_req"] == 1 and hist[c + 1]["load_req"] == 1
+    assert hist[c + 2]["cfg_activated"] == 1 and hist[c + 2]["cfg_cr_bypass"] == 0
+    assert hist[c + 2]["cfg_freeze"] == 1
+    data, _ = await bench.read(tap_offset(SNAP_TAP_BASE, 3, 14))
+    assert data == tap_word(*hist[c + 1]["inp"]["bank"][3 * NUM_TAPS + 14])
+
+    # Masked command byte does nothing
+    assert await bench.write(offset("CMD"), 7, strb=0xE) == 0
+    await bench.idle(3)
+    assert all(h["snap_req"] == 0 and h["load_req"] == 0 for h in hist[-5:])
+
+
+@cocotb.test()
+async def test_interrupts(dut):
+    bench = await make_bench(dut, 7)
+    hist = bench.history
+
+    # Raw bits are sticky whatever the enables
+    bench.event_at[bench.cycle] = 0x21
+    await bench.idle(2)
+    assert hist[-1]["irq"] == 0
+    raw, _ = await bench.read(offset("IRQ_RAW"))
+    status, _ = await bench.read(offset("IRQ_STATUS"))
+    assert (raw, status) == (0x21, 0)
+    assert await bench.write(offset("IRQ_ENABLE"), 0x01) == 0
+    assert hist[-1]["irq"] == 0
+    await bench.tick()
+    assert hist[-1]["irq"] == 1
+    status, _ = await bench.read(offset("IRQ_STATUS"))
+    assert status == 0x01
+
+    # Clearing a masked bit clears it in IRQ_RAW as well
+    assert await bench.write(offset("IRQ_STATUS"), 0x20) == 0
+    raw, _ = await bench.read(offset("IRQ_RAW"))
+    assert raw == 0x01
+
+    # An event in the clock of its clear keeps the bit
+    assert await bench.write(offset("IRQ_ENABLE"), 0xFF) == 0
+    bench.event_at[bench.next_access_cycle()] = 0x01
+    assert await bench.write(offset("IRQ_STATUS"), 0x01) == 0
+    raw, _ = await bench.read(offset("IRQ_RAW"))
+    assert raw == 0x01
+
+    # An event one cycle before the clear is cleared
+    bench.event_at[bench.next_access_cycle() - 1] = 0x80
+    assert await bench.write(offset("IRQ_STATUS"), 0x81) == 0
+    raw, _ = await bench.read(offset("IRQ_RAW"))
+    assert raw == 0x00
+    await bench.tick()
+    assert hist[-1]["irq"] == 0
+
+    # Strobes mask the clear
+    bench.event_at[bench.cycle] = 0x0C
+    await bench.tick()
+    assert await bench.write(offset("IRQ_STATUS"), 0xFF, strb=0xE) == 0
+    raw, _ = await bench.read(offset("IRQ_RAW"))
+    assert raw == 0x0C
+
+    # Random events against random clears and enables, checked by the model
+    bench.random_events = 0.2
+    for _ in range(150):
+        choice = bench.rng.random()
+        if choice < 0.4:
+            await bench.write(offset("IRQ_STATUS"), bench.rng.getrandbits(8))
+        elif choice < 0.6:
+            await bench.write(offset("IRQ_ENABLE"), bench.rng.getrandbits(32))
+        else:
+            await bench.read(offset(bench.rng.choice(["IRQ_STATUS", "IRQ_RAW"])))
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    bench = await make_bench(dut, 8)
+    rng = bench.rng
+
+    # Build up state: shadows, a pending commit, raw interrupts, load buffer
+    bench.valid_fn = lambda t: 0
+    await bench.write(offset("CTRL"), 0x7E)
+    await bench.write(offset("CMD"), 1)
+    await bench.write(tap_offset(LOAD_TAP_BASE, 1, 2), 0x01230321)
+    await bench.write(offset("IRQ_ENABLE"), 0xFF)
+    bench.event_at[bench.cycle] = 0x44
+    await bench.write(offset("CMD"), 2)
+    await bench.idle(2)
+
+    # Reset falls between the setup and access phases of a write
+    await bench.tick({"psel": 1, "pwrite": 1, "paddr": offset("CTRL"), "pwdata": 0x11,
+                      "pstrb": 0xF})
+    setup = {"psel": 1, "penable": 1, "pwrite": 1, "paddr": offset("CTRL"),
+             "pwdata": 0x11, "pstrb": 0xF}
+    for _ in range(3):
+        sample = await bench.tick(setup, rst_n=0)
+        assert sample["pready"] == 0 and sample["pslverr"] == 0 and sample["irq"] == 0
+
+    # Read set up in reset completes in the first cycle with pready high
+    await bench.tick({"psel": 1, "paddr": offset("CTRL")}, rst_n=0)
+    bench.valid_fn = lambda t: 1
+    sample = await bench.tick({"psel": 1, "penable": 1, "paddr": offset("CTRL")})
+    assert sample["pready"] == 1 and sample["prdata"] == 0x70 and sample["pslverr"] == 0
+    for name in REGS:
+        if REGS[name][1] == "RW":
+            data, _ = await bench.read(offset(name))
+            assert data == bench.build.reset_value(name), name
+    for name in ("STATUS", "IRQ_RAW", "IRQ_STATUS", "SNAP_PHASE"):
+        data, _ = await bench.read(offset(name))
+        assert data == 0, name
+    data, _ = await bench.read(tap_offset(LOAD_TAP_BASE, 1, 2))
+    assert data == 0
+    await bench.idle(3)
+    assert all(h["cfg_activated"] == 0 for h in bench.history[-6:])
+
+    # Write and unmapped access in the first cycle after a further reset
+    for addr, err in ((offset("AGC_TARGET"), 0), (0x0FC, 1)):
+        await bench.tick(rst_n=0)
+        await bench.tick({"psel": 1, "pwrite": 1, "paddr": addr, "pwdata": 0x5A5A,
+                          "pstrb": 0xF}, rst_n=0)
+        sample = await bench.tick({"psel": 1, "penable": 1, "pwrite": 1, "paddr": addr,
+                                   "pwdata": 0x5A5A, "pstrb": 0xF})
+        assert sample["pslverr"] == err
+    data, _ = await bench.read(offset("AGC_TARGET"))
+    assert data == 1024
+
+    await bench.tick(rst_n=0)
+    await bench.tick({"psel": 1, "pwrite": 1, "paddr": offset("AGC_TARGET"),
+                      "pwdata": 0x5A5A, "pstrb": 0xF}, rst_n=0)
+    await bench.tick({"psel": 1, "penable": 1, "pwrite": 1, "paddr": offset("AGC_TARGET"),
+                      "pwdata": 0x5A5A, "pstrb": 0xF})
+    data, _ = await bench.read(offset("AGC_TARGET"))
+    assert data == 0x5A5A
+
+    # Random traffic with resets at random points
+    for _ in range(6):
+        for _ in range(rng.randrange(5, 30)):
+            await random_transfer(bench)
+        if rng.random() < 0.5:
+            await bench.tick({"psel": 1, "pwrite": 1, "paddr": offset("CR"), "pwdata": 3,
+                              "pstrb": 0xF})
+        for _ in range(rng.randrange(1, 4)):
+            await bench.tick(rst_n=0)
+        await bench.tick()
+
+
+async def random_transfer(bench):
+    rng = bench.rng
+    choice = rng.random()
+    if choice < 0.45:
+        name = rng.choice(list(REGS))
+        addr = offset(name)
+    elif choice < 0.75:
+        addr = tap_offset(rng.choice([SNAP_TAP_BASE, LOAD_TAP_BASE]), rng.randrange(4),
+                          rng.randrange(16))
+    elif choice < 0.85:
+        addr = offset("CMD")
+    else:
+        addr = rng.randrange(0x1000)
+    write = rng.random() < 0.5
+    data = rng.getrandbits(32)
+    if addr == offset("CMD"):
+        write, data = 1, rng.getrandbits(3)
+    if addr == offset("CTRL") and rng.random() < 0.7:
+        data &= ~1
+    strb = rng.choice([0xF, 0xF, rng.getrandbits(4)])
+    await bench.transfer(write, addr, data, strb)
+    for _ in range(rng.choice([0, 0, 0, 1, 2])):
+        await bench.tick()
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    bench = await make_bench(dut, 9)
+    rng = bench.rng
+    bench.random_events = 0.05
+    pattern = [rng.random() < 0.6 for _ in range(97)]
+    bench.valid_fn = lambda t: pattern[t % 97] and not 1200 <= t < 1700
+    for _ in range(900):
+        if rng.random() < 0.05:
+            bench.lock = rng.getrandbits(1)
+            bench.sup_state = rng.randrange(5)
+        await random_transfer(bench)
+
+
+# -----------------------------------------------------------------------------
+# Register header
+# -----------------------------------------------------------------------------
+
+HEADER_VALUES = {
+    "NNQ_ID_VALUE": BLOCK_ID,
+    "NNQ_IRQ_EVENTS_MASK": 0xFF,
+    "NNQ_IRQ_LOCK_GAINED": 1 << 0,
+    "NNQ_IRQ_LOCK_LOST": 1 << 1,
+    "NNQ_IRQ_REBUILD": 1 << 2,
+    "NNQ_IRQ_RECENTER": 1 << 3,
+    "NNQ_IRQ_RESTART_DIV": 1 << 4,
+    "NNQ_IRQ_RESTART_TMO": 1 << 5,
+    "NNQ_IRQ_RESTART_SW": 1 << 6,
+    "NNQ_IRQ_PRBS_ERR": 1 << 7,
+    "NNQ_SKEW_RESET": 0,
+    "NNQ_GRAD_POS_FIELD_MASK": 0x3F3F3F3F,
+    "NNQ_FILTER_WXX": 0,
+    "NNQ_FILTER_WXY": 1,
+    "NNQ_FILTER_WYX": 2,
+    "NNQ_FILTER_WYY": 3,
+    "NNQ_NUM_FILTERS": NUM_FILTERS,
+    "NNQ_TAPS_PER_FILTER": NUM_TAPS,
+    "NNQ_TAP_WIDTH": TAP_W,
+    "NNQ_SNAP_TAP_BASE": SNAP_TAP_BASE,
+    "NNQ_LOAD_TAP_BASE": LOAD_TAP_BASE,
+    "NNQ_LOAD_TAP_RE_MASK": 0x000003FF,
+    "NNQ_LOAD_TAP_IM_MASK": 0x03FF0000,
+    "NNQ_LOAD_TAP_RESET": 0,
+}
+
+# (macro stem, lsb, width)
+HEADER_FIELDS = [
+    ("BUILD_P", 0, 8), ("BUILD_G", 8, 4), ("BUILD_B", 12, 4), ("BUILD_EN_16QAM", 16, 1),
+    ("BUILD_EN_PRBS", 17, 1), ("BUILD_TAPS", 20, 4),
+    ("CMD_COMMIT", 0, 1), ("CMD_SNAPSHOT", 1, 1), ("CMD_TAP_LOAD", 2, 1),
+    ("STATUS_COMMIT_PENDING", 0, 1), ("STATUS_LOCK", 1, 1), ("STATUS_SUP_STATE", 4, 3),
+    ("CTRL_FMT", 0, 1), ("CTRL_FREEZE", 1, 1), ("CTRL_CR_BYPASS", 2, 1),
+    ("CTRL_LEAK_EN", 3, 1), ("CTRL_DC_EN", 4, 1), ("CTRL_AGC_EN", 5, 1),
+    ("CTRL_FREQ_EN", 6, 1),
+    ("INGEST_DC_SHIFT", 0, 5), ("INGEST_AGC_SHIFT", 8, 5), ("INGEST_AGC_GAIN", 16, 12),
+    ("AGC_TARGET_VALUE", 0, 16),
+    ("SKEW_FRAC", 0, 8), ("SKEW_INT", 8, 5),
+    ("STEP_STEP_ACQ", 0, 5), ("STEP_STEP_TRK", 8, 5), ("STEP_LEAK_SHIFT", 16, 5),
+    ("RADIUS_VALUE", 0, 20),
+    ("CR_FREQ_SHIFT", 0, 4),
+    ("TAP_RE", 0, 16), ("TAP_IM", 16, 16),
+    ("SNAP_PHASE_D", 0, 1), ("LOAD_PHASE_D", 0, 1),
+]
+
+HEADER_REGS = {
+    "ID": "ID", "BUILD": "BUILD", "CMD": "CMD", "STATUS": "STATUS",
+    "IRQ_STATUS": "IRQ_STATUS", "IRQ_ENABLE": "IRQ_ENABLE", "IRQ_RAW": "IRQ_RAW",
+    "CTRL": "CTRL", "INGEST": "INGEST", "AGC_TARGET": "AGC_TARGET",
+    "SKEW_XI": "SKEW_XI", "SKEW_XQ": "SKEW_XQ", "SKEW_YI": "SKEW_YI", "SKEW_YQ": "SKEW_YQ",
+    "STEP": "STEP", "R2_QPSK": "R2_QPSK", "R2_16QAM": "R2_16QAM", "RDE_R1": "RDE_R1",
+    "RDE_R2": "RDE_R2", "RDE_R3": "RDE_R3", "RDE_TH12": "RDE_TH12", "RDE_TH23": "RDE_TH23",
+    "GRAD_POS0": "GRAD_POS0", "GRAD_POS1": "GRAD_POS1", "CR": "CR",
+    "SNAP_PHASE": "SNAP_PHASE", "LOAD_PHASE": "LOAD_PHASE",
+}
+
+
+def parse_header(text):
+    """Evaluate the header's macros: object-like ones to integers, function-like to callables."""
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    values = {}
+
+    def to_python(expr):
+        expr = re.sub(r"\b(0[xX][0-9a-fA-F]+|\d+)[uU]?[lL]*\b", r"\1", expr)
+        return expr.replace("/", "//")
+
+    for line in text.splitlines():
+        match = re.match(r"\s*#define\s+(NNQ_\w+)(\(([^)]*)\))?\s+(.+?)\s*$", line)
+        if not match:
+            continue
+        name, args, expr = match.group(1), match.group(3), to_python(match.group(4))
+        if args is None:
+            values[name] = eval(expr, {}, dict(values))
+        else:
+            params = [a.strip() for a in args.split(",")]
+            values[name] = eval(f"lambda {', '.join(params)}: {expr}", dict(values))
+    return values
+
+
+@cocotb.test()
+async def test_register_header(dut):
+    bench = Bench(dut, 10)
+    macros = parse_header(HEADER.read_text())
+
+    for name, stem in HEADER_REGS.items():
+        assert macros[f"NNQ_{stem}_OFFSET"] == REGS[name][0], name
+    for name in REGS:
+        if REGS[name][1] == "RW" and not name.startswith(("GRAD_POS", "SKEW")):
+            assert macros[f"NNQ_{name}_RESET"] == REGS[name][3], name
+    for name, value in HEADER_VALUES.items():
+        assert macros[name] == value, name
+    for stem, lsb, width in HEADER_FIELDS:
+        assert macros[f"NNQ_{stem}_SHIFT"] == lsb, stem
+        assert macros[f"NNQ_{stem}_MASK"] == ((1 << width) - 1) << lsb, stem
+
+    for j in range(GRAD_MAX):
+        assert macros["NNQ_GRAD_POS_OFFSET"](j) == (0x080 if j < 4 else 0x084)
+        assert macros["NNQ_GRAD_POS_MASK"](j) == 0x3F << (8 * (j % 4))
+        for p, g in ((48, 8), (4, 4), (bench.build.p, bench.build.g)):
+            assert macros["NNQ_GRAD_POS_RESET"](j, p, g) == (j * (p // g) if j < g else 0)
+    for f in range(NUM_FILTERS):
+        for k in range(NUM_TAPS):
+            assert macros["NNQ_SNAP_TAP_OFFSET"](f, k) == tap_offset(SNAP_TAP_BASE, f, k)
+            assert macros["NNQ_LOAD_TAP_OFFSET"](f, k) == tap_offset(LOAD_TAP_BASE, f, k)
+
+    # The header must also compile as C and give the same values
+    compiler = shutil.which("cc") or shutil.which("gcc")
+    assert compiler, "no C compiler to check the header"
+    names = [n for n, v in macros.items() if isinstance(v, int)]
+    body = "\n".join(f'  printf("%s %llu\\n", "{n}", (unsigned long long)({n}));' for n in names)
+    source = f'#include <stdio.h>\n#include "nnq_regs.h"\nint main(void) {{\n{body}\n  return 0;\n}}\n'
+    with tempfile.TemporaryDirectory() as tmp:
+        src = Path(tmp) / "header_check.c"
+        exe = Path(tmp) / "header_check"
+        src.write_text(source)
+        subprocess.run([compiler, "-std=c99", "-Wall", "-Werror", "-I", str(HEADER.parent),
+                        "-o", str(exe), str(src)], check=True)
+        printed = subprocess.run([str(exe)], check=True, capture_output=True, text=True).stdout
+    for line in printed.splitlines():
+        name, value = line.split()
+        assert int(value) == macros[name], name

@@ -1,0 +1,1 @@
+rtl/decision/nnq_decision.sv

@@ -1,0 +1,616 @@
+// =============================================================================
+// nnq_regs.sv : APB4 register file with shadowed configuration
+// =============================================================================
+
+module nnq_regs
+  import nnq_pkg::*;
+#(
+    parameter nnq_cfg_t CFG = NNQ_CFG_DEFAULT,
+    parameter type apb_req_t = nnq_apb_req_t,
+    parameter type apb_rsp_t = nnq_apb_rsp_t
+) (
+    input  logic                           clk,
+    // verilator lint_off SYNCASYNCNET
+    // Assertions sample the reset on the clock
+    input  logic                           rst_n,
+    // verilator lint_on SYNCASYNCNET
+    // verilator lint_off UNUSEDSIGNAL
+    // PPROT is ignored
+    input  apb_req_t                       apb_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output apb_rsp_t                       apb_o,
+    input  logic                           adc_valid_i,
+    output nnq_rcfg_t                      rcfg_o,
+    output logic                           cfg_activated_o,
+    input  nnq_tap_set_t                   tap_bank_i,
+    output logic                           snap_req_o,
+    output nnq_tap_set_t                   load_set_o,
+    output logic                           load_req_o,
+    input  nnq_sup_state_e                 sup_state_i,
+    input  logic                           lock_i,
+    input  logic           [NNQ_EVT_W-1:0] events_i,
+    output logic                           irq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned DataW = NNQ_APB_DW;
+  localparam int unsigned AddrW = NNQ_APB_AW;
+  localparam int unsigned StrbW = NNQ_APB_DW / 8;
+  localparam int unsigned P = CFG.SYMS_PER_CLK;
+  localparam int unsigned G = CFG.GRAD_SYMS;
+
+  typedef logic [DataW-1:0] word_t;
+  typedef logic [AddrW-1:0] addr_t;
+
+  typedef enum int unsigned {
+    REG_ID,
+    REG_BUILD,
+    REG_CMD,
+    REG_STATUS,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_IRQ_RAW,
+    REG_CTRL,
+    REG_INGEST,
+    REG_AGC_TARGET,
+    REG_SKEW_XI,
+    REG_SKEW_XQ,
+    REG_SKEW_YI,
+    REG_SKEW_YQ,
+    REG_STEP,
+    REG_R2_QPSK,
+    REG_R2_16QAM,
+    REG_RDE_R1,
+    REG_RDE_R2,
+    REG_RDE_R3,
+    REG_RDE_TH12,
+    REG_RDE_TH23,
+    REG_GRAD_POS0,
+    REG_GRAD_POS1,
+    REG_CR,
+    REG_SNAP_PHASE,
+    REG_LOAD_PHASE,
+    REG_COUNT
+  } reg_e;
+
+  localparam int unsigned NumRegs = REG_COUNT;
+
+  typedef enum logic [1:0] {
+    ACC_RO,
+    ACC_RW,
+    ACC_WO,
+    ACC_W1C
+  } access_e;
+
+  typedef struct packed {
+    addr_t offset;
+    access_e access;
+    word_t fields;
+    word_t reset;
+  } reg_desc_t;
+
+  // GRAD_POS reset spreads the gradient symbols evenly over the beat
+  localparam int unsigned PosPerWord = DataW / 8;
+
+  function automatic word_t grad_pos_reset(int unsigned word);
+    word_t value;
+    value = '0;
+    for (int unsigned slot = 0; slot < PosPerWord; slot++) begin
+      if (word * PosPerWord + slot < G) begin
+        value[8*slot+:NNQ_POS_W] = NNQ_POS_W'((word * PosPerWord + slot) * (P / G));
+      end
+    end
+    return value;
+  endfunction
+
+  localparam word_t GradPos0Reset = grad_pos_reset(0);
+  localparam word_t GradPos1Reset = grad_pos_reset(1);
+
+  // verilog_format: off
+  localparam reg_desc_t RegMap[NumRegs] = '{
+    //               offset   access   fields         reset
+    REG_ID:         '{12'h000, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
+    REG_BUILD:      '{12'h004, ACC_RO,  32'h00F3_FFFF, 32'h0000_0000},
+    REG_CMD:        '{12'h008, ACC_WO,  32'h0000_0007, 32'h0000_0000},
+    REG_STATUS:     '{12'h00C, ACC_RO,  32'h0000_0073, 32'h0000_0000},
+    REG_IRQ_STATUS: '{12'h010, ACC_W1C, 32'h0000_00FF, 32'h0000_0000},
+    REG_IRQ_ENABLE: '{12'h014, ACC_RW,  32'h0000_00FF, 32'h0000_0000},
+    REG_IRQ_RAW:    '{12'h018, ACC_RO,  32'h0000_00FF, 32'h0000_0000},
+    REG_CTRL:       '{12'h040, ACC_RW,  32'h0000_007F, 32'h0000_0070},
+    REG_INGEST:     '{12'h044, ACC_RW,  32'h0FFF_1F1F, 32'h0100_0C0A},
+    REG_AGC_TARGET: '{12'h048, ACC_RW,  32'h0000_FFFF, 32'h0000_0400},
+    REG_SKEW_XI:    '{12'h050, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
+    REG_SKEW_XQ:    '{12'h054, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
+    REG_SKEW_YI:    '{12'h058, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
+    REG_SKEW_YQ:    '{12'h05C, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
+    REG_STEP:       '{12'h060, ACC_RW,  32'h001F_1F1F, 32'h0010_0B08},
+    REG_R2_QPSK:    '{12'h064, ACC_RW,  32'h000F_FFFF, 32'h0000_2000},
+    REG_R2_16QAM:   '{12'h068, ACC_RW,  32'h000F_FFFF, 32'h0000_2A3D},
+    REG_RDE_R1:     '{12'h06C, ACC_RW,  32'h000F_FFFF, 32'h0000_0666},
+    REG_RDE_R2:     '{12'h070, ACC_RW,  32'h000F_FFFF, 32'h0000_2000},
+    REG_RDE_R3:     '{12'h074, ACC_RW,  32'h000F_FFFF, 32'h0000_399A},
+    REG_RDE_TH12:   '{12'h078, ACC_RW,  32'h000F_FFFF, 32'h0000_1333},
+    REG_RDE_TH23:   '{12'h07C, ACC_RW,  32'h000F_FFFF, 32'h0000_2CCD},
+    REG_GRAD_POS0:  '{12'h080, ACC_RW,  32'h3F3F_3F3F, GradPos0Reset},
+    REG_GRAD_POS1:  '{12'h084, ACC_RW,  32'h3F3F_3F3F, GradPos1Reset},
+    REG_CR:         '{12'h088, ACC_RW,  32'h0000_000F, 32'h0000_0004},
+    REG_SNAP_PHASE: '{12'h500, ACC_RO,  32'h0000_0001, 32'h0000_0000},
+    REG_LOAD_PHASE: '{12'h900, ACC_RW,  32'h0000_0001, 32'h0000_0000}
+  };
+  // verilog_format: on
+
+  // Tap windows: 64 words per filter, words 15 and up unmapped
+  // verilog_format: off
+  localparam int unsigned        TapIdxW       = 4;
+  localparam int unsigned        FilterIdxW    = 2;
+  localparam int unsigned        WindowLsb     = 2 + TapIdxW + FilterIdxW;
+  localparam int unsigned        WindowW       = AddrW - WindowLsb;
+  localparam logic [WindowW-1:0] SnapTapWindow = 4'h4;
+  localparam logic [WindowW-1:0] LoadTapWindow = 4'h8;
+  localparam int unsigned        TapHalfW      = DataW / 2;
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Field positions
+  // ---------------------------------------------------------------------------
+
+  // verilog_format: off
+  localparam int unsigned CmdCommitBit     = 0;
+  localparam int unsigned CmdSnapshotBit   = 1;
+  localparam int unsigned CmdTapLoadBit    = 2;
+
+  localparam int unsigned StatusPendingBit = 0;
+  localparam int unsigned StatusLockBit    = 1;
+  localparam int unsigned StatusSupLsb     = 4;
+
+  localparam int unsigned CtrlFmtBit       = 0;
+  localparam int unsigned CtrlFreezeBit    = 1;
+  localparam int unsigned CtrlCrBypassBit  = 2;
+  localparam int unsigned CtrlLeakEnBit    = 3;
+  localparam int unsigned CtrlDcEnBit      = 4;
+  localparam int unsigned CtrlAgcEnBit     = 5;
+  localparam int unsigned CtrlFreqEnBit    = 6;
+
+  localparam int unsigned DcShiftLsb       = 0;
+  localparam int unsigned AgcShiftLsb      = 8;
+  localparam int unsigned AgcGainLsb       = 16;
+  localparam int unsigned StepAcqLsb       = 0;
+  localparam int unsigned StepTrkLsb       = 8;
+  localparam int unsigned LeakShiftLsb     = 16;
+  localparam int unsigned AgcTargetW       = 16;
+  localparam int unsigned FreqShiftW       = 4;
+  localparam int unsigned GradPosStride    = 8;
+
+  localparam int unsigned BuildPLsb        = 0;
+  localparam int unsigned BuildGLsb        = 8;
+  localparam int unsigned BuildBLsb        = 12;
+  localparam int unsigned Build16QamBit    = 16;
+  localparam int unsigned BuildPrbsBit     = 17;
+  localparam int unsigned BuildTapsLsb     = 20;
+
+  localparam word_t BuildWord = (word_t'(P)            << BuildPLsb)
+                              | (word_t'(G)            << BuildGLsb)
+                              | (word_t'(CFG.SUBBLOCK) << BuildBLsb)
+                              | (word_t'(CFG.EN_16QAM) << Build16QamBit)
+                              | (word_t'(CFG.EN_PRBS)  << BuildPrbsBit)
+                              | (word_t'(CFG.NUM_TAPS) << BuildTapsLsb);
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Configuration words to the run-time set
+  // ---------------------------------------------------------------------------
+
+  typedef word_t word_array_t[NumRegs];
+
+  function automatic nnq_rcfg_t cfg_from_words(word_array_t words);
+    nnq_rcfg_t cfg;
+    cfg                   = '0;
+    cfg.fmt               = nnq_fmt_e'(words[REG_CTRL][CtrlFmtBit]);
+    cfg.freeze            = words[REG_CTRL][CtrlFreezeBit];
+    cfg.cr_bypass         = words[REG_CTRL][CtrlCrBypassBit];
+    cfg.leak_en           = words[REG_CTRL][CtrlLeakEnBit];
+    cfg.dc_en             = words[REG_CTRL][CtrlDcEnBit];
+    cfg.agc_en            = words[REG_CTRL][CtrlAgcEnBit];
+    cfg.freq_en           = words[REG_CTRL][CtrlFreqEnBit];
+    cfg.dc_shift          = words[REG_INGEST][DcShiftLsb+:NNQ_SHIFT_W];
+    cfg.agc_shift         = words[REG_INGEST][AgcShiftLsb+:NNQ_SHIFT_W];
+    cfg.agc_gain          = words[REG_INGEST][AgcGainLsb+:NNQ_GAIN_W];
+    cfg.agc_target        = words[REG_AGC_TARGET][AgcTargetW-1:0];
+    cfg.skew[NNQ_LANE_XI] = words[REG_SKEW_XI][NNQ_SKEW_W-1:0];
+    cfg.skew[NNQ_LANE_XQ] = words[REG_SKEW_XQ][NNQ_SKEW_W-1:0];
+    cfg.skew[NNQ_LANE_YI] = words[REG_SKEW_YI][NNQ_SKEW_W-1:0];
+    cfg.skew[NNQ_LANE_YQ] = words[REG_SKEW_YQ][NNQ_SKEW_W-1:0];
+    cfg.step_acq          = words[REG_STEP][StepAcqLsb+:NNQ_SHIFT_W];
+    cfg.step_trk          = words[REG_STEP][StepTrkLsb+:NNQ_SHIFT_W];
+    cfg.leak_shift        = words[REG_STEP][LeakShiftLsb+:NNQ_SHIFT_W];
+    cfg.r2_qpsk           = words[REG_R2_QPSK][NNQ_R2_W-1:0];
+    cfg.r2_16qam          = words[REG_R2_16QAM][NNQ_R2_W-1:0];
+    cfg.rde_r1            = words[REG_RDE_R1][NNQ_R2_W-1:0];
+    cfg.rde_r2            = words[REG_RDE_R2][NNQ_R2_W-1:0];
+    cfg.rde_r3            = words[REG_RDE_R3][NNQ_R2_W-1:0];
+    cfg.rde_th12          = words[REG_RDE_TH12][NNQ_R2_W-1:0];
+    cfg.rde_th23          = words[REG_RDE_TH23][NNQ_R2_W-1:0];
+    for (int unsigned slot = 0; slot < PosPerWord; slot++) begin
+      cfg.grad_pos[slot] = words[REG_GRAD_POS0][GradPosStride*slot+:NNQ_POS_W];
+      cfg.grad_pos[PosPerWord+slot] = words[REG_GRAD_POS1][GradPosStride*slot+:NNQ_POS_W];
+    end
+    cfg.freq_shift = words[REG_CR][FreqShiftW-1:0];
+    return cfg;
+  endfunction
+
+  function automatic word_array_t reset_words();
+    word_array_t words;
+    for (int unsigned r = 0; r < NumRegs; r++) begin
+      words[r] = RegMap[r].reset & RegMap[r].fields;
+    end
+    return words;
+  endfunction
+
+  localparam nnq_rcfg_t RcfgReset = cfg_from_words(reset_words());
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [NumRegs-1:0]    hit;
+    logic                  snap_tap;
+    logic                  load_tap;
+    logic [FilterIdxW-1:0] filter;
+    logic [TapIdxW-1:0]    tap;
+    logic                  error;
+  } decode_t;
+
+  decode_t decode;
+
+  logic tap_word_ok;
+
+  assign tap_word_ok = apb_i.paddr[1:0] == 2'b00 && 32'(apb_i.paddr[2+:TapIdxW]) < NNQ_NUM_TAPS;
+
+  always_comb begin
+    decode          = '0;
+    decode.filter   = apb_i.paddr[2+TapIdxW+:FilterIdxW];
+    decode.tap      = apb_i.paddr[2+:TapIdxW];
+    decode.snap_tap = tap_word_ok && apb_i.paddr[AddrW-1:WindowLsb] == SnapTapWindow;
+    decode.load_tap = tap_word_ok && apb_i.paddr[AddrW-1:WindowLsb] == LoadTapWindow;
+    for (int unsigned r = 0; r < NumRegs; r++) begin
+      decode.hit[r] = apb_i.paddr == RegMap[r].offset;
+    end
+
+    // A build without 16QAM refuses the whole CTRL write that sets FMT
+    decode.error = !(|decode.hit || decode.snap_tap || decode.load_tap)
+        || (!CFG.EN_16QAM && apb_i.pwrite && decode.hit[REG_CTRL]
+            && apb_i.pstrb[CtrlFmtBit/8] && apb_i.pwdata[CtrlFmtBit]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access phase
+  // ---------------------------------------------------------------------------
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Snapshot hits matter for reads only, and writes to them are ignored
+  decode_t decode_q;
+  // verilator lint_on UNUSEDSIGNAL
+  word_t   rdata_q;
+  logic    access_phase;
+  logic    complete;
+  logic    write_ok;
+  word_t   byte_mask;
+  word_t   write_data;
+
+  // Every flop that a write reaches is held in reset while pready is low
+  assign access_phase = apb_i.psel && apb_i.penable;
+  assign complete     = access_phase && rst_n;
+  assign write_ok     = access_phase && apb_i.pwrite && !decode_q.error;
+  assign write_data   = apb_i.pwdata;
+
+  always_comb begin
+    for (int unsigned b = 0; b < StrbW; b++) begin
+      byte_mask[8*b+:8] = {8{apb_i.pstrb[b]}};
+    end
+  end
+
+  assign apb_o.pready  = rst_n;
+  assign apb_o.pslverr = complete && decode_q.error;
+  assign apb_o.prdata  = (complete && !apb_i.pwrite) ? rdata_q : '0;
+
+  // ---------------------------------------------------------------------------
+  // Read-write storage
+  // ---------------------------------------------------------------------------
+
+  word_t words_q[NumRegs];
+
+  for (genvar r = 0; r < NumRegs; r++) begin : g_word
+    if (RegMap[r].access == ACC_RW) begin : g_rw
+      localparam word_t Fields = RegMap[r].fields;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          words_q[r] <= RegMap[r].reset & Fields;
+        end else if (write_ok && decode_q.hit[r]) begin
+          words_q[r] <= (words_q[r] & ~(byte_mask & Fields)) | (write_data & byte_mask & Fields);
+        end
+      end
+    end else begin : g_none
+      assign words_q[r] = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+
+  logic      [DataW-1:0] cmd_bits;
+  logic                  commit;
+  logic                  activate;
+  logic                  pending_q;
+  logic                  activated_q;
+  logic                  snap_req_q;
+  logic                  load_req_q;
+  nnq_rcfg_t             shadow_cfg;
+  nnq_rcfg_t             staging_q;
+  nnq_rcfg_t             active_q;
+
+  assign cmd_bits   = (write_ok && decode_q.hit[REG_CMD]) ? (write_data & byte_mask) : '0;
+  assign commit     = cmd_bits[CmdCommitBit];
+  assign activate   = pending_q && adc_valid_i;
+  assign shadow_cfg = cfg_from_words(words_q);
+
+  // Staging takes the shadows at the commit, the active set takes staging on a valid beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staging_q   <= RcfgReset;
+      active_q    <= RcfgReset;
+      pending_q   <= 1'b0;
+      activated_q <= 1'b0;
+    end else begin
+      if (commit) begin
+        staging_q <= shadow_cfg;
+      end
+      if (activate) begin
+        active_q <= staging_q;
+      end
+      pending_q   <= commit || (pending_q && !adc_valid_i);
+      activated_q <= activate;
+    end
+  end
+
+  assign rcfg_o          = active_q;
+  assign cfg_activated_o = activated_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_req_q <= 1'b0;
+      load_req_q <= 1'b0;
+    end else begin
+      snap_req_q <= cmd_bits[CmdSnapshotBit];
+      load_req_q <= cmd_bits[CmdTapLoadBit];
+    end
+  end
+
+  assign snap_req_o = snap_req_q;
+  assign load_req_o = load_req_q;
+
+  // ---------------------------------------------------------------------------
+  // Tap snapshot and load buffer
+  // ---------------------------------------------------------------------------
+
+  nnq_tap_bank_t snap_taps_q;
+  logic          snap_phase_q;
+  nnq_tap_bank_t load_taps_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_taps_q  <= '0;
+      snap_phase_q <= 1'b0;
+    end else if (snap_req_q) begin
+      snap_taps_q  <= tap_bank_i.taps;
+      snap_phase_q <= tap_bank_i.phase;
+    end
+  end
+
+  typedef logic [NNQ_TAP_W-1:0] tap_part_t;
+
+  function automatic tap_part_t merge_part(tap_part_t current, tap_part_t data, tap_part_t mask);
+    return (current & ~mask) | (data & mask);
+  endfunction
+
+  // Each tap component is split over two byte lanes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_taps_q <= '0;
+    end else if (write_ok && decode_q.load_tap) begin
+      for (int unsigned f = 0; f < NNQ_FILTERS; f++) begin
+        for (int unsigned k = 0; k < NNQ_NUM_TAPS; k++) begin
+          if (decode_q.filter == FilterIdxW'(f) && decode_q.tap == TapIdxW'(k)) begin
+            load_taps_q[f][k].re <= merge_part(
+                load_taps_q[f][k].re, write_data[0+:NNQ_TAP_W], byte_mask[0+:NNQ_TAP_W]
+            );
+            load_taps_q[f][k].im <= merge_part(
+                load_taps_q[f][k].im,
+                write_data[TapHalfW+:NNQ_TAP_W],
+                byte_mask[TapHalfW+:NNQ_TAP_W]
+            );
+          end
+        end
+      end
+    end
+  end
+
+  assign load_set_o.taps  = load_taps_q;
+  assign load_set_o.phase = words_q[REG_LOAD_PHASE][0];
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+
+  logic [NNQ_EVT_W-1:0] irq_raw_q;
+  logic [NNQ_EVT_W-1:0] irq_enable;
+  logic [NNQ_EVT_W-1:0] irq_status;
+  logic [NNQ_EVT_W-1:0] irq_clear;
+
+  assign irq_enable = words_q[REG_IRQ_ENABLE][NNQ_EVT_W-1:0];
+  assign irq_status = irq_raw_q & irq_enable;
+  assign irq_clear  = (write_ok && decode_q.hit[REG_IRQ_STATUS])
+      ? (write_data[NNQ_EVT_W-1:0] & byte_mask[NNQ_EVT_W-1:0]) : '0;
+
+  // An event in the clock of its clear keeps the bit set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_raw_q <= '0;
+    end else begin
+      irq_raw_q <= (irq_raw_q & ~irq_clear) | events_i;
+    end
+  end
+
+  assign irq_o = |irq_status;
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+
+  word_t reg_value [NumRegs];
+  word_t read_data;
+
+  function automatic word_t tap_word(nnq_tap_t tap);
+    return {
+      {(TapHalfW - NNQ_TAP_W) {tap.im[NNQ_TAP_W-1]}},
+      tap.im,
+      {(TapHalfW - NNQ_TAP_W) {tap.re[NNQ_TAP_W-1]}},
+      tap.re
+    };
+  endfunction
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumRegs; r++) begin
+      reg_value[r] = words_q[r];
+    end
+    reg_value[REG_ID]                                           = NNQ_BLOCK_ID;
+    reg_value[REG_BUILD]                                        = BuildWord;
+    reg_value[REG_STATUS]                                       = '0;
+    reg_value[REG_STATUS][StatusPendingBit]                     = pending_q;
+    reg_value[REG_STATUS][StatusLockBit]                        = lock_i;
+    reg_value[REG_STATUS][StatusSupLsb+:$bits(nnq_sup_state_e)] = sup_state_i;
+    reg_value[REG_IRQ_STATUS]                                   = word_t'(irq_status);
+    reg_value[REG_IRQ_RAW]                                      = word_t'(irq_raw_q);
+    reg_value[REG_SNAP_PHASE]                                   = word_t'(snap_phase_q);
+  end
+
+  always_comb begin
+    read_data = '0;
+    for (int unsigned r = 0; r < NumRegs; r++) begin
+      read_data |= decode.hit[r] ? reg_value[r] : '0;
+    end
+    for (int unsigned f = 0; f < NNQ_FILTERS; f++) begin
+      for (int unsigned k = 0; k < NNQ_NUM_TAPS; k++) begin
+        if (decode.filter == FilterIdxW'(f) && decode.tap == TapIdxW'(k)) begin
+          read_data |= decode.snap_tap ? tap_word(snap_taps_q[f][k]) : '0;
+          read_data |= decode.load_tap ? tap_word(load_taps_q[f][k]) : '0;
+        end
+      end
+    end
+  end
+
+  // The decode and read data are registered in every selected cycle and have
+  // no reset, so an access phase in the first cycle after reset still sees the
+  // decode of a setup phase that was presented while the block was in reset.
+  always_ff @(posedge clk) begin
+    if (apb_i.psel) begin
+      decode_q <= decode;
+      rdata_q  <= read_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (G <= NNQ_GRAD_MAX && G > 0 && P % G == 0)
+    else $fatal(1, "GRAD_SYMS %0d does not fit SYMS_PER_CLK %0d", G, P);
+  end
+
+  // Antecedents that look back also test the sampled reset, because disable
+  // iff sees the current reset, which is already released at the release edge.
+
+  // verilog_format: off
+  a_no_transfer_in_reset : assert property (
+    @(posedge clk) !rst_n |-> !apb_o.pready && !apb_o.pslverr
+  );
+
+  a_ready_out_of_reset : assert property (
+    @(posedge clk) rst_n |-> apb_o.pready
+  );
+
+  a_error_in_access : assert property (
+    @(posedge clk) apb_o.pslverr |-> apb_i.psel && apb_i.penable
+  );
+
+  a_decode_onehot : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    apb_i.psel |-> $onehot0({decode.hit, decode.snap_tap, decode.load_tap})
+  );
+
+  a_setup_then_access : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    apb_i.psel && !apb_i.penable
+    |=> apb_i.psel && apb_i.penable && $stable(apb_i.paddr) && $stable(apb_i.pwrite)
+  );
+
+  a_pending_clears_on_activation : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && $fell(pending_q) |-> $past(adc_valid_i && !commit)
+  );
+
+  a_pending_sets_on_commit : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && $rose(pending_q) |-> $past(commit)
+  );
+
+  a_activation_source : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && cfg_activated_o |-> $past(pending_q && adc_valid_i)
+  );
+
+  a_active_changes_on_activation : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && !cfg_activated_o |-> rcfg_o == $past(rcfg_o)
+  );
+
+  a_snapshot_after_command : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && snap_req_o |-> $past(write_ok && decode_q.hit[REG_CMD])
+  );
+
+  a_load_after_command : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && load_req_o |-> $past(write_ok && decode_q.hit[REG_CMD])
+  );
+
+  a_event_sets_raw : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    events_i != '0 |=> (irq_raw_q & $past(events_i)) == $past(events_i)
+  );
+
+  a_irq_level : assert property (
+    @(posedge clk) irq_o == |(irq_raw_q & irq_enable)
+  );
+
+  a_irq_low_in_reset : assert property (
+    @(posedge clk) !rst_n |-> !irq_o
+  );
+
+  if (!CFG.EN_16QAM) begin : g_no_16qam
+    a_no_fmt_without_16qam : assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !words_q[REG_CTRL][CtrlFmtBit] && rcfg_o.fmt == NNQ_FMT_QPSK
+    );
+  end
+  // verilog_format: on
+`endif
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/regs/nnq_regs.sv
