@@ -453,8 +453,10 @@ The APB4 slave has no wait states: once out of reset ``pready_o`` is high in
 every access phase. Addresses are byte addresses and must be word aligned.
 An access to an address that is not in the map completes with ``pslverr_o``
 high, read data 0 and no effect. A write to a read-only register is ignored
-without error. ``pstrb_i`` masks the bytes of a write to a read-write
-register and is ignored for CMD and IRQ_STATUS. Read data is given for fields as listed and 0 elsewhere.
+without error. ``pstrb_i`` masks the bytes of every write, to CMD and
+IRQ_STATUS as well. Read data and ``pslverr_o`` are taken in the setup
+phase, so a read returns the register as it was in the cycle before the
+access phase. Read data is given for fields as listed and 0 elsewhere.
 
 7.2 Map
 -------
@@ -472,6 +474,8 @@ write-only (reads 0), W1C read with write-one-to-clear.
                                    [17] EN_PRBS, [23:20] taps per filter (15)
    0x008       CMD           WO    [0] COMMIT, [1] SNAPSHOT, [2] TAP_LOAD
    0x00C       STATUS        RO    [0] COMMIT_PENDING, [1] LOCK, [6:4] supervisor state
+                                   (0 ACQUIRE, 1 TRACK, 2 REBUILD, 3 RECENTER,
+                                   4 RESTART)
    0x010       IRQ_STATUS    W1C   [7:0] event status, masked by IRQ_ENABLE
    0x014       IRQ_ENABLE    RW    [7:0] enables
    0x018       IRQ_RAW       RO    [7:0] event status before the mask
@@ -532,6 +536,8 @@ CR              4
 IRQ_ENABLE      0
 LOAD_TAP        0
 LOAD_PHASE      0
+SNAP_TAP        0
+SNAP_PHASE      0
 ==============  ===============================  ===================================
 
 7.4 Shadowed configuration

@@ -62,7 +62,7 @@ module nnq_top
 
   typedef struct packed {
     logic                                        valid;
-    nnq_soft_t [NNQ_POLS-1:0][P-1:0]             soft;
+    nnq_soft_t [NNQ_POLS-1:0][P-1:0]             symbols;
     logic [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0]  bits;
   } out_beat_t;
 
@@ -109,10 +109,10 @@ module nnq_top
   assign out_valid_o = out_beat.valid;
 
   for (genvar n = 0; n < P; n++) begin : g_out
-    assign out_x_soft_i_o[n] = out_beat.soft[NNQ_POL_X][n].re;
-    assign out_x_soft_q_o[n] = out_beat.soft[NNQ_POL_X][n].im;
-    assign out_y_soft_i_o[n] = out_beat.soft[NNQ_POL_Y][n].re;
-    assign out_y_soft_q_o[n] = out_beat.soft[NNQ_POL_Y][n].im;
+    assign out_x_soft_i_o[n] = out_beat.symbols[NNQ_POL_X][n].re;
+    assign out_x_soft_q_o[n] = out_beat.symbols[NNQ_POL_X][n].im;
+    assign out_y_soft_i_o[n] = out_beat.symbols[NNQ_POL_Y][n].re;
+    assign out_y_soft_q_o[n] = out_beat.symbols[NNQ_POL_Y][n].im;
     assign out_x_bits_o[n]   = out_beat.bits[NNQ_POL_X][n];
     assign out_y_bits_o[n]   = out_beat.bits[NNQ_POL_Y][n];
   end

@@ -365,6 +365,7 @@ class NnqModel:
         self._staging = dict(self._shadow)
         self._cfg = Config(self._shadow)
         self._pending = False
+        self._status_setup = 0
         self._commit_ops = []
         self._irq_raw = 0
         self._irq_enable = 0
@@ -484,7 +485,8 @@ class NnqModel:
                      | (int(self.en_prbs) << 17) | (NUM_TAPS << 20))
             return value, False
         if reg == REG_STATUS:
-            return int(self._pending), False
+            # read data is taken in the setup phase, one cycle before this access
+            return int(self._status_setup), False
         if reg == REG_IRQ_STATUS:
             return self._irq_raw & self._irq_enable, False
         if reg == REG_IRQ_ENABLE:
@@ -522,12 +524,12 @@ class NnqModel:
 
         # commands act inside the step of this cycle
         if reg == REG_CMD:
-            if data & 7:
-                self._commit_ops.append((data & 7, dict(self._shadow)))
+            if data & mask & 7:
+                self._commit_ops.append((data & mask & 7, dict(self._shadow)))
             return False
 
         if reg == REG_IRQ_STATUS:
-            self._irq_raw &= ~data & 0xFF
+            self._irq_raw &= ~(data & mask) & 0xFF
             return False
         if reg == REG_IRQ_ENABLE:
             self._irq_enable = ((self._irq_enable & ~mask) | (data & mask)) & 0xFF
@@ -552,6 +554,7 @@ class NnqModel:
 
     def step(self, valid, xi=None, xq=None, yi=None, yq=None):
         t = self.cycle
+        self._status_setup = int(self._pending)
         ops = self._commit_ops
         self._commit_ops = []
 

@@ -249,6 +249,8 @@ def test_commit_pending_and_activation():
     assert not model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
     assert model.apb_read(nm.REG_STATUS) == (0, False)
     idle(model)
+    assert model.apb_read(nm.REG_STATUS) == (0, False)
+    idle(model)
     for _ in range(20):
         assert read(model, nm.REG_STATUS) == (1, False)
     assert model.config.freeze == 0
@@ -256,13 +258,17 @@ def test_commit_pending_and_activation():
     # the activating beat sees the old set, the next cycle the new one
     assert model.apb_read(nm.REG_STATUS) == (1, False)
     model.step(True, *random_lanes(rng, 8))
-    assert model.apb_read(nm.REG_STATUS) == (0, False)
+    # a read samples STATUS in its setup phase, the activation cycle
+    assert model.apb_read(nm.REG_STATUS) == (1, False)
     assert model.config.freeze == 1 and model.config.cr_bypass == 1
+    model.step(False)
+    assert model.apb_read(nm.REG_STATUS) == (0, False)
 
     # a beat in the commit's own cycle does not activate it
     write(model, nm.REG_CTRL, 0x70)
     model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
     model.step(True, *random_lanes(rng, 8))
+    model.step(False)
     assert model.apb_read(nm.REG_STATUS) == (1, False)
     assert model.config.freeze == 1
 
