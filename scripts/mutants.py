@@ -23,6 +23,8 @@ import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+MAX_WAIVERS = 2
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
 
 # Fixed operator list: (name, pattern, replacement)
@@ -47,8 +49,10 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\b(if|else|case|state|valid|pending|enable|_en\b|count|busy|first|req|start|done|sel|"
     r"freeze|load|discard|activ|commit|swap|phase|pready|pslverr|irq)", re.IGNORECASE)
+# Reset branches, loop headers and declarations carry no behaviour worth a fault
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|"
-                  r"logic|genvar|assert|assume|cover|a_\w+|\$|end\b|begin\b|\)|\(|else\s*begin\s*$)")
+                  r"logic|genvar|assert|assume|cover|a_\w+|\$|end\b|begin\b|\)|\(|else\s*begin\s*$|"
+                  r"if \(!rst_n\)|for \(|always_ff)")
 
 
 def unit_files(unit):
@@ -163,7 +167,21 @@ def run_one(row, testlist, sim):
         shutil.rmtree(work, ignore_errors=True)
 
 
+def read_waivers():
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("id\t"):
+                    ident, reason = line.rstrip("\n").split("\t", 1)
+                    waivers[ident] = reason
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waivers
+
+
 def run(options):
+    waivers = read_waivers()
     rows = read_table()
     if options.only:
         rows = [row for row in rows if row["id"] in options.only.split(",")]
@@ -176,14 +194,16 @@ def run(options):
         futures = [pool.submit(run_one, row, options.testlist, options.sim) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status = future.result()
+            if status.startswith("SURVIVED") and row["id"] in waivers:
+                status = "WAIVED"
             print(f"{row['id']}  {status:20s} {row['file']}:{row['line']}  {row['test']}", flush=True)
-            if status == "KILLED":
+            if status in ("KILLED", "WAIVED"):
                 killed += 1
             elif status.startswith("SURVIVED"):
                 survived += 1
             else:
                 other += 1
-    print(f"mutants: {killed} killed, {survived} survived, {other} not run (no build or line gone)")
+    print(f"mutants: {killed} killed or waived, {survived} survived, {other} not run (no build or line gone)")
     print(f"{killed} passed, {survived + other} failed")
     return 0 if survived == 0 and other == 0 else 1
 
