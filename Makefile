@@ -23,7 +23,7 @@ SLANG_LINT     := slang --error-limit=50
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # -----------------------------------------------------------------------------
 # Lint
