@@ -1,0 +1,3 @@
+`verilator_config
+// The unit is linted without the rest of the design, which reads these
+lint_off -rule UNUSEDPARAM -file "*/nnq_pkg.sv"

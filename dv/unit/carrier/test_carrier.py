@@ -1,0 +1,301 @@
+# =============================================================================
+# test_carrier.py : carrier recovery unit tests against the reference model
+# =============================================================================
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from carrier_ref import LATENCY, Y_W, SOFT_W, CarrierRef
+
+POLS = 2
+CLOCK_NS = 2
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+
+
+class Stimulus:
+    """Per-cycle inputs of one segment, indexed by input cycle."""
+
+    def __init__(self, syms, n_cycles, rng):
+        self.p = syms
+        self.n = n_cycles
+        self.valid = np.ones(n_cycles, dtype=bool)
+        self.yr = np.zeros((n_cycles, POLS, syms), dtype=np.int64)
+        self.yi = np.zeros((n_cycles, POLS, syms), dtype=np.int64)
+        self.freq_en = np.ones(n_cycles, dtype=bool)
+        self.freq_shift = np.full(n_cycles, 4, dtype=np.int64)
+        self.bypass = np.zeros(n_cycles, dtype=bool)
+        self.tag_rest = rng.integers(0, 1 << 53, size=n_cycles, dtype=np.int64)
+
+    def random_symbols(self, rng):
+        half = 1 << (Y_W - 1)
+        self.yr = rng.integers(-half, half, size=self.yr.shape, dtype=np.int64)
+        self.yi = rng.integers(-half, half, size=self.yi.shape, dtype=np.int64)
+
+    def qpsk(self, rng, amplitude, freq_turns, phase_noise_rad, noise_rms, start_phase=0.3):
+        """QPSK on both polarizations with a carrier frequency offset and
+        Wiener phase noise. Symbols advance only on valid beats."""
+        count = int(self.valid.sum()) * self.p
+        data = rng.integers(0, 4, size=(POLS, count))
+        points = np.exp(1j * (np.pi / 4 + np.pi / 2 * data))
+        steps = 2 * np.pi * freq_turns + phase_noise_rad * rng.standard_normal(count)
+        phase = start_phase + np.cumsum(steps)
+        sig = amplitude * np.sqrt(2) * points * np.exp(1j * phase)[None, :]
+        sig += noise_rms * (rng.standard_normal(sig.shape) + 1j * rng.standard_normal(sig.shape))
+        half = 1 << (Y_W - 1)
+        re = np.clip(np.round(sig.real), -half, half - 1).astype(np.int64)
+        im = np.clip(np.round(sig.imag), -half, half - 1).astype(np.int64)
+        beats = np.flatnonzero(self.valid)
+        for k, c in enumerate(beats):
+            self.yr[c] = re[:, k * self.p : (k + 1) * self.p]
+            self.yi[c] = im[:, k * self.p : (k + 1) * self.p]
+
+    def random_runs(self, rng, values, min_len, max_len, weights=None):
+        """A sequence that changes value at random run boundaries."""
+        out = np.empty(self.n, dtype=np.int64)
+        c = 0
+        while c < self.n:
+            length = int(rng.integers(min_len, max_len + 1))
+            out[c : c + length] = rng.choice(values, p=weights)
+            c += length
+        return out
+
+    def tag(self, c, tag_w):
+        return (int(self.valid[c]) << (tag_w - 1)) | (int(self.tag_rest[c]) & ((1 << (tag_w - 1)) - 1))
+
+
+def pack_beat(yr, yi, syms):
+    mask = (1 << Y_W) - 1
+    value = 0
+    for pol in range(POLS):
+        for n in range(syms):
+            word = ((int(yr[pol, n]) & mask) << Y_W) | (int(yi[pol, n]) & mask)
+            value |= word << ((pol * syms + n) * 2 * Y_W)
+    return value
+
+
+def unpack_soft(value, syms):
+    mask = (1 << SOFT_W) - 1
+    half = 1 << (SOFT_W - 1)
+    out_r = np.zeros((POLS, syms), dtype=np.int64)
+    out_i = np.zeros((POLS, syms), dtype=np.int64)
+    for pol in range(POLS):
+        for n in range(syms):
+            word = value >> ((pol * syms + n) * 2 * SOFT_W)
+            re = (word >> SOFT_W) & mask
+            im = word & mask
+            out_r[pol, n] = re - 2 * half if re >= half else re
+            out_i[pol, n] = im - 2 * half if im >= half else im
+    return out_r, out_i
+
+
+# -----------------------------------------------------------------------------
+# Driver and checker
+# -----------------------------------------------------------------------------
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.p = int(dut.SYMS_PER_CLK.value)
+        self.b = int(dut.SUBBLOCK.value)
+        self.tag_w = len(dut.tag_i)
+        assert len(dut.y_i) == POLS * self.p * 2 * Y_W
+        self.errors = []
+
+    def idle_inputs(self):
+        self.dut.y_i.value = 0
+        self.dut.tag_i.value = 0
+        self.dut.freq_en_i.value = 0
+        self.dut.freq_shift_i.value = 0
+        self.dut.cr_bypass_i.value = 0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
+        self.dut.rst_n.value = 0
+        self.idle_inputs()
+        await self.hold_reset(4)
+
+    async def hold_reset(self, cycles):
+        """Asserts reset for about the given number of clocks. The next
+        segment releases it at the falling edge that starts its cycle 0."""
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        self.idle_inputs()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+            self.check_tag(0, "reset")
+
+    def check_tag(self, expected, where):
+        got = self.dut.tag_o.value
+        if not got.is_resolvable or got.to_unsigned() != expected:
+            self.errors.append(f"{where}: tag_o {got} expected {expected:#x}")
+
+    async def run_segment(self, stim, drain=LATENCY, name="segment"):
+        """Drives one segment from reset release and checks every output
+        cycle up to n + drain against the model."""
+        ref = CarrierRef(self.p, self.b)
+        exp_r, exp_i = ref.run(stim.valid, stim.yr, stim.yi, stim.freq_en, stim.freq_shift, stim.bypass)
+        checked = 0
+        for k in range(stim.n + drain):
+            # Cycle k starts here: read its outputs, then drive its inputs
+            await FallingEdge(self.dut.clk)
+            if k == 0:
+                self.dut.rst_n.value = 1
+            src = k - LATENCY
+            self.check_tag(stim.tag(src, self.tag_w) if src >= 0 else 0, f"{name} cycle {k}")
+            if src >= 0 and stim.valid[src]:
+                got = self.dut.soft_o.value
+                if not got.is_resolvable:
+                    self.errors.append(f"{name} beat {src}: soft_o unresolved")
+                else:
+                    got_r, got_i = unpack_soft(got.to_unsigned(), self.p)
+                    if not (np.array_equal(got_r, exp_r[src]) and np.array_equal(got_i, exp_i[src])):
+                        bad = np.argwhere((got_r != exp_r[src]) | (got_i != exp_i[src]))
+                        pol, n = bad[0]
+                        self.errors.append(
+                            f"{name} beat {src}: {len(bad)} symbols differ, first pol {pol} n {n}: "
+                            f"got ({got_r[pol, n]}, {got_i[pol, n]}) "
+                            f"expected ({exp_r[src][pol, n]}, {exp_i[src][pol, n]})"
+                        )
+                    checked += 1
+            if k < stim.n:
+                self.dut.y_i.value = pack_beat(stim.yr[k], stim.yi[k], self.p)
+                self.dut.tag_i.value = stim.tag(k, self.tag_w)
+                self.dut.freq_en_i.value = int(stim.freq_en[k])
+                self.dut.freq_shift_i.value = int(stim.freq_shift[k])
+                self.dut.cr_bypass_i.value = int(stim.bypass[k])
+            else:
+                self.idle_inputs()
+        self.dut._log.info(f"{name}: {checked} beats checked")
+        return exp_r, exp_i, checked
+
+    def finish(self):
+        for line in self.errors[:20]:
+            self.dut._log.error(line)
+        assert not self.errors, f"{len(self.errors)} mismatches"
+
+
+def qpsk_quality(soft_r, soft_i, valid, skip_beats):
+    """Fraction of symbols within 20 degrees of a QPSK point after the
+    first skip_beats valid beats (any quadrant rotation is accepted)."""
+    beats = np.flatnonzero(valid)[skip_beats:]
+    z = soft_r[beats] + 1j * soft_i[beats]
+    deviation = np.angle(-(z**4)) / 4
+    return float(np.mean(np.abs(np.degrees(deviation)) < 20.0))
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def test_random_symbols(dut):
+    """Full-range random symbols, gaps, and FREQ_EN, FREQ_SHIFT and CR_BYPASS
+    changing under traffic."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(101)
+    stim = Stimulus(bench.p, 260 if bench.p > 8 else 700, rng)
+    stim.random_symbols(rng)
+    stim.valid = rng.random(stim.n) < 0.75
+    stim.freq_en = stim.random_runs(rng, [0, 1], 3, 40, [0.25, 0.75]).astype(bool)
+    stim.freq_shift = stim.random_runs(rng, np.arange(16), 1, 30)
+    stim.bypass = stim.random_runs(rng, [0, 1], 1, 25, [0.7, 0.3]).astype(bool)
+    await bench.run_segment(stim, name="random")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_small_signal(dut):
+    """Small random symbols keep the frequency accumulator near zero, where
+    its lowest bits move the CORDIC angle, and silent beats and sub-blocks
+    give the angle of zero."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(505)
+    stim = Stimulus(bench.p, 200 if bench.p > 8 else 600, rng)
+    scale = stim.random_runs(rng, [12, 20, 28, 40], 5, 40)
+    stim.random_symbols(rng)
+    stim.yr = stim.yr * scale[:, None, None] // 512
+    stim.yi = stim.yi * scale[:, None, None] // 512
+    # Silent beats and sub-blocks hit the angle of zero
+    for c in np.flatnonzero(rng.random(stim.n) < 0.1):
+        stim.yr[c] = 0
+        stim.yi[c] = 0
+    for c in np.flatnonzero(rng.random(stim.n) < 0.2):
+        pol = int(rng.integers(0, POLS))
+        first = int(rng.integers(0, bench.p // bench.b)) * bench.b
+        stim.yr[c, pol, first : first + bench.b] = 0
+        stim.yi[c, pol, first : first + bench.b] = 0
+    stim.valid = rng.random(stim.n) < 0.85
+    stim.freq_en = stim.random_runs(rng, [0, 1], 5, 80, [0.1, 0.9]).astype(bool)
+    stim.freq_shift = stim.random_runs(rng, np.arange(16), 1, 20)
+    await bench.run_segment(stim, name="small")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_qpsk_offset(dut):
+    """QPSK with a carrier frequency offset, phase noise and noise. Bit-exact,
+    and the recovered constellation must sit on the QPSK points."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(202)
+    n_cycles = 220 if bench.p > 8 else 900
+    stim = Stimulus(bench.p, n_cycles, rng)
+    stim.valid = rng.random(stim.n) < 0.9
+    stim.freq_shift[:] = 3
+    stim.qpsk(rng, amplitude=64, freq_turns=0.004, phase_noise_rad=0.01, noise_rms=4.0)
+    exp_r, exp_i, _ = await bench.run_segment(stim, name="qpsk")
+    bench.finish()
+
+    skip = 120 if bench.p > 8 else 400
+    quality = qpsk_quality(exp_r, exp_i, stim.valid, skip)
+    dut._log.info(f"qpsk: {quality:.4f} of symbols within 20 degrees of a QPSK point")
+    assert quality > 0.97, f"recovered constellation is off, only {quality:.3f} on the QPSK points"
+
+
+@cocotb.test()
+async def test_gaps_and_modes(dut):
+    """QPSK with long input gaps, FREQ_EN switched off and on, CR_BYPASS
+    toggled every few beats and FREQ_SHIFT changed under traffic."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(303)
+    n_cycles = 300 if bench.p > 8 else 800
+    stim = Stimulus(bench.p, n_cycles, rng)
+    for start in rng.choice(np.arange(20, n_cycles - 60), size=5, replace=False):
+        stim.valid[start : start + int(rng.integers(5, 45))] = False
+    off = int(n_cycles * 0.4)
+    stim.freq_en[off : off + 17] = False
+    stim.freq_en[off + 40 : off + 41] = False
+    stim.freq_shift = stim.random_runs(rng, [0, 2, 3, 5, 8, 15], 10, 60)
+    stim.bypass = stim.random_runs(rng, [0, 1], 1, 6).astype(bool)
+    stim.qpsk(rng, amplitude=60, freq_turns=-0.007, phase_noise_rad=0.02, noise_rms=6.0)
+    await bench.run_segment(stim, name="gaps")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A short reset in mid-traffic loses the beats in flight and restarts
+    every loop, history and tag from its reset value."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(404)
+    first = Stimulus(bench.p, 90, rng)
+    first.valid = rng.random(first.n) < 0.9
+    first.qpsk(rng, amplitude=64, freq_turns=0.01, phase_noise_rad=0.01, noise_rms=4.0)
+    await bench.run_segment(first, drain=0, name="before reset")
+    await bench.hold_reset(2)
+    second = Stimulus(bench.p, 150, rng)
+    second.qpsk(rng, amplitude=64, freq_turns=-0.003, phase_noise_rad=0.01, noise_rms=4.0)
+    await bench.run_segment(second, name="after reset")
+    bench.finish()

@@ -1,0 +1,88 @@
+// =============================================================================
+// nnq_nco.sv : carrier NCO with per-symbol phases
+// =============================================================================
+
+module nnq_nco
+  import nnq_pkg::*;
+#(
+    parameter  nnq_cfg_t    CFG = NNQ_CFG_DEFAULT,
+    localparam int unsigned P   = CFG.SYMS_PER_CLK
+) (
+    input  logic                                     clk,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input  logic                                     rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                     valid_i,
+    input  logic                                     freq_en_i,
+    input  logic signed [NNQ_PH_W-1:0]               dphi_i,
+    output logic        [       P-1:0][NNQ_PH_W-1:0] phase_o
+);
+
+  typedef logic [NNQ_PH_W-1:0] phase_t;
+
+  logic   [  1:0] valid_q;
+  phase_t         dphi_q;
+  phase_t         step_q;
+  phase_t [P-1:0] offset_q;
+  phase_t         base_q;
+  phase_t [P-1:0] phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[0], valid_i};
+    end
+  end
+
+  // Frequency gate
+  always_ff @(posedge clk) begin
+    dphi_q <= freq_en_i ? dphi_i : '0;
+  end
+
+  // Beat step and symbol offsets, all modulo one turn
+  always_ff @(posedge clk) begin
+    step_q <= NNQ_PH_W'(P) * dphi_q;
+    for (int n = 0; n < P; n++) begin
+      offset_q[n] <= NNQ_PH_W'(n) * dphi_q;
+    end
+  end
+
+  // Phase base
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= '0;
+    end else if (valid_q[1]) begin
+      base_q <= base_q + step_q;
+    end
+  end
+
+  // Symbol phases
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < P; n++) begin
+      phase_q[n] <= base_q + offset_q[n];
+    end
+  end
+
+  assign phase_o = phase_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_base_holds : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !valid_q[1] |=> $stable(base_q)
+  );
+
+  a_base_steps : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    valid_q[1] |=> base_q == phase_t'($past(base_q) + $past(step_q))
+  );
+  // verilog_format: on
+`endif
+
+endmodule
