@@ -1,0 +1,3 @@
+rtl/ingest/nnq_skew_engine.sv
+rtl/ingest/nnq_ingest_lane.sv
+rtl/ingest/nnq_ingest.sv

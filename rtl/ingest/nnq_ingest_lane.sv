@@ -1,0 +1,441 @@
+// =============================================================================
+// nnq_ingest_lane.sv : DC removal, gain and skew for one lane
+// =============================================================================
+
+module nnq_ingest_lane
+  import nnq_pkg::*;
+#(
+    parameter nnq_cfg_t CFG = NNQ_CFG_DEFAULT,
+    localparam int unsigned S = 2 * CFG.SYMS_PER_CLK
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // Raw beat, cycle t
+    input logic                        valid_i,
+    input logic [S-1:0][NNQ_ADC_W-1:0] samples_i,
+
+    // Active configuration, current cycle
+    input logic                   dc_en_i,
+    input logic [NNQ_SHIFT_W-1:0] dc_shift_i,
+    input logic                   agc_en_i,
+    input logic [NNQ_SHIFT_W-1:0] agc_shift_i,
+    input logic [ NNQ_GAIN_W-1:0] agc_gain_i,
+    input logic [           15:0] agc_target_i,
+
+    // Skew set of the beat in stage 3
+    input logic [NNQ_SKEW_INT_W-1:0]                 skew_int_i,
+    input logic [   NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_i,
+
+    // Butterfly input, cycle t + 8
+    output logic [S-1:0][NNQ_BFI_W-1:0] samples_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned nnq_max(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  localparam int SInt = int'(S);
+  localparam int unsigned GrowW = $clog2(S);
+
+  localparam int unsigned DcW = 16;
+  localparam int unsigned DcFracW = 8;
+  localparam int unsigned DcSubW = NNQ_ADC_W + DcFracW + 1;
+  localparam int unsigned AdcDcW = NNQ_ADC_W + 1;
+  localparam int unsigned RawSumW = NNQ_ADC_W + GrowW;
+  localparam int unsigned DcErrW = nnq_max(RawSumW + DcFracW, DcW + GrowW) + 1;
+  localparam int unsigned DcShMax = DcErrW - 1;
+  localparam int unsigned DcAccW = DcW + DcShMax + 1;
+
+  localparam int unsigned AgcW = 20;
+  localparam int unsigned AgcFracW = 8;
+  localparam int unsigned TargetW = 16;
+  localparam int unsigned GainProdW = AdcDcW + NNQ_GAIN_W + 1;
+  localparam int unsigned GainFracW = 8;
+  localparam int unsigned GainOutW = GainProdW - GainFracW;
+  localparam int unsigned SquareW = 2 * NNQ_ADC_W - 1;
+  localparam int unsigned PowerW = SquareW + GrowW;
+  localparam int unsigned AgcErrW = nnq_max(TargetW + GrowW, PowerW) + 1;
+  localparam int unsigned AgcShMax = AgcErrW - 1;
+  localparam int unsigned AgcAccW = AgcW + AgcShMax + 2;
+
+  localparam int unsigned IntMax = (1 << NNQ_SKEW_INT_W) - 1;
+  localparam int unsigned ExtLen = NNQ_HIST_ING + S;
+  localparam int unsigned WinLen = S + NNQ_FD_TAPS - 1;
+  localparam int unsigned FirProdW = NNQ_COEF_W + NNQ_BFI_W;
+  localparam int unsigned FirSumW = FirProdW + $clog2(NNQ_FD_TAPS);
+  localparam int unsigned FirFracW = 10;
+  localparam int unsigned FirOutW = FirSumW - FirFracW;
+
+  // Shifts past these limits give the same floor, so the adders stay narrow
+  localparam logic [NNQ_SHIFT_W-1:0] DcShLimit  =
+      (DcShMax > (1 << NNQ_SHIFT_W) - 1) ? '1 : NNQ_SHIFT_W'(DcShMax);
+  localparam logic [NNQ_SHIFT_W-1:0] AgcShLimit =
+      (AgcShMax > (1 << NNQ_SHIFT_W) - 1) ? '1 : NNQ_SHIFT_W'(AgcShMax);
+
+  localparam logic signed [NNQ_BFI_W-1:0] SampleMax = NNQ_BFI_W'((1 << (NNQ_BFI_W - 1)) - 1);
+  localparam logic signed [NNQ_BFI_W-1:0] SampleMin = NNQ_BFI_W'(-(1 << (NNQ_BFI_W - 1)));
+  localparam logic signed [DcW-1:0] DcMax = DcW'((1 << (DcW - 1)) - 1);
+  localparam logic signed [DcW-1:0] DcMin = DcW'(-(1 << (DcW - 1)));
+
+  localparam logic signed [GainProdW-1:0] GainRound = GainProdW'(1 << (GainFracW - 1));
+  localparam logic signed [FirSumW-1:0] FirRound = FirSumW'(1 << (FirFracW - 1));
+
+  // ---------------------------------------------------------------------------
+  // Valid pipeline
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned LastStage = NNQ_LAT_ING - 1;
+
+  logic [LastStage:1] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LastStage-1:1], valid_i};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Raw sample register
+  // ---------------------------------------------------------------------------
+
+  logic signed [NNQ_ADC_W-1:0] raw_s1[S];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < S; i++) begin
+      raw_s1[i] <= signed'(samples_i[i]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DC subtraction and raw sum, cycle t + 1
+  // ---------------------------------------------------------------------------
+
+  logic signed [    DcW-1:0] dc_est_q;
+  logic signed [ DcSubW-1:0] dc_sub   [S];
+  logic signed [ AdcDcW-1:0] adc_dc   [S];
+  logic signed [RawSumW-1:0] raw_sum;
+
+  // a - ((D + 128) >>> 8) is done as ({a, 127} - D) >>> 8 to keep one adder
+  always_comb begin
+    for (int i = 0; i < S; i++) begin
+      dc_sub[i] = signed'({raw_s1[i][NNQ_ADC_W-1], raw_s1[i], 8'h7F}) - DcSubW'(dc_est_q);
+      adc_dc[i] = dc_sub[i][DcSubW-1:DcFracW];
+    end
+  end
+
+  always_comb begin
+    raw_sum = '0;
+    for (int i = 0; i < S; i++) begin
+      raw_sum += RawSumW'(raw_s1[i]);
+    end
+  end
+
+  logic signed [ AdcDcW-1:0] adc_dc_s2  [S];
+  logic signed [RawSumW-1:0] raw_sum_s2;
+
+  always_ff @(posedge clk) begin
+    adc_dc_s2  <= adc_dc;
+    raw_sum_s2 <= raw_sum;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain multiply, cycle t + 2
+  // ---------------------------------------------------------------------------
+
+  logic        [     AgcW-1:0] agc_acc_q;
+  logic signed [GainProdW-1:0] gain_prod   [S];
+  logic signed [GainProdW-1:0] gain_prod_s3[S];
+  logic signed [  RawSumW-1:0] raw_sum_s3;
+
+  always_comb begin
+    for (int i = 0; i < S; i++) begin
+      gain_prod[i] = GainProdW'(adc_dc_s2[i]) *
+                     GainProdW'(signed'({1'b0, agc_acc_q[AgcW-1:AgcFracW]})) + GainRound;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gain_prod_s3 <= gain_prod;
+    raw_sum_s3   <= raw_sum_s2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain saturation, cycle t + 3
+  // ---------------------------------------------------------------------------
+
+  logic signed [GainOutW-1:0] gain_out[S];
+  logic [S-1:0][NNQ_BFI_W-1:0] gained;
+
+  always_comb begin
+    for (int i = 0; i < S; i++) begin
+      gain_out[i] = gain_prod_s3[i][GainProdW-1:GainFracW];
+      if (gain_out[i] > GainOutW'(SampleMax)) begin
+        gained[i] = SampleMax;
+      end else if (gain_out[i] < GainOutW'(SampleMin)) begin
+        gained[i] = SampleMin;
+      end else begin
+        gained[i] = gain_out[i][NNQ_BFI_W-1:0];
+      end
+    end
+  end
+
+  logic [S-1:0][NNQ_BFI_W-1:0] gained_s4;
+  logic signed [RawSumW-1:0] raw_sum_s4;
+  logic [NNQ_SKEW_INT_W-1:0] offset_s4;
+  logic [NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_s4;
+
+  // The window starts IntMax - I samples above the oldest history sample
+  always_ff @(posedge clk) begin
+    gained_s4  <= gained;
+    raw_sum_s4 <= raw_sum_s3;
+    offset_s4  <= NNQ_SKEW_INT_W'(IntMax) - skew_int_i;
+    coef_s4    <= coef_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // DC loop, cycle t + 4
+  // ---------------------------------------------------------------------------
+
+  logic        [NNQ_SHIFT_W-1:0] dc_shift;
+  logic signed [     DcAccW-1:0] dc_acc;
+  logic signed [     DcAccW-1:0] dc_wide;
+  logic signed [        DcW-1:0] dc_next;
+
+  // D + ((256 s - S D) >>> n) is summed as ((D << n) + 256 s - S D) >>> n, which
+  // is exact and leaves one carry-propagate adder in the loop
+  always_comb begin
+    dc_shift = (dc_shift_i > DcShLimit) ? DcShLimit : dc_shift_i;
+    dc_acc   = (DcAccW'(dc_est_q) <<< dc_shift) + (DcAccW'(raw_sum_s4) <<< DcFracW) -
+               DcAccW'(dc_est_q) * DcAccW'(SInt);
+    dc_wide = dc_acc >>> dc_shift;
+
+    if (dc_wide > DcAccW'(DcMax)) begin
+      dc_next = DcMax;
+    end else if (dc_wide < DcAccW'(DcMin)) begin
+      dc_next = DcMin;
+    end else begin
+      dc_next = dc_wide[DcW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_est_q <= '0;
+    end else if (!dc_en_i) begin
+      dc_est_q <= '0;
+    end else if (valid_q[4]) begin
+      dc_est_q <= dc_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Skew window and sample history, cycle t + 4
+  // ---------------------------------------------------------------------------
+
+  logic [NNQ_HIST_ING-1:0][NNQ_BFI_W-1:0] hist_q;
+  logic [      ExtLen-1:0][NNQ_BFI_W-1:0] ext;
+  logic [      WinLen-1:0][NNQ_BFI_W-1:0] window;
+
+  // Element 0 of ext is the oldest history sample
+  assign ext = {gained_s4, hist_q};
+
+  always_comb begin
+    for (int j = 0; j < WinLen; j++) begin
+      window[j] = ext[j+int'(offset_s4)];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_q <= '0;
+    end else if (valid_q[4]) begin
+      hist_q <= ext[ExtLen-1:S];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Squares, cycle t + 4
+  // ---------------------------------------------------------------------------
+
+  logic [SquareW-1:0] square[S];
+
+  // The square is below 2^15, so the low product bits are exact
+  always_comb begin
+    for (int i = 0; i < S; i++) begin
+      square[i] = SquareW'(signed'(gained_s4[i])) * SquareW'(signed'(gained_s4[i]));
+    end
+  end
+
+  logic [     WinLen-1:0][ NNQ_BFI_W-1:0] window_s5;
+  logic [NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_s5;
+  logic [    SquareW-1:0]                 square_s5 [S];
+
+  always_ff @(posedge clk) begin
+    window_s5 <= window;
+    coef_s5   <= coef_s4;
+    square_s5 <= square;
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIR products and power sum, cycle t + 5
+  // ---------------------------------------------------------------------------
+
+  logic signed [FirProdW-1:0] fir_prod[S][NNQ_FD_TAPS];
+  logic        [  PowerW-1:0] power;
+
+  always_comb begin
+    for (int m = 0; m < S; m++) begin
+      for (int k = 0; k < NNQ_FD_TAPS; k++) begin
+        fir_prod[m][k] = FirProdW'(signed'(coef_s5[k])) *
+                         FirProdW'(signed'(window_s5[m+NNQ_FD_TAPS-1-k]));
+      end
+    end
+  end
+
+  always_comb begin
+    power = '0;
+    for (int i = 0; i < S; i++) begin
+      power += PowerW'(square_s5[i]);
+    end
+  end
+
+  logic signed [FirProdW-1:0] fir_prod_s6[S][NNQ_FD_TAPS];
+  logic        [  PowerW-1:0] power_s6;
+
+  always_ff @(posedge clk) begin
+    fir_prod_s6 <= fir_prod;
+    power_s6    <= power;
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIR sum, cycle t + 6
+  // ---------------------------------------------------------------------------
+
+  logic signed [FirSumW-1:0] fir_sum[S];
+
+  always_comb begin
+    for (int m = 0; m < S; m++) begin
+      fir_sum[m] = FirRound;
+      for (int k = 0; k < NNQ_FD_TAPS; k++) begin
+        fir_sum[m] += FirSumW'(fir_prod_s6[m][k]);
+      end
+    end
+  end
+
+  logic signed [FirSumW-1:0] fir_sum_s7[S];
+  logic        [ PowerW-1:0] power_s7;
+
+  always_ff @(posedge clk) begin
+    fir_sum_s7 <= fir_sum;
+    power_s7   <= power_s6;
+  end
+
+  // ---------------------------------------------------------------------------
+  // AGC loop, cycle t + 7
+  // ---------------------------------------------------------------------------
+
+  logic        [NNQ_SHIFT_W-1:0] agc_shift;
+  logic signed [    AgcAccW-1:0] agc_acc;
+  logic signed [    AgcAccW-1:0] agc_wide;
+  logic        [       AgcW-1:0] agc_next;
+
+  // Same rearrangement as the DC loop, so one adder closes the loop
+  always_comb begin
+    agc_shift = (agc_shift_i > AgcShLimit) ? AgcShLimit : agc_shift_i;
+    agc_acc   = (AgcAccW'(agc_acc_q) <<< agc_shift) + AgcAccW'(agc_target_i) * AgcAccW'(SInt) -
+                AgcAccW'(power_s7);
+    agc_wide = agc_acc >>> agc_shift;
+
+    if (agc_wide[AgcAccW-1]) begin
+      agc_next = '0;
+    end else if (|agc_wide[AgcAccW-2:AgcW]) begin
+      agc_next = '1;
+    end else begin
+      agc_next = agc_wide[AgcW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_acc_q <= AgcW'(NNQ_TAP_ONE * NNQ_TAP_ONE);
+    end else if (!agc_en_i) begin
+      agc_acc_q <= {agc_gain_i, AgcFracW'(0)};
+    end else if (valid_q[7]) begin
+      agc_acc_q <= agc_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIR rounding and saturation, cycle t + 7
+  // ---------------------------------------------------------------------------
+
+  logic signed [FirOutW-1:0] fir_out[S];
+  logic [S-1:0][NNQ_BFI_W-1:0] skewed;
+
+  always_comb begin
+    for (int m = 0; m < S; m++) begin
+      fir_out[m] = fir_sum_s7[m][FirSumW-1:FirFracW];
+      if (fir_out[m] > FirOutW'(SampleMax)) begin
+        skewed[m] = SampleMax;
+      end else if (fir_out[m] < FirOutW'(SampleMin)) begin
+        skewed[m] = SampleMin;
+      end else begin
+        skewed[m] = fir_out[m][NNQ_BFI_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    samples_o <= skewed;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NNQ_LAT_ING == 8)
+    else $fatal(1, "ingest lane pipeline is built for a latency of 8");
+    assert (NNQ_HIST_ING == IntMax + NNQ_FD_TAPS - 1)
+    else $fatal(1, "ingest history does not match the skew window");
+  end
+
+  logic            dc_hold;
+  logic            agc_hold;
+  logic [AgcW-1:0] agc_forced;
+
+  assign dc_hold  = dc_en_i && !valid_q[4];
+  assign agc_hold = agc_en_i && !valid_q[7];
+
+  always_ff @(posedge clk) begin
+    agc_forced <= {agc_gain_i, AgcFracW'(0)};
+  end
+
+  a_hist_holds_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) !valid_q[4] |=> $stable(hist_q));
+
+  a_dc_holds_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_hold |=> $stable(dc_est_q));
+
+  a_dc_forced :
+  assert property (@(posedge clk) disable iff (!rst_n) !dc_en_i |=> (dc_est_q == '0));
+
+  a_agc_holds_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) agc_hold |=> $stable(agc_acc_q));
+
+  a_agc_forced :
+  assert property (@(posedge clk) disable iff (!rst_n) !agc_en_i |=> (agc_acc_q == agc_forced));
+`endif
+
+endmodule
