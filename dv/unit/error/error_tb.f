@@ -1,0 +1,3 @@
+rtl/nnq_pkg.sv
+-f rtl/error/error.f
+dv/unit/error/nnq_error_tb.sv

@@ -1,0 +1,1 @@
+rtl/error/nnq_error.sv

@@ -1,0 +1,339 @@
+// =============================================================================
+// nnq_error.sv : CMA and radius-directed error, error power
+// =============================================================================
+
+module nnq_error
+  import nnq_pkg::*;
+#(
+    parameter nnq_cfg_t CFG = NNQ_CFG_DEFAULT,
+    localparam int unsigned P = CFG.SYMS_PER_CLK,
+    localparam int unsigned G = CFG.GRAD_SYMS
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input nnq_y_t         [NNQ_POLS-1:0][P-1:0] y_i,
+    input nnq_tag_t                             tag_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the radius fields of the run-time configuration are read here
+    input nnq_rcfg_t                            rcfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input nnq_sup_state_e                       sup_state_i,
+
+    output nnq_e_t   [    NNQ_POLS-1:0][G-1:0] e_o,
+    output nnq_tag_t                           tag_o,
+    output logic     [NNQ_ERRPOW_W-1:0]        err_pow_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned PosIdxW = (P > 1) ? $clog2(P) : 1;
+  localparam int unsigned MagW = 2 * NNQ_Y_W;
+  localparam int unsigned MagExtW = MagW + 1;
+  localparam int unsigned DiffW = NNQ_R2_W + 1;
+  localparam int unsigned ProdW = NNQ_Y_W + DiffW;
+  localparam int unsigned SqW = 2 * NNQ_E_W;
+  localparam int unsigned SqExtW = SqW + 1;
+  localparam int unsigned NumErr = NNQ_POLS * G;
+
+  localparam logic [NNQ_POS_W-1:0] PosLast = NNQ_POS_W'(P - 1);
+  localparam logic signed [ProdW-1:0] ErrHalf = ProdW'(2 ** (NNQ_E_SHIFT - 1));
+  localparam logic signed [ProdW-1:0] ErrMax = ProdW'(2 ** (NNQ_E_W - 1) - 1);
+  localparam logic signed [ProdW-1:0] ErrMin = ProdW'(-(2 ** (NNQ_E_W - 1)));
+
+  typedef logic [MagW-1:0] mag_t;
+  typedef logic signed [DiffW-1:0] diff_t;
+  typedef logic [NNQ_R2_W-1:0] radius_t;
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic mag_t magnitude(input nnq_y_t y);
+    return MagW'(MagExtW'(y.re) * MagExtW'(y.re) + MagExtW'(y.im) * MagExtW'(y.im));
+  endfunction
+
+  function automatic diff_t radius_diff(input radius_t radius, input mag_t mag);
+    return $signed({1'b0, radius}) - $signed({1'b0, mag});
+  endfunction
+
+  function automatic logic signed [NNQ_E_W-1:0] scale_part(input logic signed [NNQ_Y_W-1:0] y,
+                                                           input diff_t diff);
+    logic signed [ProdW-1:0] prod;
+    logic signed [ProdW-1:0] scaled;
+    prod   = ProdW'(y) * ProdW'(diff);
+    scaled = (prod + ErrHalf) >>> NNQ_E_SHIFT;
+    if (scaled > ErrMax) begin
+      scaled = ErrMax;
+    end else if (scaled < ErrMin) begin
+      scaled = ErrMin;
+    end
+    return scaled[NNQ_E_W-1:0];
+  endfunction
+
+  function automatic nnq_e_t scale_error(input nnq_y_t y, input diff_t diff);
+    nnq_e_t e;
+    e.re = scale_part(y.re, diff);
+    e.im = scale_part(y.im, diff);
+    return e;
+  endfunction
+
+  function automatic logic [SqW-1:0] error_square(input nnq_e_t e);
+    return SqW'(SqExtW'(e.re) * SqExtW'(e.re) + SqExtW'(e.im) * SqExtW'(e.im));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tag pipeline
+  // ---------------------------------------------------------------------------
+
+  nnq_tag_t tag_s1;
+  nnq_tag_t tag_s2;
+  nnq_tag_t tag_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_s1 <= '0;
+      tag_s2 <= '0;
+      tag_s3 <= '0;
+      tag_o  <= '0;
+    end else begin
+      tag_s1 <= tag_i;
+      tag_s2 <= tag_s1;
+      tag_s3 <= tag_s2;
+      tag_o  <= tag_s3;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol selection and radius sampling
+  // ---------------------------------------------------------------------------
+
+  nnq_y_t  [NNQ_POLS-1:0][G-1:0] y_sel;
+  nnq_y_t  [NNQ_POLS-1:0][G-1:0] y_s1;
+  radius_t                       r_cma;
+  radius_t                       r_cma_s1;
+  logic                          is_16qam;
+  logic                          rde_out;
+  logic                          rde_out_s1;
+  logic                          rde_pow_s1;
+
+  always_comb begin
+    for (int j = 0; j < G; j++) begin
+      logic [PosIdxW-1:0] pos;
+      pos = (tag_i.grad_pos[j] > PosLast) ? PosIdxW'(P - 1) : PosIdxW'(tag_i.grad_pos[j]);
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        y_sel[pol][j] = y_i[pol][pos];
+      end
+    end
+  end
+
+  // A build without 16QAM always runs CMA on the QPSK radius.
+  assign is_16qam = CFG.EN_16QAM && (tag_i.fmt == NNQ_FMT_16QAM);
+  assign r_cma    = is_16qam ? rcfg_i.r2_16qam : rcfg_i.r2_qpsk;
+  assign rde_out  = is_16qam && (sup_state_i == NNQ_SUP_TRACK);
+
+  always_ff @(posedge clk) begin
+    y_s1       <= y_sel;
+    r_cma_s1   <= r_cma;
+    rde_out_s1 <= rde_out;
+    rde_pow_s1 <= is_16qam;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Squared magnitude
+  // ---------------------------------------------------------------------------
+
+  nnq_y_t  [NNQ_POLS-1:0][G-1:0] y_s2;
+  mag_t    [NNQ_POLS-1:0][G-1:0] mag_s2;
+  radius_t                       r_cma_s2;
+  logic                          rde_out_s2;
+  logic                          rde_pow_s2;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NNQ_POLS; pol++) begin
+      for (int j = 0; j < G; j++) begin
+        mag_s2[pol][j] <= magnitude(y_s1[pol][j]);
+      end
+    end
+    y_s2       <= y_s1;
+    r_cma_s2   <= r_cma_s1;
+    rde_out_s2 <= rde_out_s1;
+    rde_pow_s2 <= rde_pow_s1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Radius difference
+  // ---------------------------------------------------------------------------
+
+  nnq_y_t [NNQ_POLS-1:0][G-1:0] y_s3;
+  diff_t  [NNQ_POLS-1:0][G-1:0] d_cma_s3;
+  logic                         rde_out_s3;
+  logic                         rde_pow_s3;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NNQ_POLS; pol++) begin
+      for (int j = 0; j < G; j++) begin
+        d_cma_s3[pol][j] <= radius_diff(r_cma_s2, mag_s2[pol][j]);
+      end
+    end
+    y_s3       <= y_s2;
+    rde_out_s3 <= rde_out_s2;
+    rde_pow_s3 <= rde_pow_s2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error scaling and saturation
+  // ---------------------------------------------------------------------------
+
+  nnq_e_t [NNQ_POLS-1:0][G-1:0] e_cma;
+  nnq_e_t [NNQ_POLS-1:0][G-1:0] e_rde;
+  nnq_e_t [NNQ_POLS-1:0][G-1:0] e_pow;
+
+  always_comb begin
+    for (int pol = 0; pol < NNQ_POLS; pol++) begin
+      for (int j = 0; j < G; j++) begin
+        e_cma[pol][j] = scale_error(y_s3[pol][j], d_cma_s3[pol][j]);
+      end
+    end
+  end
+
+  if (CFG.EN_16QAM) begin : g_rde
+    radius_t                       r1_s1;
+    radius_t                       r2_s1;
+    radius_t                       r3_s1;
+    radius_t                       th12_s1;
+    radius_t                       th23_s1;
+    radius_t                       r1_s2;
+    radius_t                       r2_s2;
+    radius_t                       r3_s2;
+    radius_t                       th12_s2;
+    radius_t                       th23_s2;
+    diff_t   [NNQ_POLS-1:0][G-1:0] d_rde;
+    diff_t   [NNQ_POLS-1:0][G-1:0] d_rde_s3;
+
+    always_ff @(posedge clk) begin
+      r1_s1   <= rcfg_i.rde_r1;
+      r2_s1   <= rcfg_i.rde_r2;
+      r3_s1   <= rcfg_i.rde_r3;
+      th12_s1 <= rcfg_i.rde_th12;
+      th23_s1 <= rcfg_i.rde_th23;
+      r1_s2   <= r1_s1;
+      r2_s2   <= r2_s1;
+      r3_s2   <= r3_s1;
+      th12_s2 <= th12_s1;
+      th23_s2 <= th23_s1;
+    end
+
+    // The three differences and both comparisons are formed side by side and
+    // the result is picked after them, so the stage holds one carry chain.
+    diff_t [NNQ_POLS-1:0][G-1:0] d_inner;
+    diff_t [NNQ_POLS-1:0][G-1:0] d_middle;
+    diff_t [NNQ_POLS-1:0][G-1:0] d_outer;
+    logic  [NNQ_POLS-1:0][G-1:0] below12;
+    logic  [NNQ_POLS-1:0][G-1:0] below23;
+
+    always_comb begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int j = 0; j < G; j++) begin
+          d_inner[pol][j]  = radius_diff(r1_s2, mag_s2[pol][j]);
+          d_middle[pol][j] = radius_diff(r2_s2, mag_s2[pol][j]);
+          d_outer[pol][j]  = radius_diff(r3_s2, mag_s2[pol][j]);
+          below12[pol][j]  = mag_s2[pol][j] < th12_s2;
+          below23[pol][j]  = mag_s2[pol][j] < th23_s2;
+          if (below12[pol][j]) begin
+            d_rde[pol][j] = d_inner[pol][j];
+          end else if (below23[pol][j]) begin
+            d_rde[pol][j] = d_middle[pol][j];
+          end else begin
+            d_rde[pol][j] = d_outer[pol][j];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      d_rde_s3 <= d_rde;
+    end
+
+    always_comb begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int j = 0; j < G; j++) begin
+          e_rde[pol][j] = scale_error(y_s3[pol][j], d_rde_s3[pol][j]);
+        end
+      end
+    end
+  end else begin : g_no_rde
+    assign e_rde = e_cma;
+  end
+
+  // The power takes the RDE error for 16QAM in every supervisor state, so the
+  // lock metric keeps its scale when TRACK is entered.
+  always_ff @(posedge clk) begin
+    e_o   <= rde_out_s3 ? e_rde : e_cma;
+    e_pow <= rde_pow_s3 ? e_rde : e_cma;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error power
+  // ---------------------------------------------------------------------------
+
+  logic [NumErr-1:0][SqW-1:0] square_q;
+  logic [NNQ_ERRPOW_W-1:0]    pow_sum;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NNQ_POLS; pol++) begin
+      for (int j = 0; j < G; j++) begin
+        square_q[pol*G+j] <= error_square(e_pow[pol][j]);
+      end
+    end
+  end
+
+  always_comb begin
+    pow_sum = '0;
+    for (int i = 0; i < NumErr; i++) begin
+      pow_sum = pow_sum + NNQ_ERRPOW_W'(square_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_pow_o <= pow_sum;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (G >= 1 && G <= NNQ_GRAD_MAX && G <= P)
+    else $fatal(1, "GRAD_SYMS %0d out of range for %0d symbols", G, P);
+    assert (SqW + $clog2(NumErr) <= NNQ_ERRPOW_W)
+    else $fatal(1, "error power needs %0d bits", SqW + $clog2(NumErr));
+  end
+
+  a_tag_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_o.valid |-> $past(tag_i.valid, 4));
+
+  a_rde_only_16qam :
+  assert property (@(posedge clk) disable iff (!rst_n) rde_out_s3 |-> rde_pow_s3);
+
+  logic [1:0] power_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_valid <= '0;
+    end else begin
+      power_valid <= {power_valid[0], tag_o.valid};
+    end
+  end
+
+  a_power_known :
+  assert property (@(posedge clk) disable iff (!rst_n) power_valid[1] |-> !$isunknown(err_pow_o));
+`endif
+
+endmodule
