@@ -128,6 +128,7 @@ module nnq_top
   logic           load_req;
   logic           snap_req;
   nnq_sup_state_e sup_state;
+  logic           restart_req;
   logic           lock;
   logic [NNQ_EVT_W-1:0] events;
 
@@ -234,6 +235,7 @@ module nnq_top
     .e_tag_i      (err_tag),
     .rcfg_i       (rcfg),
     .sup_state_i  (sup_state),
+    .restart_req_i(restart_req),
     .load_req_i   (load_req),
     .load_set_i   (load_set),
     .bank_o       (tap_bank),
@@ -279,6 +281,7 @@ module nnq_top
   // ---------------------------------------------------------------------------
 
   assign sup_state   = NNQ_SUP_ACQUIRE;
+  assign restart_req = 1'b0;
   assign lock        = 1'b0;
   assign events      = '0;
   assign ted_o       = '0;
