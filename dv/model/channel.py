@@ -20,8 +20,6 @@ import numpy as np
 
 import bits
 
-LANES = ("xi", "xq", "yi", "yq")
-
 # Symbols of padding that keep lane delays inside the generated record
 SKEW_MARGIN = 32
 
@@ -175,8 +173,8 @@ def waveplate(x, y, angles, dgd, taps=5, step_angle=None, step_sample=None):
 
 def generate(cfg):
     """Run the channel and return the ADC lanes with the transmitted data."""
-    seeds = np.random.SeedSequence(cfg.seed).spawn(5)
-    rng_bits, rng_angle, rng_noise, rng_phase, _ = (np.random.default_rng(s) for s in seeds)
+    seeds = np.random.SeedSequence(cfg.seed).spawn(4)
+    rng_bits, rng_angle, rng_noise, rng_phase = (np.random.default_rng(s) for s in seeds)
 
     bps = bits.BITS_PER_SYMBOL[cfg.fmt]
     if max(abs(v) for v in (*cfg.skew, cfg.timing_offset)) > 2 * SKEW_MARGIN:

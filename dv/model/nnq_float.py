@@ -43,8 +43,6 @@ ANGLE_OF_ZERO = sum(CORDIC_TABLE)
 # Rotation table amplitude, 1023 against a divisor of 1024
 ROT_GAIN = 1023.0 / 1024.0
 
-FILTERS = ("wxx", "wxy", "wyx", "wyy")
-
 # Register offsets
 REG = {
     "CMD": 0x008, "CTRL": 0x040, "INGEST": 0x044, "AGC_TARGET": 0x048,
