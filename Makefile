@@ -16,7 +16,7 @@ CFG_layout     := NNQ_CFG_LAYOUT
 CFG_no16qam    := NNQ_CFG_NO16QAM
 CFG_noprbs     := NNQ_CFG_NOPRBS
 
-VERILATOR_LINT := verilator --lint-only -Wall -Wno-fatal --error-limit 50 -Irtl
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-fatal --error-limit 50 rtl/lint.vlt
 SLANG_LINT     := slang --error-limit=50
 
 .PHONY: all ci lint elab test model-test mutants clean tools-check

@@ -14,7 +14,10 @@ module nnq_top
   localparam int unsigned S = 2 * P
 ) (
   input  logic                                 clk,
+  // verilator lint_off SYNCASYNCNET
+  // Assertions sample the reset on the clock
   input  logic                                 rst_n,
+  // verilator lint_on SYNCASYNCNET
 
   // ADC lanes
   input  logic                                 adc_valid_i,
@@ -32,7 +35,10 @@ module nnq_top
   input  logic [NNQ_APB_DW/8-1:0]              pstrb_i,
   input  logic [2:0]                           pprot_i,
   output logic [NNQ_APB_DW-1:0]                prdata_o,
+  // verilator lint_off SYNCASYNCNET
+  // pready is the synchronized reset, so no transfer completes in reset
   output logic                                 pready_o,
+  // verilator lint_on SYNCASYNCNET
   output logic                                 pslverr_o,
 
   // Symbols to the decoder
@@ -70,7 +76,10 @@ module nnq_top
   // Reset
   // ---------------------------------------------------------------------------
 
+  // verilator lint_off SYNCASYNCNET
+  // The synchronized reset also gates the input valid and drives pready
   logic rst_sync_n;
+  // verilator lint_on SYNCASYNCNET
 
   nnq_reset_sync u_reset_sync (
     .clk    (clk),
@@ -126,7 +135,10 @@ module nnq_top
   nnq_tap_set_t   tap_bank;
   nnq_tap_set_t   load_set;
   logic           load_req;
+  // verilator lint_off UNUSEDSIGNAL
+  // The snapshot strobe is checked by the register file's assertions only
   logic           snap_req;
+  // verilator lint_on UNUSEDSIGNAL
   nnq_sup_state_e sup_state;
   logic           restart_req;
   logic           lock;
@@ -204,7 +216,10 @@ module nnq_top
 
   nnq_e_t [NNQ_POLS-1:0][CFG.GRAD_SYMS-1:0] err;
   nnq_tag_t                                 err_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  // The error power feeds the supervisor's lock detector, not yet present
   logic [NNQ_ERRPOW_W-1:0]                  err_pow;
+  // verilator lint_on UNUSEDSIGNAL
 
   nnq_error #(
     .CFG (CFG)
@@ -303,10 +318,13 @@ module nnq_top
     @(posedge clk) !rst_sync_n |-> !out_valid_o
   );
 
+  // verilator lint_off TICKCOUNT
+  // The whole main path is checked at once, so the history is long
   a_latency : assert property (
     @(posedge clk) disable iff (!rst_sync_n)
     out_valid_o |-> $past(adc_beat.valid, NNQ_LAT_TOTAL)
   );
+  // verilator lint_on TICKCOUNT
 `endif
 
 endmodule

@@ -1,0 +1,3 @@
+`verilator_config
+// Package constants serve every build and unit, and each build uses a subset
+lint_off -rule UNUSEDPARAM -file "*/nnq_pkg.sv"
