@@ -8,6 +8,8 @@ JOBS      ?= $(shell nproc)
 TIER      ?= ci
 
 include $(ROOT)/tools/flow.mk
+include $(ROOT)/tools/synth.mk
+.DEFAULT_GOAL := all
 
 # Named builds and the configuration each selects
 BUILDS         := default layout no16qam noprbs

@@ -339,8 +339,9 @@ W(t) holds the loaded set for every t from c - 6 until updates resume. The
 updates of beats that arrived before c - 6 are discarded, so the first update
 after the load is that of the beat arriving in cycle c - 6.
 
-**Snapshot.** A SNAPSHOT command completed in cycle c copies W(c - 7), all 60
-taps and d, into the snapshot registers.
+**Snapshot.** A SNAPSHOT command completed in cycle c copies W(c - 8), all 60
+taps and d, into the snapshot registers at the end of cycle c, so the next
+access reads the new snapshot.
 
 6.5 Carrier recovery
 --------------------

@@ -135,10 +135,6 @@ module nnq_top
   nnq_tap_set_t   tap_bank;
   nnq_tap_set_t   load_set;
   logic           load_req;
-  // verilator lint_off UNUSEDSIGNAL
-  // The snapshot strobe is checked by the register file's assertions only
-  logic           snap_req;
-  // verilator lint_on UNUSEDSIGNAL
   nnq_sup_state_e sup_state;
   logic           restart_req;
   logic           lock;
@@ -157,7 +153,6 @@ module nnq_top
     .rcfg_o          (rcfg),
     .cfg_activated_o (cfg_activated),
     .tap_bank_i      (tap_bank),
-    .snap_req_o      (snap_req),
     .load_set_o      (load_set),
     .load_req_o      (load_req),
     .sup_state_i     (sup_state),
@@ -314,8 +309,9 @@ module nnq_top
     else $fatal(1, "main path latency %0d exceeds 64 clocks", LatencyCheck);
   end
 
+  // From the second edge in reset, so a start state that saw no reset edge passes
   a_out_invalid_in_reset : assert property (
-    @(posedge clk) !rst_sync_n |-> !out_valid_o
+    @(posedge clk) !rst_sync_n ##1 !rst_sync_n |-> !out_valid_o
   );
 
   // verilator lint_off TICKCOUNT

@@ -23,6 +23,7 @@ CENTER_TAP      = 7
 SKEW_DELAY      = 128
 BLOCK_ID        = 0x4E4E5101
 RING            = 64
+TAPS_HISTORY    = 4096
 
 # Stage offsets from the arrival cycle
 OFS_DC_READ     = 1
@@ -575,6 +576,13 @@ class NnqModel:
         if beat is not None and beat.valid:
             self._gain_and_skew(beat)
 
+        # snapshot of the bank as it stands in this cycle, W(t - 8), before
+        # this cycle's tap write (APB spacing keeps a load out of cycle t - 1)
+        for bits, _ in ops:
+            if bits & CMD_SNAPSHOT:
+                self._snap_taps = self._acc >> ACC_FRAC
+                self._snap_d = self._d
+
         # tap write of this cycle, then the butterfly read of W(t - 7)
         tap_beat = beats.get(t - OFS_TAP_UPDATE)
         if tap_beat is not None and tap_beat.valid:
@@ -588,11 +596,8 @@ class NnqModel:
             if bf_beat.valid:
                 self._butterfly(bf_beat, taps, self._d)
 
-        # snapshot and tap load, in this order
+        # tap load
         for bits, _ in ops:
-            if bits & CMD_SNAPSHOT:
-                self._snap_taps = self._acc >> ACC_FRAC
-                self._snap_d = self._d
             if bits & CMD_TAP_LOAD:
                 self._acc = self._load_taps << ACC_FRAC
                 self._d = self._load_d
@@ -622,8 +627,9 @@ class NnqModel:
 
         # output
         out = beats.pop(t - LATENCY, None)
-        if not self.log_enabled:
-            for old in [key for key in self._taps_log if key < t - 2 * RING]:
+        # keep W(t) long enough for a snapshot read back over APB
+        if not self.log_enabled and t % RING == 0:
+            for old in [key for key in self._taps_log if key < t - TAPS_HISTORY]:
                 del self._taps_log[old]
         self.cycle += 1
         if out is None or not out.valid:

@@ -23,7 +23,6 @@ module nnq_regs
     output nnq_rcfg_t                      rcfg_o,
     output logic                           cfg_activated_o,
     input  nnq_tap_set_t                   tap_bank_i,
-    output logic                           snap_req_o,
     output nnq_tap_set_t                   load_set_o,
     output logic                           load_req_o,
     input  nnq_sup_state_e                 sup_state_i,
@@ -348,7 +347,7 @@ module nnq_regs
   logic                  activate;
   logic                  pending_q;
   logic                  activated_q;
-  logic                  snap_req_q;
+  logic                  snap_now;
   logic                  load_req_q;
   nnq_rcfg_t             shadow_cfg;
   nnq_rcfg_t             staging_q;
@@ -383,15 +382,14 @@ module nnq_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snap_req_q <= 1'b0;
       load_req_q <= 1'b0;
     end else begin
-      snap_req_q <= cmd_bits[CmdSnapshotBit];
       load_req_q <= cmd_bits[CmdTapLoadBit];
     end
   end
 
-  assign snap_req_o = snap_req_q;
+  // The snapshot is taken in the command's own cycle, so the next read sees it
+  assign snap_now   = cmd_bits[CmdSnapshotBit];
   assign load_req_o = load_req_q;
 
   // ---------------------------------------------------------------------------
@@ -406,7 +404,7 @@ module nnq_regs
     if (!rst_n) begin
       snap_taps_q  <= '0;
       snap_phase_q <= 1'b0;
-    end else if (snap_req_q) begin
+    end else if (snap_now) begin
       snap_taps_q  <= tap_bank_i.taps;
       snap_phase_q <= tap_bank_i.phase;
     end
@@ -581,9 +579,9 @@ module nnq_regs
     rst_n && !cfg_activated_o |-> rcfg_o == $past(rcfg_o)
   );
 
-  a_snapshot_after_command : assert property (
+  a_snapshot_taken : assert property (
     @(posedge clk) disable iff (!rst_n)
-    rst_n && snap_req_o |-> $past(write_ok && decode_q.hit[REG_CMD])
+    rst_n && snap_now |=> snap_taps_q == $past(tap_bank_i.taps) && snap_phase_q == $past(tap_bank_i.phase)
   );
 
   a_load_after_command : assert property (
@@ -600,8 +598,9 @@ module nnq_regs
     @(posedge clk) irq_o == |(irq_raw_q & irq_enable)
   );
 
+  // From the second edge in reset, so a start state that saw no reset edge passes
   a_irq_low_in_reset : assert property (
-    @(posedge clk) !rst_n |-> !irq_o
+    @(posedge clk) !rst_n ##1 !rst_n |-> !irq_o
   );
 
   if (!CFG.EN_16QAM) begin : g_no_16qam

@@ -164,7 +164,6 @@ class RegModel:
         self.active = dict(self.staging)
         self.pending = 0
         self.activated = 0
-        self.snap_req = 0
         self.load_req = 0
         self.snap = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
         self.snap_phase = 0
@@ -218,7 +217,6 @@ class RegModel:
             "pready": inp["rst_n"],
             "irq": int(self.raw & self.words["IRQ_ENABLE"] != 0),
             "cfg_activated": self.activated,
-            "snap_req": self.snap_req,
             "load_req": self.load_req,
             "load_phase": self.words["LOAD_PHASE"],
             "load_re": sum(re_part << (TAP_W * i) for i, (re_part, _) in enumerate(self.load)),
@@ -273,10 +271,9 @@ class RegModel:
             self.staging = {n: self.words[n] for n in SHADOWED}
         self.pending = int(bool(commit or (self.pending and not inp["adc_valid"])))
         self.activated = int(bool(activate))
-        if self.snap_req:
+        if snap:
             self.snap = list(inp["bank"])
             self.snap_phase = inp["bank_phase"]
-        self.snap_req = snap
         self.load_req = load
         self.raw = (self.raw & ~clear) | inp["events"]
 
@@ -287,7 +284,7 @@ class RegModel:
 
 IDLE = {"psel": 0, "penable": 0, "pwrite": 0, "paddr": 0, "pwdata": 0, "pstrb": 0}
 
-OUTPUTS = ["pready", "pslverr", "prdata", "irq", "cfg_activated", "snap_req",
+OUTPUTS = ["pready", "pslverr", "prdata", "irq", "cfg_activated",
            "load_req", "load_phase", "load_re", "load_im", "cfg_grad_pos"] + list(CFG_FIELDS)
 
 
@@ -637,9 +634,9 @@ async def test_snapshot_and_load(dut):
     assert await bench.write(offset("CMD"), 2) == 0
     c = bench.cycle - 1
     await bench.idle(2)
-    assert [hist[t]["snap_req"] for t in range(c, c + 3)] == [0, 1, 0]
-    snapped = hist[c + 1]["inp"]["bank"]
-    snapped_phase = hist[c + 1]["inp"]["bank_phase"]
+    # the snapshot takes the bank of the command's own cycle
+    snapped = hist[c]["inp"]["bank"]
+    snapped_phase = hist[c]["inp"]["bank_phase"]
     for f in range(NUM_FILTERS):
         for k in range(NUM_TAPS):
             data, _ = await bench.read(tap_offset(SNAP_TAP_BASE, f, k))
@@ -677,16 +674,16 @@ async def test_snapshot_and_load(dut):
     assert await bench.write(offset("CMD"), 7) == 0
     c = bench.cycle - 1
     await bench.idle(3)
-    assert hist[c + 1]["snap_req"] == 1 and hist[c + 1]["load_req"] == 1
+    assert hist[c + 1]["load_req"] == 1
     assert hist[c + 2]["cfg_activated"] == 1 and hist[c + 2]["cfg_cr_bypass"] == 0
     assert hist[c + 2]["cfg_freeze"] == 1
     data, _ = await bench.read(tap_offset(SNAP_TAP_BASE, 3, 14))
-    assert data == tap_word(*hist[c + 1]["inp"]["bank"][3 * NUM_TAPS + 14])
+    assert data == tap_word(*hist[c]["inp"]["bank"][3 * NUM_TAPS + 14])
 
     # Masked command byte does nothing
     assert await bench.write(offset("CMD"), 7, strb=0xE) == 0
     await bench.idle(3)
-    assert all(h["snap_req"] == 0 and h["load_req"] == 0 for h in hist[-5:])
+    assert all(h["load_req"] == 0 for h in hist[-5:])
 
 
 @cocotb.test()
