@@ -1,0 +1,86 @@
+# =============================================================================
+# synth.mk : synthesis targets
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Platform
+# -----------------------------------------------------------------------------
+
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR  ?= $(PLATFORM_DIR)/lib/NLDM
+
+# Slow corner, regular threshold voltage
+SYN_LIBS     ?= $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# Taken from the platform so that synthesis and layout bar the same cells
+SYN_DONT_USE ?= $(shell sed -n 's/^export DONT_USE_CELLS *+\{0,1\}= *//p' $(PLATFORM_DIR)/config.mk)
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+SYN_DIR      ?= $(BUILD_DIR)/syn
+SYN_FILELIST ?= rtl/nnq.f
+SYN_SDC      ?= syn/nnq.sdc
+SYN_THREADS  ?= $(JOBS)
+SYN_PATHS    ?= 20
+
+# Modules whose hierarchy is kept in a build of the whole block
+SYN_UNITS    := nnq_reset_sync nnq_regs nnq_ingest nnq_butterfly nnq_error \
+                nnq_tap_update nnq_supervisor nnq_carrier nnq_decision nnq_timing
+
+# Repeated slices, built once in the full build
+SYN_SLICES   := nnq_bf_slice nnq_grad_slice nnq_tap_filter nnq_ingest_lane
+
+# One unit or slice module at P = 4, named with or without its prefix
+UNIT         ?=
+UNIT_TOP      = $(if $(filter nnq_%,$(UNIT)),$(UNIT),nnq_$(UNIT))
+UNIT_PARAMS  ?= CFG=nnq_pkg::NNQ_CFG_LAYOUT
+UNIT_KEEP    ?= 0
+
+# Synthesis of one build: folder, top, build macro, top parameters, kept
+# modules, least size of other kept modules, modules built once. The reset
+# tree is not buffered yet, so the constraints leave its pins untimed.
+SYN_RUN = mkdir -p $(SYN_DIR)/$(1) && \
+  echo "synth $(1): log in $(SYN_DIR)/$(1)/synth.log" && \
+  DESIGN_NAME=$(2) NNQ_RESET_UNBUFFERED=1 \
+  gatesyn $(ROOT)/tools/synth.tcl \
+    root     $(ROOT) \
+    out      $(SYN_DIR)/$(1) \
+    top      $(2) \
+    build    $(3) \
+    params   "$(4)" \
+    keep     "$(5)" \
+    keep_size $(6) \
+    once     "$(7)" \
+    filelist $(SYN_FILELIST) \
+    sdc      $(ROOT)/$(SYN_SDC) \
+    libs     "$(SYN_LIBS)" \
+    dont_use "$(SYN_DONT_USE)" \
+    threads  $(SYN_THREADS) \
+    paths    $(SYN_PATHS) \
+    > $(SYN_DIR)/$(1)/synth.log 2>&1; rc=$$?; \
+  grep -h 'FLOW-040\|ERROR' $(SYN_DIR)/$(1)/synth.log; \
+  if [ $$rc -ne 0 ]; then echo "synth $(1): FAILED"; exit 1; fi; \
+  cat $(SYN_DIR)/$(1)/units.txt $(SYN_DIR)/$(1)/results.txt $(SYN_DIR)/$(1)/worst_paths.txt
+
+.PHONY: synth synth-layout synth-unit
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+
+# Full build at P = 48, several million cells, a long run outside CI
+synth:
+	@$(call SYN_RUN,default,nnq_top,NNQ_CFG_DEFAULT,,$(SYN_UNITS),0,$(SYN_SLICES))
+
+synth-layout:
+	@$(call SYN_RUN,layout,nnq_top,NNQ_CFG_LAYOUT,,$(SYN_UNITS),0)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: name a module, UNIT=ingest"; exit 1; }
+	@$(call SYN_RUN,unit/$(UNIT_TOP),$(UNIT_TOP),NNQ_CFG_LAYOUT,$(UNIT_PARAMS),,$(UNIT_KEEP))
