@@ -21,7 +21,7 @@ CFG_noprbs     := NNQ_CFG_NOPRBS
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-fatal --error-limit 50 rtl/lint.vlt
 SLANG_LINT     := slang --error-limit=50
 
-.PHONY: all ci lint elab test model-test mutants clean tools-check
+.PHONY: all ci lint elab test model-test mutants coverage clean tools-check
 
 all: ci
 
@@ -71,6 +71,19 @@ test: model-test
 
 model-test:
 	@python3 -m pytest -q dv/model
+
+# -----------------------------------------------------------------------------
+# Coverage (lines and branches, the test list run under Verilator)
+# -----------------------------------------------------------------------------
+
+COVERAGE_DIR ?= $(BUILD_DIR)/verilator
+COVERAGE_MIN ?= 90
+
+coverage:
+	@python3 scripts/run_tests.py --sim scripts/cocotb_verilator.sh --build $(COVERAGE_DIR) \
+	  --jobs $(JOBS) --tier $(TIER) dv/testlist
+	@python3 scripts/coverage_report.py --testlist dv/testlist --build $(COVERAGE_DIR) \
+	  --tier $(TIER) --min $(COVERAGE_MIN) --merged $(COVERAGE_DIR)/merged.dat
 
 # -----------------------------------------------------------------------------
 # Mutants (deliberate test bugs, each applied to a copy of the repository)
