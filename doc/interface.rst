@@ -276,6 +276,11 @@ for n = 0 to P-1. The taps are not conjugated. The sums are exact. The taps w
 and the sample phase d are those of the tap set in force for beat b (section
 6.4). After reset the history is 0.
 
+A re-center whose d wraps (section 6.4) marks a slip. The slip is carried in
+the tag of the first valid beat filtered with the re-centered set, as SKIP
+when the output skips one symbol and REPEAT when it repeats one. Every other
+beat carries NONE.
+
 6.3 Error
 ---------
 
@@ -343,6 +348,29 @@ after the load is that of the beat arriving in cycle c - 6.
 taps and d, into the snapshot registers at the end of cycle c, so the next
 access reads the new snapshot.
 
+**Recovery actions.** The supervisor (section 6.8) requests restart, rebuild
+and re-center. An action made in cycle a (the tap write at the end of cycle
+a) is in force for W(t) from t = a - 7, and the updates of beats that
+arrived before a - 7 are discarded, in the same way as a software load made
+in cycle a. When actions meet in one cycle, restart wins over software load,
+which wins over rebuild, which wins over re-center, and every action wins
+over a gradient update.
+
+* Restart loads the reset set: the center spike and d = 0.
+* Rebuild keeps the X filters and d and writes the Y filters from the X
+  filters on the full accumulators:
+  ``acc_yy[k] = conj(acc_xx[r - k])`` and ``acc_yx[k] = -conj(acc_xy[r - k])``
+  for k = 0 to 14, with accumulators outside 0 to 14 taken as 0. Negation
+  saturates to 20 bits. r is given by the supervisor (section 6.8).
+* Re-center shifts all four filters by one tap toward the center. For a
+  shift down (the energy centroid is above tap 7),
+  ``acc[k] <= acc[k + 1]`` for k = 0 to 13, ``acc[14] <= 0`` and d steps
+  down by one. For a shift up, ``acc[k] <= acc[k - 1]`` for k = 1 to 14,
+  ``acc[0] <= 0`` and d steps up by one. The output is unchanged but for the
+  tap that falls off. When d wraps (down from 0 or up from 1) the new d is
+  1 or 0 and the output stream skips one symbol (shift down) or repeats one
+  (shift up), which the tag marks as a slip (section 6.2).
+
 6.5 Carrier recovery
 --------------------
 
@@ -389,8 +417,10 @@ up to t_b - 32 and none later. If FREQ_EN is 0 in cycle t_b + 14,
 dphi_b = 0.
 
 **NCO.** The phase base ``phi0`` (16 bits, reset 0) gives beat b the symbol
-phases ``phi[n] = wrap_16(phi0 + n * dphi_b)``, and after each valid beat
-``phi0 <= wrap_16(phi0 + P * dphi_b)``.
+phases ``phi[n] = wrap_16(phi0 + (n + m) * dphi_b)``, and after each valid
+beat ``phi0 <= wrap_16(phi0 + (P + m) * dphi_b)``, where m is 0, +1 for a
+beat whose tag marks SKIP and -1 for REPEAT. The carrier phase therefore
+stays continuous across a slip.
 
 **Rotation.** rot(y, phi) rotates y by -phi using a table of 1024 entries,
 ``C[i] = round(1023 cos(2 pi i / 1024))`` and
@@ -402,6 +432,10 @@ phases ``phi[n] = wrap_16(phi0 + n * dphi_b)``, and after each valid beat
 
 The frequency-corrected symbol is ``y1[n] = rot(y[n], phi[n])``.
 
+**Restart.** A restart made in cycle a (section 6.4) also clears F, phi0,
+the unwrap state psi_prev and th_prev, and y[-1] of both polarizations at the
+end of cycle a, after the updates of that cycle, as reset does.
+
 **Phase estimate (QPSK).** Each polarization's P symbols are cut into P/B
 sub-blocks of B consecutive symbols. For sub-block s::
 
@@ -412,6 +446,20 @@ sub-blocks of B consecutive symbols. For sub-block s::
 
 The negation puts the QPSK points, which sit at 45 degrees, on the axis
 reference that the 16QAM estimator shares.
+
+**Phase estimate (16QAM).** A beat whose tag carries 16QAM uses a blind phase
+search over a quarter turn with 16 test phases ``ph_i = (i - 8) * 1024``
+(i = 0 to 15). For each sub-block s and test phase i::
+
+   u     = rot(y1, ph_i)
+   D_i,s = sum over the B symbols of dist(ur) + dist(ui)
+   dist(v) = (2 v - nearest(2 v))^2
+
+where nearest(x) is the nearest of -3 QS, -QS, QS, 3 QS (QS is QAM_SCALE,
+and x = 2QS or x = 0 or x = -2QS take the larger point), so the points sit at
+plus or minus QS/2 and 3QS/2. The estimate is th_s = ph_i of the smallest
+D_i,s, the lowest i on a tie. The unwrap and second rotation are the same as
+for QPSK. The two estimators have the same latency.
 
 **Unwrap.** Per polarization, the sub-block phases are unwrapped in time
 order, across the beat and from the last sub-block of the previous valid
@@ -438,11 +486,127 @@ The slicer takes the soft output s of each symbol. Its quadrant is
 of the previous valid beat (0 after reset), gives the hard bits 1 and 0 as
 00, 01, 11, 10 for q = 0, 1, 2, 3. For QPSK, bits 3 and 2 are 0.
 
+For 16QAM the symbol is first turned into quadrant 0 by its quadrant Q:
+(a, b) = (sr, si), (si, -sr), (-sr, -si) or (-si, sr) for Q = 0, 1, 2, 3.
+Bit 3 is ``a >= QS`` and bit 2 is ``b >= QS``, with QS = QAM_SCALE, so the
+inner bits do not change under a rotation by a quarter turn.
+
 6.7 Timing-error word
 ---------------------
 
 The timing detector is not part of this release. ``ted_o`` is 0 and
 ``ted_valid_o`` is low.
+
+6.8 Supervisor
+--------------
+
+The supervisor decides lock and starts the recovery actions of section 6.4.
+It measures the block over evaluation windows of 2^W valid beats, where W is
+WIN_LOG2, and makes one decision per window.
+
+**Windows.** Beats are counted when their error power is formed, in cycle
+t_b + 20. A window closes with its 2^W-th valid beat, using W as active in
+that cycle, and the next window starts with the next valid beat. A tap write
+other than a gradient update (restart, software load, rebuild, re-center)
+made in cycle a aborts the window in progress and any decision not yet made,
+and the next window starts with the first valid beat that arrived in a cycle
+at or after a - 7, which is the first beat filtered with the new set. So a
+decision never rests on taps that are no longer in force, and a window never
+mixes the old and the new set.
+
+**Metrics.** Let b_1 to b_N be the beats of a window (N = 2^W) and b_N the
+last one. The sums below run over the window's beats and, within a beat,
+over the G gradient positions n = pos_j (clamped to P - 1 as in section 6.3).
+All sums are exact.
+
+==========  ================================================================
+Metric      Definition
+==========  ================================================================
+E           Sum of the beats' error powers (section 6.3), then ``E >>> W``
+PX, PY      Sum of ``|yx[n]|^2`` and of ``|yy[n]|^2``
+C_l         Sum of ``yx[n] * conj(yy[n + l])`` for l = -2 to 2, the terms
+            with n + l outside 0 to P - 1 left out
+H_f         Sum over k of the taps w_f[k] of one filter (complex)
+DET         ``H_xx * H_yy - H_xy * H_yx`` (complex)
+NRM         Sum over the four filters and 15 taps of ``|w_f[k]|^2``
+E_k         Sum over the four filters of ``|w_f[k]|^2``
+S0, S1      Sum of E_k, and sum of ``(k - 7) * E_k``
+SX0, SX1    Sum of ``|w_xx[k]|^2 + |w_xy[k]|^2``, and the same weighted by k
+==========  ================================================================
+
+The tap metrics use the bank in force in cycle t_bN + 20, which is W(t_bN +
+12). A ratio of wide values is tested without division. The values of one
+test are first shifted right by ``s = max(0, L - 15)``, where L is the bit
+length of the largest magnitude among them (for a signed value, the bit
+length of its absolute value), and the products are then formed exactly.
+
+**Conditions.** The conditions of a window are listed below. T_CORR, T_DET
+and T_WALK are fields of SUP_TH.
+
+=============  ================================================================
+Condition      Test
+=============  ================================================================
+diverged       ``NRM > NORM_MAX`` or ``NRM < NORM_MIN``
+singular       for some l, ``256 * |C_l'|^2 > T_CORR * PX' * PY'`` on the
+               shifted values of (C_l re, C_l im for every l, PX, PY), or
+               ``256 * |DET'|^2 < T_DET * NRM'^2`` on the shifted values of
+               (DET re, DET im, NRM)
+walked         ``16 * |S1| > T_WALK * S0``, toward the side of the sign of S1
+quiet          ``PX >>> W < PWR_MIN`` or ``PY >>> W < PWR_MIN``
+good           ``E < LOCK_TH``, not quiet, not singular
+bad            ``E >= UNLOCK_TH``, or quiet
+=============  ================================================================
+
+**Decisions.** The decision of a window is made in cycle t_bN + 64 with the
+configuration of that cycle. When AUTO_EN is 0, only the lock decisions are
+made and no action is requested. Otherwise the first of these that holds is
+taken:
+
+1. diverged: restart (RESTART_DIV).
+2. singular: rebuild.
+3. walked: re-center.
+4. In ACQUIRE: a good window increments the good count, and the count
+   reaching LOCK_COUNT enters TRACK (LOCK_GAINED). Any other window clears
+   the count.
+5. In TRACK: a bad window returns to ACQUIRE (LOCK_LOST) without an action,
+   so the tap update returns to STEP_ACQ with the taps unchanged.
+
+In ACQUIRE, every decision that does not enter TRACK also increments the
+acquisition count, whichever of the above it takes. When the count reaches
+ACQ_TIMEOUT and no other action is taken, a restart is requested
+(RESTART_TMO). ACQ_TIMEOUT = 0 disables the timeout. LOCK (STATUS) is set on
+entering TRACK and stays set through a re-center made in TRACK.
+
+A requested action is made in cycle t_bN + 65. The state is REBUILD,
+RECENTER or RESTART in that cycle alone, and returns to ACQUIRE in the next
+cycle, or to TRACK after a re-center made in TRACK. Every other action clears
+lock (LOCK_LOST if it was set), the good count and, after a restart, the
+acquisition count. A software load (section 6.4) acts as an action here
+too. A RESTART command made in cycle c requests a restart in cycle c + 1
+(RESTART_SW), which wins over any action of the supervisor in that cycle.
+
+For a rebuild, the reversal point r is 12 plus the number of the values r'
+= 12, 13, 14, 15 for which ``4 * SX1 >= (2 r' + 1) * SX0``, so r is twice
+the energy centroid of the X filters, rounded and limited to 12 to 16. If
+SX0 is 0, r is 14. A re-center shifts down when S1 is positive and up when it
+is negative.
+
+**Relock time.** After a polarization step in TRACK, the window holding the
+step is decided bad at the latest when the next window closes, and lock
+returns LOCK_COUNT good windows after the equalizer has settled. With
+beats of P symbols per polarization, the worst relock time from the step is
+``(LOCK_COUNT + 2) * 2^W * P`` symbols plus the settling time of the
+equalizer at STEP_ACQ, with the evaluation offset of 64 cycles added once.
+At the reset values (W = 7, LOCK_COUNT = 3, P = 48) the bound is 30,720
+symbols plus the settling time.
+
+**Recovery bound.** Every recovery state lasts exactly one cycle, so the
+supervisor is back in ACQUIRE (or TRACK after a re-center under lock) in the
+cycle after the action, and no gradient update is written in the cycle of
+an action.
+
+**Events.** Each event pulses for one cycle, sets its bit in IRQ_RAW and
+increments its 16-bit saturating counter.
 
 7 Registers
 ===========
@@ -463,7 +627,8 @@ access phase. Read data is given for fields as listed and 0 elsewhere.
 -------
 
 The register map is listed below. Type RW is read-write, RO read-only, WO
-write-only (reads 0), W1C read with write-one-to-clear.
+write-only (reads 0), W1C read with write-one-to-clear, RC read-only with a
+write of any value clearing it.
 
 .. table:: Register map
 
@@ -473,7 +638,8 @@ write-only (reads 0), W1C read with write-one-to-clear.
    0x000       ID            RO    [31:0] 0x4E4E5101
    0x004       BUILD         RO    [7:0] P, [11:8] G, [15:12] B, [16] EN_16QAM,
                                    [17] EN_PRBS, [23:20] taps per filter (15)
-   0x008       CMD           WO    [0] COMMIT, [1] SNAPSHOT, [2] TAP_LOAD
+   0x008       CMD           WO    [0] COMMIT, [1] SNAPSHOT, [2] TAP_LOAD,
+                                   [3] RESTART
    0x00C       STATUS        RO    [0] COMMIT_PENDING, [1] LOCK, [6:4] supervisor state
                                    (0 ACQUIRE, 1 TRACK, 2 REBUILD, 3 RECENTER,
                                    4 RESTART)
@@ -498,7 +664,24 @@ write-only (reads 0), W1C read with write-one-to-clear.
    0x07C       RDE_TH23      RW    [19:0]
    0x080       GRAD_POS0     RW    [5:0] pos0, [13:8] pos1, [21:16] pos2, [29:24] pos3
    0x084       GRAD_POS1     RW    [5:0] pos4, [13:8] pos5, [21:16] pos6, [29:24] pos7
-   0x088       CR            RW    [3:0] FREQ_SHIFT
+   0x088       CR            RW    [3:0] FREQ_SHIFT, [15:8] QAM_SCALE
+   0x0A0       SUP_CTRL      RW    [3:0] WIN_LOG2 (6 to 15, lower values act as 6),
+                                   [4] AUTO_EN, [11:8] LOCK_COUNT (0 acts as 1),
+                                   [31:16] ACQ_TIMEOUT (windows)
+   0x0A4       LOCK_TH       RW    [31:0]
+   0x0A8       UNLOCK_TH     RW    [31:0]
+   0x0AC       SUP_TH        RW    [7:0] T_CORR, [15:8] T_DET, [23:16] T_WALK
+   0x0B0       NORM_MAX      RW    [27:0]
+   0x0B4       NORM_MIN      RW    [27:0]
+   0x0B8       PWR_MIN       RW    [31:0]
+   0x0C0       CNT_LOCK      RC    [15:0] lock gained events, saturating
+   0x0C4       CNT_UNLOCK    RC    [15:0] lock lost events
+   0x0C8       CNT_REBUILD   RC    [15:0] rebuilds
+   0x0CC       CNT_RECENTER  RC    [15:0] re-centers
+   0x0D0       CNT_RST_DIV   RC    [15:0] restarts on divergence
+   0x0D4       CNT_RST_TMO   RC    [15:0] restarts on acquisition timeout
+   0x0D8       CNT_RST_SW    RC    [15:0] restarts by software
+   0x0E0       SUP_ERR       RO    [31:0] E of the last decided window, saturated
    0x400       SNAP_TAP      RO    64 words, filter f at 0x400 + 64 f, tap k at + 4 k
                                    (k = 0 to 14); [15:0] real, [31:16] imaginary,
                                    each sign-extended from 10 bits
@@ -533,7 +716,16 @@ RDE_TH12        4915
 RDE_TH23        11469
 GRAD_POS0/1     pos_j = j * (P / G) for j < G,
                 0 for j >= G
-CR              4
+CR              (57 << 8) | 4                    QAM_SCALE 57, FREQ_SHIFT 4
+SUP_CTRL        (64 << 16) | (3 << 8) | 0x17     Timeout 64, LOCK_COUNT 3, AUTO_EN,
+                                                 WIN_LOG2 7
+LOCK_TH         2000000
+UNLOCK_TH       4000000
+SUP_TH          (24 << 16) | (16 << 8) | 128     T_WALK 1.5 taps, T_DET 1/16,
+                                                 T_CORR 1/2
+NORM_MAX        1048576
+NORM_MIN        8192
+PWR_MIN         4096
 IRQ_ENABLE      0
 LOAD_TAP        0
 LOAD_PHASE      0
@@ -544,7 +736,7 @@ SNAP_PHASE      0
 7.4 Shadowed configuration
 --------------------------
 
-Writes to the RW registers from CTRL to CR land in shadow registers, and
+Writes to the RW registers from CTRL to PWR_MIN land in shadow registers, and
 reads return the shadow values. A COMMIT copies every shadow into a staging
 set in the clock of the write and sets COMMIT_PENDING. The staging set becomes
 active with the first valid beat that arrives in a cycle after the commit's
@@ -561,7 +753,9 @@ completes with ``pslverr_o`` high and CTRL keeps its value.
 ------------
 
 CMD bits act when the write completes, in the order COMMIT, SNAPSHOT,
-TAP_LOAD within one write. Their timing is given in section 6.4. A snapshot
+TAP_LOAD, RESTART within one write. RESTART is described in section 6.8.
+A counter read in the cycle of its increment returns the value before it,
+and a clear that meets an increment in one clock leaves the counter at 1. Their timing is given in section 6.4. A snapshot
 and a tap load in the same write snapshot the taps in force before the load.
 
 7.6 Interrupts
@@ -571,7 +765,7 @@ IRQ_RAW holds one sticky bit per event. IRQ_STATUS reads IRQ_RAW masked by
 IRQ_ENABLE, and a write of 1 to an IRQ_STATUS bit clears that bit of IRQ_RAW.
 When an event and a clear of its bit meet in one clock, the bit stays set.
 ``irq_o`` is high while any bit of IRQ_STATUS is set. The events are listed
-below. None of them is raised in this release.
+below.
 
 =====  ==================
 Bit    Event

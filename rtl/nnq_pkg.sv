@@ -119,6 +119,11 @@ package nnq_pkg;
   localparam int unsigned NNQ_N_SKEW     = 128;
   localparam int unsigned NNQ_L_FREQ     = 32;
   localparam int unsigned NNQ_CORDIC_IT  = 14;
+  localparam int unsigned NNQ_LAT_ERR    = 4;
+  localparam int unsigned NNQ_LAT_ERRPOW = 6;
+  localparam int unsigned NNQ_SUP_DECIDE = 64;
+  localparam int unsigned NNQ_SUP_SEEN   = 20;
+  localparam int unsigned NNQ_SUP_CNT_W  = 16;
 
   // ---------------------------------------------------------------------------
   // Block tag
@@ -213,6 +218,17 @@ package nnq_pkg;
     NNQ_SUP_RESTART  = 3'd4
   } nnq_sup_state_e;
 
+  // Recovery action requested by the supervisor, made in the cycle it is seen
+  localparam int unsigned NNQ_REV_W = 5;
+
+  typedef struct packed {
+    logic                 restart;
+    logic                 rebuild;
+    logic [NNQ_REV_W-1:0] rebuild_r;
+    logic                 recenter;
+    logic                 recenter_up;
+  } nnq_sup_act_t;
+
   // ---------------------------------------------------------------------------
   // Run-time configuration (active set, from the register file)
   // ---------------------------------------------------------------------------
@@ -246,6 +262,20 @@ package nnq_pkg;
     nnq_grad_pos_t                                 grad_pos;
     // carrier recovery
     logic [3:0]                                    freq_shift;
+    logic [7:0]                                    qam_scale;
+    // supervisor
+    logic [3:0]                                    win_log2;
+    logic                                          auto_en;
+    logic [3:0]                                    lock_count;
+    logic [15:0]                                   acq_timeout;
+    logic [31:0]                                   lock_th;
+    logic [31:0]                                   unlock_th;
+    logic [7:0]                                    t_corr;
+    logic [7:0]                                    t_det;
+    logic [7:0]                                    t_walk;
+    logic [27:0]                                   norm_max;
+    logic [27:0]                                   norm_min;
+    logic [31:0]                                   pwr_min;
   } nnq_rcfg_t;
 
   // ---------------------------------------------------------------------------
