@@ -165,6 +165,12 @@ uses the value active in cycle t_b + offset.
    FREQ_EN, FREQ_SHIFT                  23      Frequency accumulator update of beat b
    FREQ_EN                              14      Frequency applied to beat b
    CR_BYPASS                            14      Output selection of beat b
+   QAM_SCALE                            14      Phase search of beat b
+   QAM_SCALE                            50      Slicer of beat b
+   WIN_LOG2                             20      Window length check at beat b
+   AUTO_EN, LOCK_COUNT, ACQ_TIMEOUT,    64      Decision of the window that beat b
+   LOCK_TH, UNLOCK_TH, SUP_TH,                  closes
+   NORM_MAX, NORM_MIN, PWR_MIN
    ===================================  ======  ===========================================
 
 The DC and gain states are also forced in cycles without a valid beat, as
