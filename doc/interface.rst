@@ -156,9 +156,11 @@ uses the value active in cycle t_b + offset.
    ===================================  ======  ===========================================
    Field                                Offset  Use
    ===================================  ======  ===========================================
-   DC_EN, DC_SHIFT                      4       DC estimate update of beat b
-   AGC_EN, AGC_GAIN, AGC_SHIFT,         7       Gain update of beat b
-   AGC_TARGET
+   DC_EN                                4       DC estimate update of beat b
+   DC_SHIFT                             3       DC estimate update of beat b
+   AGC_EN, AGC_GAIN                     7       Gain update of beat b
+   AGC_SHIFT                            6       Gain update of beat b
+   AGC_TARGET                           5       Gain update of beat b
    FREEZE, STEP_ACQ, STEP_TRK,          23      Tap accumulator write of beat b
    LEAK_EN, LEAK_SHIFT
    R2_QPSK, R2_16QAM, RDE_*             14      Error of beat b
@@ -212,8 +214,8 @@ reset to 0. Beat b subtracts the estimate in force in cycle t_b + 1::
 
    a_dc[m] = a[m] - ((D + 128) >>> 8)          (9 bit signed)
 
-The update of beat b is made in cycle t_b + 4 and is in force from cycle
-t_b + 5, so the estimate that beat b subtracts includes the updates of all
+The update of beat b is made in cycle t_b + 4 (with DC_SHIFT as active in
+cycle t_b + 3) and is in force from cycle t_b + 5, so the estimate that beat b subtracts includes the updates of all
 valid beats that arrived in cycles up to t_b - 4 and none later. With s the
 sum of the beat's S raw samples, the update is::
 
@@ -228,8 +230,9 @@ Beat b uses the gain in force in cycle t_b + 2::
 
    bsamp[m] = sat_8((a_dc[m] * g + 128) >>> 8)
 
-The update of beat b is made in cycle t_b + 7 and is in force from cycle
-t_b + 8, so the gain of beat b includes the updates of all valid beats that
+The update of beat b is made in cycle t_b + 7 (with AGC_SHIFT as active in
+cycle t_b + 6 and AGC_TARGET as active in cycle t_b + 5) and is in force from
+cycle t_b + 8, so the gain of beat b includes the updates of all valid beats that
 arrived in cycles up to t_b - 6 and none later. With p the sum of the squares
 of the beat's S values bsamp, the update is::
 

@@ -18,7 +18,8 @@ module nnq_ingest_lane
     input logic                        valid_i,
     input logic [S-1:0][NNQ_ADC_W-1:0] samples_i,
 
-    // Active configuration, current cycle
+    // Active configuration, current cycle. The shifts are read one stage and
+    // the AGC target two stages ahead of their loop, to keep the loop short.
     input logic                   dc_en_i,
     input logic [NNQ_SHIFT_W-1:0] dc_shift_i,
     input logic                   agc_en_i,
@@ -52,7 +53,9 @@ module nnq_ingest_lane
   localparam int unsigned RawSumW = NNQ_ADC_W + GrowW;
   localparam int unsigned DcErrW = nnq_max(RawSumW + DcFracW, DcW + GrowW) + 1;
   localparam int unsigned DcShMax = DcErrW - 1;
-  localparam int unsigned DcAccW = DcW + DcShMax + 1;
+  localparam int unsigned DcShTop = (DcShMax > (1 << NNQ_SHIFT_W) - 1) ? (1 << NNQ_SHIFT_W) - 1 : DcShMax;
+  localparam int unsigned DcAccW = DcErrW + DcShTop + 1;
+  localparam int unsigned DcWideW = DcErrW + 1;
 
   localparam int unsigned AgcW = 20;
   localparam int unsigned AgcFracW = 8;
@@ -64,7 +67,11 @@ module nnq_ingest_lane
   localparam int unsigned PowerW = SquareW + GrowW;
   localparam int unsigned AgcErrW = nnq_max(TargetW + GrowW, PowerW) + 1;
   localparam int unsigned AgcShMax = AgcErrW - 1;
-  localparam int unsigned AgcAccW = AgcW + AgcShMax + 2;
+  localparam int unsigned AgcStepW = (AgcErrW < AgcW + 1) ? AgcErrW : AgcW + 1;
+  localparam int unsigned AgcSumW = AgcW + 2;
+  localparam int unsigned PowerGroup = 4;
+  localparam int unsigned PowerParts = (S + PowerGroup - 1) / PowerGroup;
+  localparam int unsigned PartW = SquareW + $clog2(PowerGroup);
 
   localparam int unsigned IntMax = (1 << NNQ_SKEW_INT_W) - 1;
   localparam int unsigned ExtLen = NNQ_HIST_ING + S;
@@ -75,8 +82,7 @@ module nnq_ingest_lane
   localparam int unsigned FirOutW = FirSumW - FirFracW;
 
   // Shifts past these limits give the same floor, so the adders stay narrow
-  localparam logic [NNQ_SHIFT_W-1:0] DcShLimit  =
-      (DcShMax > (1 << NNQ_SHIFT_W) - 1) ? '1 : NNQ_SHIFT_W'(DcShMax);
+  localparam logic [NNQ_SHIFT_W-1:0] DcShLimit = NNQ_SHIFT_W'(DcShTop);
   localparam logic [NNQ_SHIFT_W-1:0] AgcShLimit =
       (AgcShMax > (1 << NNQ_SHIFT_W) - 1) ? '1 : NNQ_SHIFT_W'(AgcShMax);
 
@@ -84,6 +90,10 @@ module nnq_ingest_lane
   localparam logic signed [NNQ_BFI_W-1:0] SampleMin = NNQ_BFI_W'(-(1 << (NNQ_BFI_W - 1)));
   localparam logic signed [DcW-1:0] DcMax = DcW'((1 << (DcW - 1)) - 1);
   localparam logic signed [DcW-1:0] DcMin = DcW'(-(1 << (DcW - 1)));
+
+  // A step beyond the accumulator range saturates it just the same
+  localparam logic signed [AgcErrW-1:0] AgcStepMax = AgcErrW'((1 << (AgcStepW - 1)) - 1);
+  localparam logic signed [AgcErrW-1:0] AgcStepMin = AgcErrW'(-(1 << (AgcStepW - 1)));
 
   localparam logic signed [GainProdW-1:0] GainRound = GainProdW'(1 << (GainFracW - 1));
   localparam logic signed [FirSumW-1:0] FirRound = FirSumW'(1 << (FirFracW - 1));
@@ -189,39 +199,56 @@ module nnq_ingest_lane
     end
   end
 
-  logic [S-1:0][NNQ_BFI_W-1:0] gained_s4;
-  logic signed [RawSumW-1:0] raw_sum_s4;
-  logic [NNQ_SKEW_INT_W-1:0] offset_s4;
-  logic [NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_s4;
+  // ---------------------------------------------------------------------------
+  // DC drive term, cycle t + 3
+  // ---------------------------------------------------------------------------
+
+  logic        [NNQ_SHIFT_W-1:0] dc_lift;
+  logic signed [     DcAccW-1:0] dc_drive;
+
+  // The loop sum is scaled by 2^(DcShTop - n), so its result sits at a fixed
+  // position and no shift follows the adder
+  always_comb begin
+    dc_lift  = DcShLimit - ((dc_shift_i > DcShLimit) ? DcShLimit : dc_shift_i);
+    dc_drive = (DcAccW'(raw_sum_s3) <<< DcFracW) <<< dc_lift;
+  end
+
+  logic        [        S-1:0][NNQ_BFI_W-1:0] gained_s4;
+  logic signed [   DcAccW-1:0]                dc_drive_s4;
+  logic        [NNQ_SHIFT_W-1:0]              dc_lift_s4;
+  logic        [NNQ_SKEW_INT_W-1:0]           offset_s4;
+  logic        [NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_s4;
 
   // The window starts IntMax - I samples above the oldest history sample
   always_ff @(posedge clk) begin
-    gained_s4  <= gained;
-    raw_sum_s4 <= raw_sum_s3;
-    offset_s4  <= NNQ_SKEW_INT_W'(IntMax) - skew_int_i;
-    coef_s4    <= coef_i;
+    gained_s4   <= gained;
+    dc_drive_s4 <= dc_drive;
+    dc_lift_s4  <= dc_lift;
+    offset_s4   <= NNQ_SKEW_INT_W'(IntMax) - skew_int_i;
+    coef_s4     <= coef_i;
   end
 
   // ---------------------------------------------------------------------------
   // DC loop, cycle t + 4
   // ---------------------------------------------------------------------------
 
-  logic        [NNQ_SHIFT_W-1:0] dc_shift;
-  logic signed [     DcAccW-1:0] dc_acc;
-  logic signed [     DcAccW-1:0] dc_wide;
-  logic signed [        DcW-1:0] dc_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // The bits below DcShTop only carry into the estimate
+  logic signed [         DcAccW-1:0] dc_acc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [        DcWideW-1:0] dc_wide;
+  logic signed [            DcW-1:0] dc_next;
 
-  // D + ((256 s - S D) >>> n) is summed as ((D << n) + 256 s - S D) >>> n, which
-  // is exact and leaves one carry-propagate adder in the loop
+  // D + ((256 s - S D) >>> n) is summed as ((D << m) + ((256 s - S D) << (m - n))) >>> m
+  // with m = DcShTop, which is exact and leaves one carry-propagate adder in the loop
   always_comb begin
-    dc_shift = (dc_shift_i > DcShLimit) ? DcShLimit : dc_shift_i;
-    dc_acc   = (DcAccW'(dc_est_q) <<< dc_shift) + (DcAccW'(raw_sum_s4) <<< DcFracW) -
-               DcAccW'(dc_est_q) * DcAccW'(SInt);
-    dc_wide = dc_acc >>> dc_shift;
+    dc_acc  = (DcAccW'(dc_est_q) <<< DcShTop) + dc_drive_s4 -
+              (DcAccW'(dc_est_q) <<< dc_lift_s4) * DcAccW'(SInt);
+    dc_wide = dc_acc[DcAccW-1:DcShTop];
 
-    if (dc_wide > DcAccW'(DcMax)) begin
+    if (dc_wide > DcWideW'(DcMax)) begin
       dc_next = DcMax;
-    end else if (dc_wide < DcAccW'(DcMin)) begin
+    end else if (dc_wide < DcWideW'(DcMin)) begin
       dc_next = DcMin;
     end else begin
       dc_next = dc_wide[DcW-1:0];
@@ -268,22 +295,31 @@ module nnq_ingest_lane
   // ---------------------------------------------------------------------------
 
   logic [SquareW-1:0] square[S];
+  logic [  PartW-1:0] part  [PowerParts];
 
   // The square is below 2^15, so the low product bits are exact
   always_comb begin
     for (int i = 0; i < S; i++) begin
       square[i] = SquareW'(signed'(gained_s4[i])) * SquareW'(signed'(gained_s4[i]));
     end
+    for (int g = 0; g < PowerParts; g++) begin
+      part[g] = '0;
+      for (int j = 0; j < PowerGroup; j++) begin
+        if (g * PowerGroup + j < S) begin
+          part[g] += PartW'(square[g*PowerGroup+j]);
+        end
+      end
+    end
   end
 
   logic [     WinLen-1:0][ NNQ_BFI_W-1:0] window_s5;
   logic [NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_s5;
-  logic [    SquareW-1:0]                 square_s5 [S];
+  logic [      PartW-1:0]                 part_s5  [PowerParts];
 
   always_ff @(posedge clk) begin
     window_s5 <= window;
     coef_s5   <= coef_s4;
-    square_s5 <= square;
+    part_s5   <= part;
   end
 
   // ---------------------------------------------------------------------------
@@ -304,17 +340,19 @@ module nnq_ingest_lane
 
   always_comb begin
     power = '0;
-    for (int i = 0; i < S; i++) begin
-      power += PowerW'(square_s5[i]);
+    for (int g = 0; g < PowerParts; g++) begin
+      power += PowerW'(part_s5[g]);
     end
   end
 
   logic signed [FirProdW-1:0] fir_prod_s6[S][NNQ_FD_TAPS];
   logic        [  PowerW-1:0] power_s6;
+  logic        [ AgcErrW-1:0] target_s6;
 
   always_ff @(posedge clk) begin
     fir_prod_s6 <= fir_prod;
     power_s6    <= power;
+    target_s6   <= AgcErrW'(agc_target_i) * AgcErrW'(SInt);
   end
 
   // ---------------------------------------------------------------------------
@@ -332,36 +370,53 @@ module nnq_ingest_lane
     end
   end
 
-  logic signed [FirSumW-1:0] fir_sum_s7[S];
-  logic        [ PowerW-1:0] power_s7;
+  // ---------------------------------------------------------------------------
+  // AGC step, cycle t + 6
+  // ---------------------------------------------------------------------------
+
+  logic        [NNQ_SHIFT_W-1:0] agc_shift;
+  logic signed [    AgcErrW-1:0] agc_err;
+  logic signed [    AgcErrW-1:0] agc_scaled;
+  logic signed [   AgcStepW-1:0] agc_step;
+
+  always_comb begin
+    agc_shift  = (agc_shift_i > AgcShLimit) ? AgcShLimit : agc_shift_i;
+    agc_err    = target_s6 - AgcErrW'(power_s6);
+    agc_scaled = agc_err >>> agc_shift;
+
+    if (agc_scaled > AgcStepMax) begin
+      agc_step = AgcStepMax[AgcStepW-1:0];
+    end else if (agc_scaled < AgcStepMin) begin
+      agc_step = AgcStepMin[AgcStepW-1:0];
+    end else begin
+      agc_step = agc_scaled[AgcStepW-1:0];
+    end
+  end
+
+  logic signed [ FirSumW-1:0] fir_sum_s7 [S];
+  logic signed [AgcStepW-1:0] agc_step_s7;
 
   always_ff @(posedge clk) begin
-    fir_sum_s7 <= fir_sum;
-    power_s7   <= power_s6;
+    fir_sum_s7  <= fir_sum;
+    agc_step_s7 <= agc_step;
   end
 
   // ---------------------------------------------------------------------------
   // AGC loop, cycle t + 7
   // ---------------------------------------------------------------------------
 
-  logic        [NNQ_SHIFT_W-1:0] agc_shift;
-  logic signed [    AgcAccW-1:0] agc_acc;
-  logic signed [    AgcAccW-1:0] agc_wide;
-  logic        [       AgcW-1:0] agc_next;
+  logic signed [AgcSumW-1:0] agc_sum;
+  logic        [   AgcW-1:0] agc_next;
 
-  // Same rearrangement as the DC loop, so one adder closes the loop
   always_comb begin
-    agc_shift = (agc_shift_i > AgcShLimit) ? AgcShLimit : agc_shift_i;
-    agc_acc   = (AgcAccW'(agc_acc_q) <<< agc_shift) + AgcAccW'(agc_target_i) * AgcAccW'(SInt) -
-                AgcAccW'(power_s7);
-    agc_wide = agc_acc >>> agc_shift;
+    agc_sum = signed'(AgcSumW'(agc_acc_q)) + AgcSumW'(agc_step_s7);
 
-    if (agc_wide[AgcAccW-1]) begin
+    if (agc_sum[AgcSumW-1]) begin
       agc_next = '0;
-    end else if (|agc_wide[AgcAccW-2:AgcW]) begin
+    end else if (agc_sum[AgcW]) begin
       agc_next = '1;
     end else begin
-      agc_next = agc_wide[AgcW-1:0];
+      agc_next = agc_sum[AgcW-1:0];
     end
   end
 

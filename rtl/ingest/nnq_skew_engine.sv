@@ -40,6 +40,7 @@ module nnq_skew_engine
   localparam int unsigned ProdW = OpAW + OpBW;
   localparam int unsigned StepShift = 8;
   localparam int unsigned LastShift = 16;
+  localparam int unsigned HighW = ProdW - LastShift;
 
   // One multiply per step, four steps per tap
   typedef enum logic [1:0] {
@@ -67,8 +68,8 @@ module nnq_skew_engine
   localparam logic signed [ProdW-1:0] StepRound = ProdW'(128);
   localparam logic signed [ProdW-1:0] LastRound = ProdW'(32768);
 
-  localparam logic signed [ProdW-1:0] CoefMax = ProdW'((1 << (NNQ_COEF_W - 1)) - 1);
-  localparam logic signed [ProdW-1:0] CoefMin = -ProdW'(1 << (NNQ_COEF_W - 1));
+  localparam logic signed [HighW-1:0] CoefMax = HighW'((1 << (NNQ_COEF_W - 1)) - 1);
+  localparam logic signed [HighW-1:0] CoefMin = -HighW'(1 << (NNQ_COEF_W - 1));
 
   // ---------------------------------------------------------------------------
   // Node values
@@ -107,24 +108,15 @@ module nnq_skew_engine
   // Multiplier
   // ---------------------------------------------------------------------------
 
-  logic signed [     ProdW-1:0]                     product;
-  logic signed [     ProdW-1:0]                     scaled;
-  logic signed [      OpAW-1:0]                     partial;
-  logic        [NNQ_COEF_W-1:0]                     coef;
+  logic signed [ProdW-1:0] product;
+  logic signed [ProdW-1:0] scaled;
+  logic signed [ OpAW-1:0] partial;
 
+  // The rounding constant of either step enters the product tree
   always_comb begin
     product = ProdW'(op_a_q) * ProdW'(op_b_q) + ((step_q == StepRecip) ? LastRound : StepRound);
-    scaled  = (step_q == StepRecip) ? (product >>> LastShift) : (product >>> StepShift);
-
+    scaled  = product >>> StepShift;
     partial = scaled[OpAW-1:0];
-
-    if (scaled > CoefMax) begin
-      coef = CoefMax[NNQ_COEF_W-1:0];
-    end else if (scaled < CoefMin) begin
-      coef = CoefMin[NNQ_COEF_W-1:0];
-    end else begin
-      coef = scaled[NNQ_COEF_W-1:0];
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -196,7 +188,42 @@ module nnq_skew_engine
   // Outputs
   // ---------------------------------------------------------------------------
 
-  // Coefficients are written one cycle after the multiply, off the multiplier path
+  // The last product is registered, then shifted and saturated in the next
+  // cycle, so the multiplier and the saturation take a cycle each
+  logic                    high_we_q;
+  logic                    high_last_q;
+  logic        [LaneW-1:0] high_lane_q;
+  logic        [ TapW-1:0] high_tap_q;
+  logic signed [HighW-1:0] high_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_we_q   <= 1'b0;
+      high_last_q <= 1'b0;
+      high_lane_q <= '0;
+      high_tap_q  <= '0;
+      high_q      <= '0;
+    end else begin
+      high_we_q   <= busy_q && (step_q == StepRecip);
+      high_last_q <= busy_q && (step_q == StepRecip) && last_coef;
+      high_lane_q <= lane_q;
+      high_tap_q  <= tap_q;
+      high_q      <= product[ProdW-1:LastShift];
+    end
+  end
+
+  logic [NNQ_COEF_W-1:0] coef;
+
+  always_comb begin
+    if (high_q > CoefMax) begin
+      coef = CoefMax[NNQ_COEF_W-1:0];
+    end else if (high_q < CoefMin) begin
+      coef = CoefMin[NNQ_COEF_W-1:0];
+    end else begin
+      coef = high_q[NNQ_COEF_W-1:0];
+    end
+  end
+
   logic                  coef_we_q;
   logic                  int_we_q;
   logic [     LaneW-1:0] coef_lane_q;
@@ -211,15 +238,15 @@ module nnq_skew_engine
       coef_tap_q  <= '0;
       coef_q      <= '0;
     end else begin
-      coef_we_q   <= busy_q && (step_q == StepRecip);
-      int_we_q    <= busy_q && (step_q == StepRecip) && last_coef;
-      coef_lane_q <= lane_q;
-      coef_tap_q  <= tap_q;
+      coef_we_q   <= high_we_q;
+      int_we_q    <= high_last_q;
+      coef_lane_q <= high_lane_q;
+      coef_tap_q  <= high_tap_q;
       coef_q      <= coef;
     end
   end
 
-  assign busy_o      = busy_q || coef_we_q;
+  assign busy_o      = busy_q || high_we_q || coef_we_q;
   assign coef_we_o   = coef_we_q;
   assign coef_lane_o = coef_lane_q;
   assign coef_tap_o  = coef_tap_q;
@@ -243,11 +270,11 @@ module nnq_skew_engine
   a_busy_bounded :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    start_i ##1 (!start_i) [* EngineCycles + 1] |=> !busy_o
+    start_i ##1 (!start_i) [* EngineCycles + 2] |=> !busy_o
   );
 
   a_write_follows_multiply :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_we_q |-> $past(busy_q));
+  assert property (@(posedge clk) disable iff (!rst_n) coef_we_q |-> $past(busy_q, 2));
 
   a_tap_range :
   assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> (tap_q <= TapLast));

@@ -8,8 +8,8 @@ LANES = 4
 HIST = 35
 LATENCY = 8
 N_SKEW = 128
-DC_READ, DC_UPDATE = 1, 4
-AGC_READ, AGC_UPDATE = 2, 7
+DC_READ, DC_SHIFT, DC_UPDATE = 1, 3, 4
+AGC_READ, AGC_TARGET, AGC_SHIFT, AGC_UPDATE = 2, 5, 6, 7
 RECIP = (10923, -43691, 65536, -43691, 10923)
 
 
@@ -95,14 +95,15 @@ def run(valid, data, cfg, activated):
             if not conf["dc_en"]:
                 dc = 0
             elif 0 <= t < n and valid[t]:
-                dc = sat(dc + ((raw_sum[t] * 256 - s_len * dc) >> conf["dc_shift"]), 16)
+                shift = cfg[t + DC_SHIFT]["dc_shift"]
+                dc = sat(dc + ((raw_sum[t] * 256 - s_len * dc) >> shift), 16)
 
             t = c - AGC_UPDATE
             if not conf["agc_en"]:
                 acc = conf["agc_gain"] * 256
             elif 0 <= t < n and valid[t]:
-                err = conf["agc_target"] * s_len - power[t]
-                acc = usat(acc + (err >> conf["agc_shift"]), 20)
+                err = cfg[t + AGC_TARGET]["agc_target"] * s_len - power[t]
+                acc = usat(acc + (err >> cfg[t + AGC_SHIFT]["agc_shift"]), 20)
 
         stream = [0] * (HIST + 1)
         for t in beats:
