@@ -20,18 +20,28 @@ module nnq_decision
     // verilator lint_on SYNCASYNCNET
     input  nnq_soft_t [NNQ_POLS-1:0][P-1:0] soft_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the valid flag of the tag reaches the output
+    // Only the valid flag and the format of the tag are used
     input  nnq_tag_t                        tag_i,
+    // Only QAM_SCALE is read, and only in builds with 16QAM
+    input  nnq_rcfg_t                       rcfg_i,
     // verilator lint_on UNUSEDSIGNAL
     output out_beat_t                       out_o
 );
 
   localparam int unsigned QuadW = 2;
+  localparam int unsigned InnerW = NNQ_BITS_W - QuadW;
+  localparam int unsigned ScaleW = $bits(rcfg_i.qam_scale);
 
   typedef logic [QuadW-1:0] quad_t;
+  typedef logic [InnerW-1:0] inner_t;
+  typedef logic [ScaleW-1:0] scale_t;
+  typedef inner_t [NNQ_POLS-1:0][P-1:0] inner_beat_t;
   typedef nnq_soft_t [NNQ_POLS-1:0][P-1:0] soft_beat_t;
   typedef quad_t [NNQ_POLS-1:0][P-1:0] quad_beat_t;
   typedef logic [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0] bits_beat_t;
+
+  // One bit wider than a soft value, so -128 can be negated
+  typedef logic signed [NNQ_SOFT_W:0] axis_t;
 
   // Quadrants 0 to 3 counterclockwise from the first
   function automatic quad_t quadrant(nnq_soft_t s);
@@ -47,6 +57,37 @@ module nnq_decision
     return {diff[1], diff[1] ^ diff[0]};
   endfunction
 
+  // 16QAM bits inside the quadrant, taken after turning the symbol into quadrant 0
+  function automatic inner_t inner_bits(nnq_soft_t s, quad_t quad, scale_t scale);
+    axis_t re;
+    axis_t im;
+    axis_t along;
+    axis_t across;
+    axis_t threshold;
+    re        = axis_t'(s.re);
+    im        = axis_t'(s.im);
+    threshold = axis_t'({1'b0, scale});
+    unique case (quad)
+      2'd0: begin
+        along  = re;
+        across = im;
+      end
+      2'd1: begin
+        along  = im;
+        across = -re;
+      end
+      2'd2: begin
+        along  = -re;
+        across = -im;
+      end
+      default: begin
+        along  = -im;
+        across = re;
+      end
+    endcase
+    return {along >= threshold, across >= threshold};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stage 1: input register
   // ---------------------------------------------------------------------------
@@ -54,6 +95,8 @@ module nnq_decision
   logic       valid_s1;
   soft_beat_t soft_s1;
   quad_beat_t quad_s1;
+  logic       qam_s1;
+  scale_t     scale_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,6 +114,34 @@ module nnq_decision
     for (int unsigned pol = 0; pol < NNQ_POLS; pol++) begin
       for (int unsigned n = 0; n < P; n++) begin
         quad_s1[pol][n] = quadrant(soft_s1[pol][n]);
+      end
+    end
+  end
+
+  // Format and scale of the beat, sampled as it enters
+  if (CFG.EN_16QAM) begin : g_qam_sample
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        qam_s1   <= 1'b0;
+        scale_s1 <= '0;
+      end else begin
+        qam_s1   <= tag_i.fmt == NNQ_FMT_16QAM;
+        scale_s1 <= rcfg_i.qam_scale;
+      end
+    end
+  end else begin : g_qpsk_only
+    assign qam_s1   = 1'b0;
+    assign scale_s1 = '0;
+  end
+
+  // Inner bits
+  inner_beat_t inner_d;
+  inner_beat_t inner_s2;
+
+  always_comb begin
+    for (int unsigned pol = 0; pol < NNQ_POLS; pol++) begin
+      for (int unsigned n = 0; n < P; n++) begin
+        inner_d[pol][n] = qam_s1 ? inner_bits(soft_s1[pol][n], quad_s1[pol][n], scale_s1) : '0;
       end
     end
   end
@@ -111,16 +182,14 @@ module nnq_decision
   end
 
   always_ff @(posedge clk) begin
-    diff_s2 <= diff_d;
-    soft_s2 <= soft_s1;
+    diff_s2  <= diff_d;
+    inner_s2 <= inner_d;
+    soft_s2  <= soft_s1;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 3: bit mapping and output register
   // ---------------------------------------------------------------------------
-
-  // Bits 3:2 hold the 16QAM bits inside the quadrant, which are zero for QPSK
-  localparam int unsigned InnerW = NNQ_BITS_W - QuadW;
 
   bits_beat_t bits_d;
   bits_beat_t bits_s3;
@@ -130,7 +199,7 @@ module nnq_decision
   always_comb begin
     for (int unsigned pol = 0; pol < NNQ_POLS; pol++) begin
       for (int unsigned n = 0; n < P; n++) begin
-        bits_d[pol][n] = {InnerW'(0), gray(diff_s2[pol][n])};
+        bits_d[pol][n] = {inner_s2[pol][n], gray(diff_s2[pol][n])};
       end
     end
   end
@@ -182,7 +251,9 @@ module nnq_decision
 
   a_qpsk_inner_bits_zero : assert property (
     @(posedge clk) disable iff (!rst_n)
-    out_o.valid |-> (out_o.bits & {NNQ_POLS * P{NNQ_BITS_W'(4'b1100)}}) == '0
+    rst_n && $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3)
+    && out_o.valid && (!CFG.EN_16QAM || $past(tag_i.fmt == NNQ_FMT_QPSK, Latency))
+    |-> (out_o.bits & {NNQ_POLS * P{NNQ_BITS_W'(4'b1100)}}) == '0
   );
   // verilog_format: on
 `endif

@@ -25,9 +25,11 @@ module nnq_regs
     input  nnq_tap_set_t                   tap_bank_i,
     output nnq_tap_set_t                   load_set_o,
     output logic                           load_req_o,
+    output logic                           sw_restart_o,
     input  nnq_sup_state_e                 sup_state_i,
     input  logic                           lock_i,
     input  logic           [NNQ_EVT_W-1:0] events_i,
+    input  logic           [         31:0] sup_err_i,
     output logic                           irq_o
 );
 
@@ -70,6 +72,21 @@ module nnq_regs
     REG_GRAD_POS0,
     REG_GRAD_POS1,
     REG_CR,
+    REG_SUP_CTRL,
+    REG_LOCK_TH,
+    REG_UNLOCK_TH,
+    REG_SUP_TH,
+    REG_NORM_MAX,
+    REG_NORM_MIN,
+    REG_PWR_MIN,
+    REG_CNT_LOCK,
+    REG_CNT_UNLOCK,
+    REG_CNT_REBUILD,
+    REG_CNT_RECENTER,
+    REG_CNT_RST_DIV,
+    REG_CNT_RST_TMO,
+    REG_CNT_RST_SW,
+    REG_SUP_ERR,
     REG_SNAP_PHASE,
     REG_LOAD_PHASE,
     REG_COUNT
@@ -77,11 +94,12 @@ module nnq_regs
 
   localparam int unsigned NumRegs = REG_COUNT;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ACC_RO,
     ACC_RW,
     ACC_WO,
-    ACC_W1C
+    ACC_W1C,
+    ACC_RC
   } access_e;
 
   typedef struct packed {
@@ -110,34 +128,49 @@ module nnq_regs
 
   // verilog_format: off
   localparam reg_desc_t RegMap[NumRegs] = '{
-    //               offset   access   fields         reset
-    REG_ID:         '{12'h000, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
-    REG_BUILD:      '{12'h004, ACC_RO,  32'h00F3_FFFF, 32'h0000_0000},
-    REG_CMD:        '{12'h008, ACC_WO,  32'h0000_0007, 32'h0000_0000},
-    REG_STATUS:     '{12'h00C, ACC_RO,  32'h0000_0073, 32'h0000_0000},
-    REG_IRQ_STATUS: '{12'h010, ACC_W1C, 32'h0000_00FF, 32'h0000_0000},
-    REG_IRQ_ENABLE: '{12'h014, ACC_RW,  32'h0000_00FF, 32'h0000_0000},
-    REG_IRQ_RAW:    '{12'h018, ACC_RO,  32'h0000_00FF, 32'h0000_0000},
-    REG_CTRL:       '{12'h040, ACC_RW,  32'h0000_007F, 32'h0000_0070},
-    REG_INGEST:     '{12'h044, ACC_RW,  32'h0FFF_1F1F, 32'h0100_0C0A},
-    REG_AGC_TARGET: '{12'h048, ACC_RW,  32'h0000_FFFF, 32'h0000_0400},
-    REG_SKEW_XI:    '{12'h050, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
-    REG_SKEW_XQ:    '{12'h054, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
-    REG_SKEW_YI:    '{12'h058, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
-    REG_SKEW_YQ:    '{12'h05C, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
-    REG_STEP:       '{12'h060, ACC_RW,  32'h001F_1F1F, 32'h0010_0B08},
-    REG_R2_QPSK:    '{12'h064, ACC_RW,  32'h000F_FFFF, 32'h0000_2000},
-    REG_R2_16QAM:   '{12'h068, ACC_RW,  32'h000F_FFFF, 32'h0000_2A3D},
-    REG_RDE_R1:     '{12'h06C, ACC_RW,  32'h000F_FFFF, 32'h0000_0666},
-    REG_RDE_R2:     '{12'h070, ACC_RW,  32'h000F_FFFF, 32'h0000_2000},
-    REG_RDE_R3:     '{12'h074, ACC_RW,  32'h000F_FFFF, 32'h0000_399A},
-    REG_RDE_TH12:   '{12'h078, ACC_RW,  32'h000F_FFFF, 32'h0000_1333},
-    REG_RDE_TH23:   '{12'h07C, ACC_RW,  32'h000F_FFFF, 32'h0000_2CCD},
-    REG_GRAD_POS0:  '{12'h080, ACC_RW,  32'h3F3F_3F3F, GradPos0Reset},
-    REG_GRAD_POS1:  '{12'h084, ACC_RW,  32'h3F3F_3F3F, GradPos1Reset},
-    REG_CR:         '{12'h088, ACC_RW,  32'h0000_000F, 32'h0000_0004},
-    REG_SNAP_PHASE: '{12'h500, ACC_RO,  32'h0000_0001, 32'h0000_0000},
-    REG_LOAD_PHASE: '{12'h900, ACC_RW,  32'h0000_0001, 32'h0000_0000}
+    //                  offset   access   fields         reset
+    REG_ID:           '{12'h000, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
+    REG_BUILD:        '{12'h004, ACC_RO,  32'h00F3_FFFF, 32'h0000_0000},
+    REG_CMD:          '{12'h008, ACC_WO,  32'h0000_000F, 32'h0000_0000},
+    REG_STATUS:       '{12'h00C, ACC_RO,  32'h0000_0073, 32'h0000_0000},
+    REG_IRQ_STATUS:   '{12'h010, ACC_W1C, 32'h0000_00FF, 32'h0000_0000},
+    REG_IRQ_ENABLE:   '{12'h014, ACC_RW,  32'h0000_00FF, 32'h0000_0000},
+    REG_IRQ_RAW:      '{12'h018, ACC_RO,  32'h0000_00FF, 32'h0000_0000},
+    REG_CTRL:         '{12'h040, ACC_RW,  32'h0000_007F, 32'h0000_0070},
+    REG_INGEST:       '{12'h044, ACC_RW,  32'h0FFF_1F1F, 32'h0100_0C0A},
+    REG_AGC_TARGET:   '{12'h048, ACC_RW,  32'h0000_FFFF, 32'h0000_0400},
+    REG_SKEW_XI:      '{12'h050, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
+    REG_SKEW_XQ:      '{12'h054, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
+    REG_SKEW_YI:      '{12'h058, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
+    REG_SKEW_YQ:      '{12'h05C, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
+    REG_STEP:         '{12'h060, ACC_RW,  32'h001F_1F1F, 32'h0010_0B08},
+    REG_R2_QPSK:      '{12'h064, ACC_RW,  32'h000F_FFFF, 32'h0000_2000},
+    REG_R2_16QAM:     '{12'h068, ACC_RW,  32'h000F_FFFF, 32'h0000_2A3D},
+    REG_RDE_R1:       '{12'h06C, ACC_RW,  32'h000F_FFFF, 32'h0000_0666},
+    REG_RDE_R2:       '{12'h070, ACC_RW,  32'h000F_FFFF, 32'h0000_2000},
+    REG_RDE_R3:       '{12'h074, ACC_RW,  32'h000F_FFFF, 32'h0000_399A},
+    REG_RDE_TH12:     '{12'h078, ACC_RW,  32'h000F_FFFF, 32'h0000_1333},
+    REG_RDE_TH23:     '{12'h07C, ACC_RW,  32'h000F_FFFF, 32'h0000_2CCD},
+    REG_GRAD_POS0:    '{12'h080, ACC_RW,  32'h3F3F_3F3F, GradPos0Reset},
+    REG_GRAD_POS1:    '{12'h084, ACC_RW,  32'h3F3F_3F3F, GradPos1Reset},
+    REG_CR:           '{12'h088, ACC_RW,  32'h0000_FF0F, 32'h0000_3904},
+    REG_SUP_CTRL:     '{12'h0A0, ACC_RW,  32'hFFFF_0F1F, 32'h0040_0317},
+    REG_LOCK_TH:      '{12'h0A4, ACC_RW,  32'hFFFF_FFFF, 32'h001E_8480},
+    REG_UNLOCK_TH:    '{12'h0A8, ACC_RW,  32'hFFFF_FFFF, 32'h003D_0900},
+    REG_SUP_TH:       '{12'h0AC, ACC_RW,  32'h00FF_FFFF, 32'h0018_1080},
+    REG_NORM_MAX:     '{12'h0B0, ACC_RW,  32'h0FFF_FFFF, 32'h0010_0000},
+    REG_NORM_MIN:     '{12'h0B4, ACC_RW,  32'h0FFF_FFFF, 32'h0000_2000},
+    REG_PWR_MIN:      '{12'h0B8, ACC_RW,  32'hFFFF_FFFF, 32'h0000_1000},
+    REG_CNT_LOCK:     '{12'h0C0, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
+    REG_CNT_UNLOCK:   '{12'h0C4, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
+    REG_CNT_REBUILD:  '{12'h0C8, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
+    REG_CNT_RECENTER: '{12'h0CC, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
+    REG_CNT_RST_DIV:  '{12'h0D0, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
+    REG_CNT_RST_TMO:  '{12'h0D4, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
+    REG_CNT_RST_SW:   '{12'h0D8, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
+    REG_SUP_ERR:      '{12'h0E0, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
+    REG_SNAP_PHASE:   '{12'h500, ACC_RO,  32'h0000_0001, 32'h0000_0000},
+    REG_LOAD_PHASE:   '{12'h900, ACC_RW,  32'h0000_0001, 32'h0000_0000}
   };
   // verilog_format: on
 
@@ -160,6 +193,7 @@ module nnq_regs
   localparam int unsigned CmdCommitBit     = 0;
   localparam int unsigned CmdSnapshotBit   = 1;
   localparam int unsigned CmdTapLoadBit    = 2;
+  localparam int unsigned CmdRestartBit    = 3;
 
   localparam int unsigned StatusPendingBit = 0;
   localparam int unsigned StatusLockBit    = 1;
@@ -180,8 +214,17 @@ module nnq_regs
   localparam int unsigned StepTrkLsb       = 8;
   localparam int unsigned LeakShiftLsb     = 16;
   localparam int unsigned AgcTargetW       = 16;
-  localparam int unsigned FreqShiftW       = 4;
+  localparam int unsigned FreqShiftLsb     = 0;
+  localparam int unsigned QamScaleLsb      = 8;
   localparam int unsigned GradPosStride    = 8;
+
+  localparam int unsigned WinLog2Lsb       = 0;
+  localparam int unsigned AutoEnBit        = 4;
+  localparam int unsigned LockCountLsb     = 8;
+  localparam int unsigned AcqTimeoutLsb    = 16;
+  localparam int unsigned CorrThLsb        = 0;
+  localparam int unsigned DetThLsb         = 8;
+  localparam int unsigned WalkThLsb        = 16;
 
   localparam int unsigned BuildPLsb        = 0;
   localparam int unsigned BuildGLsb        = 8;
@@ -236,7 +279,20 @@ module nnq_regs
       cfg.grad_pos[slot] = words[REG_GRAD_POS0][GradPosStride*slot+:NNQ_POS_W];
       cfg.grad_pos[PosPerWord+slot] = words[REG_GRAD_POS1][GradPosStride*slot+:NNQ_POS_W];
     end
-    cfg.freq_shift = words[REG_CR][FreqShiftW-1:0];
+    cfg.freq_shift  = words[REG_CR][FreqShiftLsb+:$bits(cfg.freq_shift)];
+    cfg.qam_scale   = words[REG_CR][QamScaleLsb+:$bits(cfg.qam_scale)];
+    cfg.win_log2    = words[REG_SUP_CTRL][WinLog2Lsb+:$bits(cfg.win_log2)];
+    cfg.auto_en     = words[REG_SUP_CTRL][AutoEnBit];
+    cfg.lock_count  = words[REG_SUP_CTRL][LockCountLsb+:$bits(cfg.lock_count)];
+    cfg.acq_timeout = words[REG_SUP_CTRL][AcqTimeoutLsb+:$bits(cfg.acq_timeout)];
+    cfg.lock_th     = words[REG_LOCK_TH];
+    cfg.unlock_th   = words[REG_UNLOCK_TH];
+    cfg.t_corr      = words[REG_SUP_TH][CorrThLsb+:$bits(cfg.t_corr)];
+    cfg.t_det       = words[REG_SUP_TH][DetThLsb+:$bits(cfg.t_det)];
+    cfg.t_walk      = words[REG_SUP_TH][WalkThLsb+:$bits(cfg.t_walk)];
+    cfg.norm_max    = words[REG_NORM_MAX][$bits(cfg.norm_max)-1:0];
+    cfg.norm_min    = words[REG_NORM_MIN][$bits(cfg.norm_min)-1:0];
+    cfg.pwr_min     = words[REG_PWR_MIN];
     return cfg;
   endfunction
 
@@ -349,6 +405,7 @@ module nnq_regs
   logic                  activated_q;
   logic                  snap_now;
   logic                  load_req_q;
+  logic                  sw_restart_q;
   nnq_rcfg_t             shadow_cfg;
   nnq_rcfg_t             staging_q;
   nnq_rcfg_t             active_q;
@@ -382,15 +439,18 @@ module nnq_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_req_q <= 1'b0;
+      load_req_q   <= 1'b0;
+      sw_restart_q <= 1'b0;
     end else begin
-      load_req_q <= cmd_bits[CmdTapLoadBit];
+      load_req_q   <= cmd_bits[CmdTapLoadBit];
+      sw_restart_q <= cmd_bits[CmdRestartBit];
     end
   end
 
   // The snapshot is taken in the command's own cycle, so the next read sees it
-  assign snap_now   = cmd_bits[CmdSnapshotBit];
+  assign snap_now = cmd_bits[CmdSnapshotBit];
   assign load_req_o = load_req_q;
+  assign sw_restart_o = sw_restart_q;
 
   // ---------------------------------------------------------------------------
   // Tap snapshot and load buffer
@@ -467,6 +527,48 @@ module nnq_regs
   assign irq_o = |irq_status;
 
   // ---------------------------------------------------------------------------
+  // Event counters
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned NumCounters = NNQ_EVT_RESTART_SW + 1;
+  localparam int unsigned CountW = NNQ_SUP_CNT_W;
+
+  typedef logic [CountW-1:0] count_t;
+
+  // Counter of each event bit
+  // verilog_format: off
+  localparam reg_e CounterReg[NumCounters] = '{
+    NNQ_EVT_LOCK_GAINED: REG_CNT_LOCK,
+    NNQ_EVT_LOCK_LOST:   REG_CNT_UNLOCK,
+    NNQ_EVT_REBUILD:     REG_CNT_REBUILD,
+    NNQ_EVT_RECENTER:    REG_CNT_RECENTER,
+    NNQ_EVT_RESTART_DIV: REG_CNT_RST_DIV,
+    NNQ_EVT_RESTART_TMO: REG_CNT_RST_TMO,
+    NNQ_EVT_RESTART_SW:  REG_CNT_RST_SW
+  };
+  // verilog_format: on
+
+  count_t [NumCounters-1:0] counter_q;
+  count_t [NumCounters-1:0] counter_clear;
+  count_t [NumCounters-1:0] counter_kept;
+
+  // Strobes mask the clear byte by byte, and an increment lands on what is kept
+  for (genvar i = 0; i < NumCounters; i++) begin : g_counter
+    assign counter_clear[i] = (write_ok && decode_q.hit[CounterReg[i]]) ? byte_mask[CountW-1:0] : '0;
+    assign counter_kept[i] = counter_q[i] & ~counter_clear[i];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_q[i] <= '0;
+      end else if (events_i[i] && counter_kept[i] != '1) begin
+        counter_q[i] <= counter_kept[i] + 1'b1;
+      end else begin
+        counter_q[i] <= counter_kept[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
 
@@ -494,7 +596,11 @@ module nnq_regs
     reg_value[REG_STATUS][StatusSupLsb+:$bits(nnq_sup_state_e)] = sup_state_i;
     reg_value[REG_IRQ_STATUS]                                   = word_t'(irq_status);
     reg_value[REG_IRQ_RAW]                                      = word_t'(irq_raw_q);
+    reg_value[REG_SUP_ERR]                                      = sup_err_i;
     reg_value[REG_SNAP_PHASE]                                   = word_t'(snap_phase_q);
+    for (int unsigned i = 0; i < NumCounters; i++) begin
+      reg_value[CounterReg[i]] = word_t'(counter_q[i]);
+    end
   end
 
   always_comb begin
@@ -589,6 +695,11 @@ module nnq_regs
     rst_n && load_req_o |-> $past(write_ok && decode_q.hit[REG_CMD])
   );
 
+  a_restart_after_command : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && sw_restart_o |-> $past(write_ok && decode_q.hit[REG_CMD])
+  );
+
   a_event_sets_raw : assert property (
     @(posedge clk) disable iff (!rst_n)
     events_i != '0 |=> (irq_raw_q & $past(events_i)) == $past(events_i)
@@ -602,6 +713,19 @@ module nnq_regs
   a_irq_low_in_reset : assert property (
     @(posedge clk) !rst_n ##1 !rst_n |-> !irq_o
   );
+
+  for (genvar i = 0; i < NumCounters; i++) begin : g_counter_check
+    a_counter_moves_on_event_or_clear : assert property (
+      @(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && counter_q[i] != $past(counter_q[i])
+      |-> $past(events_i[i]) || $past(counter_clear[i] != '0)
+    );
+
+    a_counter_saturates : assert property (
+      @(posedge clk) disable iff (!rst_n)
+      counter_q[i] == '1 && counter_clear[i] == '0 |=> counter_q[i] == '1
+    );
+  end
 
   if (!CFG.EN_16QAM) begin : g_no_16qam
     a_no_fmt_without_16qam : assert property (

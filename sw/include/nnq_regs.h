@@ -37,6 +37,8 @@
 #define NNQ_CMD_SNAPSHOT_MASK            0x00000002u
 #define NNQ_CMD_TAP_LOAD_SHIFT           2u
 #define NNQ_CMD_TAP_LOAD_MASK            0x00000004u
+#define NNQ_CMD_RESTART_SHIFT            3u
+#define NNQ_CMD_RESTART_MASK             0x00000008u
 
 #define NNQ_STATUS_OFFSET                0x00Cu
 #define NNQ_STATUS_COMMIT_PENDING_SHIFT  0u
@@ -45,6 +47,13 @@
 #define NNQ_STATUS_LOCK_MASK             0x00000002u
 #define NNQ_STATUS_SUP_STATE_SHIFT       4u
 #define NNQ_STATUS_SUP_STATE_MASK        0x00000070u
+
+/* Supervisor state codes of STATUS */
+#define NNQ_SUP_STATE_ACQUIRE            0u
+#define NNQ_SUP_STATE_TRACK              1u
+#define NNQ_SUP_STATE_REBUILD            2u
+#define NNQ_SUP_STATE_RECENTER           3u
+#define NNQ_SUP_STATE_RESTART            4u
 
 /* -----------------------------------------------------------------------------
  * Interrupts
@@ -151,9 +160,73 @@
 #define NNQ_GRAD_POS_RESET(j, p, g)      (((j) < (g)) * (j) * ((p) / (g)))
 
 #define NNQ_CR_OFFSET                    0x088u
-#define NNQ_CR_RESET                     0x00000004u
+#define NNQ_CR_RESET                     0x00003904u
 #define NNQ_CR_FREQ_SHIFT_SHIFT          0u
 #define NNQ_CR_FREQ_SHIFT_MASK           0x0000000Fu
+#define NNQ_CR_QAM_SCALE_SHIFT           8u
+#define NNQ_CR_QAM_SCALE_MASK            0x0000FF00u
+
+/* -----------------------------------------------------------------------------
+ * Supervisor configuration, shadowed
+ * ----------------------------------------------------------------------------- */
+
+/* WIN_LOG2 below 6 acts as 6, and LOCK_COUNT 0 acts as 1 */
+#define NNQ_SUP_CTRL_OFFSET              0x0A0u
+#define NNQ_SUP_CTRL_RESET               0x00400317u
+#define NNQ_SUP_CTRL_WIN_LOG2_SHIFT      0u
+#define NNQ_SUP_CTRL_WIN_LOG2_MASK       0x0000000Fu
+#define NNQ_SUP_CTRL_AUTO_EN_SHIFT       4u
+#define NNQ_SUP_CTRL_AUTO_EN_MASK        0x00000010u
+#define NNQ_SUP_CTRL_LOCK_COUNT_SHIFT    8u
+#define NNQ_SUP_CTRL_LOCK_COUNT_MASK     0x00000F00u
+#define NNQ_SUP_CTRL_ACQ_TIMEOUT_SHIFT   16u
+#define NNQ_SUP_CTRL_ACQ_TIMEOUT_MASK    0xFFFF0000u
+
+#define NNQ_LOCK_TH_OFFSET               0x0A4u
+#define NNQ_LOCK_TH_RESET                2000000u
+#define NNQ_UNLOCK_TH_OFFSET             0x0A8u
+#define NNQ_UNLOCK_TH_RESET              4000000u
+
+#define NNQ_SUP_TH_OFFSET                0x0ACu
+#define NNQ_SUP_TH_RESET                 0x00181080u
+#define NNQ_SUP_TH_T_CORR_SHIFT          0u
+#define NNQ_SUP_TH_T_CORR_MASK           0x000000FFu
+#define NNQ_SUP_TH_T_DET_SHIFT           8u
+#define NNQ_SUP_TH_T_DET_MASK            0x0000FF00u
+#define NNQ_SUP_TH_T_WALK_SHIFT          16u
+#define NNQ_SUP_TH_T_WALK_MASK           0x00FF0000u
+
+/* Tap norm limits are 28-bit values in bits 27:0 */
+#define NNQ_NORM_MAX_OFFSET              0x0B0u
+#define NNQ_NORM_MAX_RESET               1048576u
+#define NNQ_NORM_MIN_OFFSET              0x0B4u
+#define NNQ_NORM_MIN_RESET               8192u
+#define NNQ_NORM_VALUE_SHIFT             0u
+#define NNQ_NORM_VALUE_MASK              0x0FFFFFFFu
+
+#define NNQ_PWR_MIN_OFFSET               0x0B8u
+#define NNQ_PWR_MIN_RESET                4096u
+
+/* -----------------------------------------------------------------------------
+ * Event counters and supervisor error
+ * ----------------------------------------------------------------------------- */
+
+/* Any write clears the strobed bytes of a counter, and counters saturate */
+#define NNQ_CNT_LOCK_OFFSET              0x0C0u
+#define NNQ_CNT_UNLOCK_OFFSET            0x0C4u
+#define NNQ_CNT_REBUILD_OFFSET           0x0C8u
+#define NNQ_CNT_RECENTER_OFFSET          0x0CCu
+#define NNQ_CNT_RST_DIV_OFFSET           0x0D0u
+#define NNQ_CNT_RST_TMO_OFFSET           0x0D4u
+#define NNQ_CNT_RST_SW_OFFSET            0x0D8u
+#define NNQ_CNT_VALUE_SHIFT              0u
+#define NNQ_CNT_VALUE_MASK               0x0000FFFFu
+#define NNQ_CNT_MAX                      0xFFFFu
+
+/* Counter of interrupt bit i, for i = 0 to 6 */
+#define NNQ_CNT_OFFSET(i)                (NNQ_CNT_LOCK_OFFSET + 4u * (i))
+
+#define NNQ_SUP_ERR_OFFSET               0x0E0u
 
 /* -----------------------------------------------------------------------------
  * Tap snapshot and load buffer

@@ -5,7 +5,8 @@
 module nnq_decision_tb
   import nnq_pkg::*;
 #(
-    parameter int unsigned SYMS_PER_CLK = 48
+    parameter int unsigned SYMS_PER_CLK = 48,
+    parameter bit          EN_16QAM     = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +15,12 @@ module nnq_decision_tb
     input logic [NNQ_POLS*SYMS_PER_CLK-1:0][NNQ_SOFT_W-1:0] soft_re,
     input logic [NNQ_POLS*SYMS_PER_CLK-1:0][NNQ_SOFT_W-1:0] soft_im,
     input logic                                             tag_valid,
+    input logic                                             tag_fmt,
     input logic [     $bits(nnq_tag_t)-2:0]                 tag_rest,
+
+    // Every configuration field but QAM_SCALE is driven with noise
+    input logic [$bits(nnq_rcfg_t)-1:0] rcfg_noise,
+    input logic [                  7:0] qam_scale,
 
     output logic                                             out_valid,
     output logic [NNQ_POLS*SYMS_PER_CLK-1:0][NNQ_SOFT_W-1:0] out_re,
@@ -29,7 +35,7 @@ module nnq_decision_tb
       NUM_TAPS: NNQ_NUM_TAPS,
       GRAD_SYMS: 4,
       SUBBLOCK: 4,
-      EN_16QAM: 1'b1,
+      EN_16QAM: EN_16QAM,
       EN_PRBS: 1'b1
   };
 
@@ -41,6 +47,7 @@ module nnq_decision_tb
 
   nnq_soft_t [NNQ_POLS-1:0][P-1:0] symbols_in;
   nnq_tag_t                        tag;
+  nnq_rcfg_t                       rcfg;
   out_beat_t                       out_beat;
 
   for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_pol
@@ -53,7 +60,13 @@ module nnq_decision_tb
     end
   end
 
-  assign tag       = nnq_tag_t'({tag_valid, tag_rest});
+  always_comb begin
+    tag            = nnq_tag_t'({tag_valid, tag_rest});
+    tag.fmt        = nnq_fmt_e'(tag_fmt);
+    rcfg           = nnq_rcfg_t'(rcfg_noise);
+    rcfg.qam_scale = qam_scale;
+  end
+
   assign out_valid = out_beat.valid;
 
   nnq_decision #(
@@ -64,6 +77,7 @@ module nnq_decision_tb
       .rst_n (rst_n),
       .soft_i(symbols_in),
       .tag_i (tag),
+      .rcfg_i(rcfg),
       .out_o (out_beat)
   );
 

@@ -13,9 +13,14 @@ SOFT_W = 8
 BITS_W = 4
 LATENCY = 3
 
+FMT_QPSK = 0
+FMT_16QAM = 1
+QAM_SCALE_RESET = 57
+
 # Hard bits of the quadrant difference q = 0, 1, 2, 3
 GRAY = [0b00, 0b01, 0b11, 0b10]
 EDGE_VALUES = [0, -1, 1, -128, 127]
+SCALE_EDGES = [0, 1, 57, 64, 127, 128, 129, 255]
 
 
 def quadrant(re_part, im_part):
@@ -28,23 +33,44 @@ def quadrant(re_part, im_part):
     return 3
 
 
+def inner_bits(re_part, im_part, scale):
+    """Bits 3:2 of a 16QAM symbol: turned into quadrant 0, each axis against QAM_SCALE."""
+    turned = {
+        0: (re_part, im_part),
+        1: (im_part, -re_part),
+        2: (-re_part, -im_part),
+        3: (-im_part, re_part),
+    }
+    a, b = turned[quadrant(re_part, im_part)]
+    return (int(a >= scale) << 3) | (int(b >= scale) << 2)
+
+
+def quarter_turn(symbol):
+    re_part, im_part = symbol
+    return -im_part, re_part
+
+
 class DecisionModel:
     """Slicer and differential decoder, one valid beat at a time."""
 
-    def __init__(self, p):
+    def __init__(self, p, en_16qam):
         self.p = p
+        self.en_16qam = en_16qam
         self.last = [0] * POLS
 
     def reset(self):
         self.last = [0] * POLS
 
-    def decide(self, symbols):
+    def decide(self, symbols, fmt, scale):
         """symbols[pol][n] = (re, im); returns bits[pol][n]."""
+        qam = self.en_16qam and fmt == FMT_16QAM
         bits = []
         for pol in range(POLS):
             quads = [quadrant(*s) for s in symbols[pol]]
             previous = [self.last[pol]] + quads[:-1]
-            bits.append([GRAY[(q - q_prev) % 4] for q, q_prev in zip(quads, previous)])
+            outer = [GRAY[(q - q_prev) % 4] for q, q_prev in zip(quads, previous)]
+            inner = [inner_bits(*s, scale) if qam else 0 for s in symbols[pol]]
+            bits.append([o | i for o, i in zip(outer, inner)])
             self.last[pol] = quads[-1]
         return bits
 
@@ -69,16 +95,21 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.p = int(dut.SYMS_PER_CLK.value)
-        self.model = DecisionModel(self.p)
+        self.en_16qam = int(dut.EN_16QAM.value)
+        self.model = DecisionModel(self.p, self.en_16qam)
         self.pipe = [None] * LATENCY
         self.cycle = 0
         self.beats = 0
+        self.observed = []
 
     async def start(self):
         dut = self.dut
         dut.rst_n.value = 0
         dut.tag_valid.value = 0
         dut.tag_rest.value = 0
+        dut.tag_fmt.value = 0
+        dut.rcfg_noise.value = 0
+        dut.qam_scale.value = QAM_SCALE_RESET
         dut.soft_re.value = 0
         dut.soft_im.value = 0
         await Timer(1, unit="ns")
@@ -94,6 +125,22 @@ class Bench:
     def random_beat(self):
         return [[self.random_symbol() for _ in range(self.p)] for _ in range(POLS)]
 
+    def random_scale(self):
+        if self.rng.random() < 0.3:
+            return self.rng.choice(SCALE_EDGES)
+        return self.rng.randrange(256)
+
+    def threshold_symbol(self, scale):
+        """A symbol whose components sit on or beside the inner thresholds."""
+        near = [v for v in (scale - 1, scale, scale + 1, -scale - 1, -scale, -scale + 1)
+                if -128 <= v <= 127]
+        choices = near + EDGE_VALUES
+        return self.rng.choice(choices), self.rng.choice(choices)
+
+    def threshold_beat(self, scale):
+        return [[self.threshold_symbol(scale) if self.rng.random() < 0.7
+                 else self.random_symbol() for _ in range(self.p)] for _ in range(POLS)]
+
     async def drive_reset(self, rst_n):
         # Reset is asserted a little after the edge, to keep the simulator's
         # asynchronous reset out of the time step of the clock edge
@@ -101,16 +148,25 @@ class Bench:
             await Timer(2, unit="ns")
         self.dut.rst_n.value = rst_n
 
-    async def tick(self, beat, rst_n=1, valid=None):
-        """Present one beat (None for a gap) and check the output of the cycle."""
+    async def tick(self, beat, rst_n=1, valid=None, fmt=None, scale=None):
+        """Present one beat (None for a gap) and check the output of the cycle.
+
+        The format and QAM_SCALE are random unless given, and change in every
+        cycle, gaps included.
+        """
         dut = self.dut
         valid = int(beat is not None) if valid is None else valid
         if beat is None:
             beat = self.random_beat()
+        fmt = self.rng.getrandbits(1) if fmt is None else fmt
+        scale = self.random_scale() if scale is None else scale
         await RisingEdge(dut.clk)
         await self.drive_reset(rst_n)
         dut.tag_valid.value = valid
+        dut.tag_fmt.value = fmt
         dut.tag_rest.value = self.rng.getrandbits(len(dut.tag_rest))
+        dut.rcfg_noise.value = self.rng.getrandbits(len(dut.rcfg_noise))
+        dut.qam_scale.value = scale
         flat = [s for pol in beat for s in pol]
         dut.soft_re.value = pack([s[0] for s in flat], SOFT_W)
         dut.soft_im.value = pack([s[1] for s in flat], SOFT_W)
@@ -135,9 +191,10 @@ class Bench:
             assert out_bits == flat_bits, (
                 f"cycle {self.cycle}: bits {out_bits} expected {flat_bits}")
             self.beats += 1
+            self.observed.append(out_bits)
 
         if rst_n and valid:
-            self.pipe.append((beat, self.model.decide(beat)))
+            self.pipe.append((beat, self.model.decide(beat, fmt, scale)))
         else:
             self.pipe.append(None)
         self.cycle += 1
@@ -145,7 +202,7 @@ class Bench:
 
 async def make_bench(dut, seed):
     bench = Bench(dut, seed)
-    dut._log.info(f"P = {bench.p}")
+    dut._log.info(f"P = {bench.p}, EN_16QAM = {bench.en_16qam}")
     await bench.start()
     return bench
 
@@ -210,3 +267,89 @@ async def test_reset_mid_traffic(dut):
         await bench.tick(bench.random_beat())
     for _ in range(LATENCY + 1):
         await bench.tick(None)
+
+
+@cocotb.test()
+async def test_qam_inner_bits(dut):
+    bench = await make_bench(dut, 14)
+    rng = bench.rng
+
+    # Every threshold crossing of both axes in all four quadrants
+    for scale in SCALE_EDGES + [rng.randrange(256) for _ in range(8)]:
+        for _ in range(4):
+            await bench.tick(bench.threshold_beat(scale), fmt=FMT_16QAM, scale=scale)
+    for _ in range(LATENCY + 1):
+        await bench.tick(None)
+
+    # Reference points of a constellation at the reset scale
+    points = [(x, y) for x in (-85, -28, 28, 85) for y in (-85, -28, 28, 85)]
+    stream = [points[i % len(points)] for i in range(POLS * bench.p)]
+    beat = [stream[:bench.p], stream[bench.p:]]
+    await bench.tick(beat, fmt=FMT_16QAM, scale=QAM_SCALE_RESET)
+    for _ in range(LATENCY + 1):
+        await bench.tick(None)
+    if bench.en_16qam:
+        inner = {(x, y): inner_bits(x, y, QAM_SCALE_RESET) for x, y in points}
+        assert inner[(85, 85)] == 0b1100 and inner[(28, 28)] == 0b0000
+        assert inner[(-85, 28)] == 0b0100 and inner[(-28, 85)] == 0b1000
+        assert any(bits >> 2 for bits in bench.observed[-1])
+    else:
+        assert all(bits >> 2 == 0 for bits in bench.observed[-1])
+
+
+@cocotb.test()
+async def test_format_switching(dut):
+    bench = await make_bench(dut, 15)
+    rng = bench.rng
+
+    # Format and scale change beat by beat, with and without gaps between beats
+    beats = 400 if bench.p <= 8 else 150
+    formats = [rng.getrandbits(1) for _ in range(beats)]
+    for fmt in formats:
+        scale = bench.random_scale()
+        await bench.tick(bench.threshold_beat(scale), fmt=fmt, scale=scale)
+        if rng.random() < 0.3:
+            await bench.tick(None)
+    switches = sum(a != b for a, b in zip(formats, formats[1:]))
+    assert switches > beats // 4
+
+    # Runs of one format around each switch
+    for fmt in (FMT_16QAM, FMT_QPSK, FMT_16QAM, FMT_QPSK):
+        for _ in range(rng.randrange(1, 6)):
+            scale = bench.random_scale()
+            await bench.tick(bench.threshold_beat(scale), fmt=fmt, scale=scale)
+    for _ in range(LATENCY + 1):
+        await bench.tick(None)
+
+
+@cocotb.test()
+async def test_rotation_invariance(dut):
+    bench = await make_bench(dut, 16)
+    rng = bench.rng
+
+    def off_axis():
+        value = rng.randrange(1, 128)
+        return value if rng.getrandbits(1) else -value
+
+    # A beat and its three quarter turns give the same inner bits
+    for _ in range(20):
+        scale = bench.random_scale()
+        beat = [[(off_axis(), off_axis()) for _ in range(bench.p)] for _ in range(POLS)]
+        start = len(bench.observed)
+        for _ in range(4):
+            await bench.tick(beat, fmt=FMT_16QAM, scale=scale)
+            beat = [[quarter_turn(s) for s in pol] for pol in beat]
+        for _ in range(LATENCY + 1):
+            await bench.tick(None)
+        turns = bench.observed[start:start + 4]
+        assert len(turns) == 4
+        inner = [[bits >> 2 for bits in out] for out in turns]
+        assert inner[1] == inner[0] and inner[2] == inner[0] and inner[3] == inner[0]
+
+        # The symbols within a beat moved on by a quarter turn each, so the
+        # differential bits of every symbol after the first are unchanged
+        outer = [[bits & 3 for bits in out] for out in turns]
+        for pol in range(POLS):
+            first = pol * bench.p
+            rest = slice(first + 1, first + bench.p)
+            assert outer[1][rest] == outer[0][rest]

@@ -57,6 +57,19 @@ module nnq_regs_tb
     output logic [    NNQ_R2_W-1:0]                cfg_rde_th23,
     output logic [NNQ_GRAD_MAX-1:0][NNQ_POS_W-1:0] cfg_grad_pos,
     output logic [             3:0]                cfg_freq_shift,
+    output logic [             7:0]                cfg_qam_scale,
+    output logic [             3:0]                cfg_win_log2,
+    output logic                                   cfg_auto_en,
+    output logic [             3:0]                cfg_lock_count,
+    output logic [            15:0]                cfg_acq_timeout,
+    output logic [            31:0]                cfg_lock_th,
+    output logic [            31:0]                cfg_unlock_th,
+    output logic [             7:0]                cfg_t_corr,
+    output logic [             7:0]                cfg_t_det,
+    output logic [             7:0]                cfg_t_walk,
+    output logic [            27:0]                cfg_norm_max,
+    output logic [            27:0]                cfg_norm_min,
+    output logic [            31:0]                cfg_pwr_min,
 
     // Tap bank, tap k of filter f at index 15 f + k
     input  logic [NNQ_FILTERS*NNQ_NUM_TAPS-1:0][NNQ_TAP_W-1:0] bank_re,
@@ -66,10 +79,12 @@ module nnq_regs_tb
     output logic [NNQ_FILTERS*NNQ_NUM_TAPS-1:0][NNQ_TAP_W-1:0] load_im,
     output logic                                               load_phase,
     output logic                                               load_req,
+    output logic                                               sw_restart,
 
     input  logic [          2:0] sup_state,
     input  logic                 lock,
     input  logic [NNQ_EVT_W-1:0] events,
+    input  logic [         31:0] sup_err,
     output logic                 irq
 );
 
@@ -125,38 +140,53 @@ module nnq_regs_tb
       .tap_bank_i     (bank),
       .load_set_o     (load_set),
       .load_req_o     (load_req),
+      .sw_restart_o   (sw_restart),
       .sup_state_i    (nnq_sup_state_e'(sup_state)),
       .lock_i         (lock),
       .events_i       (events),
+      .sup_err_i      (sup_err),
       .irq_o          (irq)
   );
 
-  assign cfg_fmt        = rcfg.fmt;
-  assign cfg_freeze     = rcfg.freeze;
-  assign cfg_cr_bypass  = rcfg.cr_bypass;
-  assign cfg_leak_en    = rcfg.leak_en;
-  assign cfg_dc_en      = rcfg.dc_en;
-  assign cfg_agc_en     = rcfg.agc_en;
-  assign cfg_freq_en    = rcfg.freq_en;
-  assign cfg_dc_shift   = rcfg.dc_shift;
-  assign cfg_agc_shift  = rcfg.agc_shift;
-  assign cfg_agc_gain   = rcfg.agc_gain;
-  assign cfg_agc_target = rcfg.agc_target;
-  assign cfg_skew_xi    = rcfg.skew[NNQ_LANE_XI];
-  assign cfg_skew_xq    = rcfg.skew[NNQ_LANE_XQ];
-  assign cfg_skew_yi    = rcfg.skew[NNQ_LANE_YI];
-  assign cfg_skew_yq    = rcfg.skew[NNQ_LANE_YQ];
-  assign cfg_step_acq   = rcfg.step_acq;
-  assign cfg_step_trk   = rcfg.step_trk;
-  assign cfg_leak_shift = rcfg.leak_shift;
-  assign cfg_r2_qpsk    = rcfg.r2_qpsk;
-  assign cfg_r2_16qam   = rcfg.r2_16qam;
-  assign cfg_rde_r1     = rcfg.rde_r1;
-  assign cfg_rde_r2     = rcfg.rde_r2;
-  assign cfg_rde_r3     = rcfg.rde_r3;
-  assign cfg_rde_th12   = rcfg.rde_th12;
-  assign cfg_rde_th23   = rcfg.rde_th23;
-  assign cfg_grad_pos   = rcfg.grad_pos;
-  assign cfg_freq_shift = rcfg.freq_shift;
+  assign cfg_fmt         = rcfg.fmt;
+  assign cfg_freeze      = rcfg.freeze;
+  assign cfg_cr_bypass   = rcfg.cr_bypass;
+  assign cfg_leak_en     = rcfg.leak_en;
+  assign cfg_dc_en       = rcfg.dc_en;
+  assign cfg_agc_en      = rcfg.agc_en;
+  assign cfg_freq_en     = rcfg.freq_en;
+  assign cfg_dc_shift    = rcfg.dc_shift;
+  assign cfg_agc_shift   = rcfg.agc_shift;
+  assign cfg_agc_gain    = rcfg.agc_gain;
+  assign cfg_agc_target  = rcfg.agc_target;
+  assign cfg_skew_xi     = rcfg.skew[NNQ_LANE_XI];
+  assign cfg_skew_xq     = rcfg.skew[NNQ_LANE_XQ];
+  assign cfg_skew_yi     = rcfg.skew[NNQ_LANE_YI];
+  assign cfg_skew_yq     = rcfg.skew[NNQ_LANE_YQ];
+  assign cfg_step_acq    = rcfg.step_acq;
+  assign cfg_step_trk    = rcfg.step_trk;
+  assign cfg_leak_shift  = rcfg.leak_shift;
+  assign cfg_r2_qpsk     = rcfg.r2_qpsk;
+  assign cfg_r2_16qam    = rcfg.r2_16qam;
+  assign cfg_rde_r1      = rcfg.rde_r1;
+  assign cfg_rde_r2      = rcfg.rde_r2;
+  assign cfg_rde_r3      = rcfg.rde_r3;
+  assign cfg_rde_th12    = rcfg.rde_th12;
+  assign cfg_rde_th23    = rcfg.rde_th23;
+  assign cfg_grad_pos    = rcfg.grad_pos;
+  assign cfg_freq_shift  = rcfg.freq_shift;
+  assign cfg_qam_scale   = rcfg.qam_scale;
+  assign cfg_win_log2    = rcfg.win_log2;
+  assign cfg_auto_en     = rcfg.auto_en;
+  assign cfg_lock_count  = rcfg.lock_count;
+  assign cfg_acq_timeout = rcfg.acq_timeout;
+  assign cfg_lock_th     = rcfg.lock_th;
+  assign cfg_unlock_th   = rcfg.unlock_th;
+  assign cfg_t_corr      = rcfg.t_corr;
+  assign cfg_t_det       = rcfg.t_det;
+  assign cfg_t_walk      = rcfg.t_walk;
+  assign cfg_norm_max    = rcfg.norm_max;
+  assign cfg_norm_min    = rcfg.norm_min;
+  assign cfg_pwr_min     = rcfg.pwr_min;
 
 endmodule

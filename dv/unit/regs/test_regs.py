@@ -12,7 +12,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 ROOT = Path(__file__).resolve().parents[3]
 HEADER = ROOT / "sw" / "include" / "nnq_regs.h"
@@ -30,7 +30,7 @@ BLOCK_ID = 0x4E4E5101
 REGS = {
     "ID":         (0x000, "RO",  0xFFFFFFFF, None),
     "BUILD":      (0x004, "RO",  0x00F3FFFF, None),
-    "CMD":        (0x008, "WO",  0x00000007, None),
+    "CMD":        (0x008, "WO",  0x0000000F, None),
     "STATUS":     (0x00C, "RO",  0x00000073, None),
     "IRQ_STATUS": (0x010, "W1C", 0x000000FF, None),
     "IRQ_ENABLE": (0x014, "RW",  0x000000FF, 0),
@@ -52,12 +52,32 @@ REGS = {
     "RDE_TH23":   (0x07C, "RW",  0x000FFFFF, 11469),
     "GRAD_POS0":  (0x080, "RW",  0x3F3F3F3F, None),
     "GRAD_POS1":  (0x084, "RW",  0x3F3F3F3F, None),
-    "CR":         (0x088, "RW",  0x0000000F, 4),
+    "CR":         (0x088, "RW",  0x0000FF0F, (57 << 8) | 4),
+    "SUP_CTRL":   (0x0A0, "RW",  0xFFFF0F1F, (64 << 16) | (3 << 8) | 0x17),
+    "LOCK_TH":    (0x0A4, "RW",  0xFFFFFFFF, 2000000),
+    "UNLOCK_TH":  (0x0A8, "RW",  0xFFFFFFFF, 4000000),
+    "SUP_TH":     (0x0AC, "RW",  0x00FFFFFF, (24 << 16) | (16 << 8) | 128),
+    "NORM_MAX":   (0x0B0, "RW",  0x0FFFFFFF, 1048576),
+    "NORM_MIN":   (0x0B4, "RW",  0x0FFFFFFF, 8192),
+    "PWR_MIN":    (0x0B8, "RW",  0xFFFFFFFF, 4096),
+    "CNT_LOCK":     (0x0C0, "RC", 0x0000FFFF, None),
+    "CNT_UNLOCK":   (0x0C4, "RC", 0x0000FFFF, None),
+    "CNT_REBUILD":  (0x0C8, "RC", 0x0000FFFF, None),
+    "CNT_RECENTER": (0x0CC, "RC", 0x0000FFFF, None),
+    "CNT_RST_DIV":  (0x0D0, "RC", 0x0000FFFF, None),
+    "CNT_RST_TMO":  (0x0D4, "RC", 0x0000FFFF, None),
+    "CNT_RST_SW":   (0x0D8, "RC", 0x0000FFFF, None),
+    "SUP_ERR":    (0x0E0, "RO",  0xFFFFFFFF, None),
     "SNAP_PHASE": (0x500, "RO",  0x00000001, None),
     "LOAD_PHASE": (0x900, "RW",  0x00000001, 0),
 }
 
-SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x088]
+SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x0B8]
+
+# Counter of event bit i
+COUNTERS = ["CNT_LOCK", "CNT_UNLOCK", "CNT_REBUILD", "CNT_RECENTER",
+            "CNT_RST_DIV", "CNT_RST_TMO", "CNT_RST_SW"]
+COUNT_MAX = 0xFFFF
 BY_OFFSET = {spec[0]: name for name, spec in REGS.items()}
 SNAP_TAP_BASE = 0x400
 LOAD_TAP_BASE = 0x800
@@ -90,6 +110,19 @@ CFG_FIELDS = {
     "cfg_rde_th12":   ("RDE_TH12", 0, 20),
     "cfg_rde_th23":   ("RDE_TH23", 0, 20),
     "cfg_freq_shift": ("CR", 0, 4),
+    "cfg_qam_scale":  ("CR", 8, 8),
+    "cfg_win_log2":   ("SUP_CTRL", 0, 4),
+    "cfg_auto_en":    ("SUP_CTRL", 4, 1),
+    "cfg_lock_count": ("SUP_CTRL", 8, 4),
+    "cfg_acq_timeout": ("SUP_CTRL", 16, 16),
+    "cfg_lock_th":    ("LOCK_TH", 0, 32),
+    "cfg_unlock_th":  ("UNLOCK_TH", 0, 32),
+    "cfg_t_corr":     ("SUP_TH", 0, 8),
+    "cfg_t_det":      ("SUP_TH", 8, 8),
+    "cfg_t_walk":     ("SUP_TH", 16, 8),
+    "cfg_norm_max":   ("NORM_MAX", 0, 28),
+    "cfg_norm_min":   ("NORM_MIN", 0, 28),
+    "cfg_pwr_min":    ("PWR_MIN", 0, 32),
 }
 
 POS_W = 6
@@ -165,6 +198,8 @@ class RegModel:
         self.pending = 0
         self.activated = 0
         self.load_req = 0
+        self.restart = 0
+        self.counts = [0] * len(COUNTERS)
         self.snap = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
         self.snap_phase = 0
         self.load = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
@@ -186,7 +221,7 @@ class RegModel:
                 return kind, f * NUM_TAPS + k, 0
         return None, None, 1
 
-    def read(self, addr, lock, sup):
+    def read(self, addr, lock, sup, sup_err):
         kind, key, err = self.decode(addr, 0, 0, 0)
         if err:
             return 0
@@ -208,6 +243,10 @@ class RegModel:
             return self.raw
         if key == "SNAP_PHASE":
             return self.snap_phase
+        if key == "SUP_ERR":
+            return sup_err
+        if key in COUNTERS:
+            return self.counts[COUNTERS.index(key)]
         return self.words[key]
 
     def outputs(self, inp):
@@ -218,6 +257,7 @@ class RegModel:
             "irq": int(self.raw & self.words["IRQ_ENABLE"] != 0),
             "cfg_activated": self.activated,
             "load_req": self.load_req,
+            "sw_restart": self.restart,
             "load_phase": self.words["LOAD_PHASE"],
             "load_re": sum(re_part << (TAP_W * i) for i, (re_part, _) in enumerate(self.load)),
             "load_im": sum(im_part << (TAP_W * i) for i, (_, im_part) in enumerate(self.load)),
@@ -238,12 +278,14 @@ class RegModel:
 
     def clock(self, inp):
         if inp["psel"]:
-            self.read_hold = self.read(inp["paddr"], inp["lock"], inp["sup_state"])
+            self.read_hold = self.read(inp["paddr"], inp["lock"], inp["sup_state"],
+                                       inp["sup_err"])
         if not inp["rst_n"]:
             self.reset()
             return
 
-        clear = commit = snap = load = 0
+        clear = commit = snap = load = restart = 0
+        count_clear = [0] * len(COUNTERS)
         if inp["psel"] and inp["penable"] and inp["pwrite"]:
             addr, data, strb = inp["paddr"], inp["pwdata"], inp["pstrb"]
             kind, key, err = self.decode(addr, 1, data, strb)
@@ -263,6 +305,9 @@ class RegModel:
                 elif key == "CMD":
                     bits = data & mask
                     commit, snap, load = bits & 1, bits >> 1 & 1, bits >> 2 & 1
+                    restart = bits >> 3 & 1
+                elif key in COUNTERS:
+                    count_clear[COUNTERS.index(key)] = mask & COUNT_MAX
 
         activate = self.pending and inp["adc_valid"]
         if activate:
@@ -275,7 +320,14 @@ class RegModel:
             self.snap = list(inp["bank"])
             self.snap_phase = inp["bank_phase"]
         self.load_req = load
+        self.restart = restart
         self.raw = (self.raw & ~clear) | inp["events"]
+
+        # The clear takes the strobed bytes, and an increment in the same clock
+        # counts on from what is left
+        for i in range(len(COUNTERS)):
+            kept = self.counts[i] & ~count_clear[i]
+            self.counts[i] = min(kept + (inp["events"] >> i & 1), COUNT_MAX)
 
 
 # -----------------------------------------------------------------------------
@@ -285,7 +337,7 @@ class RegModel:
 IDLE = {"psel": 0, "penable": 0, "pwrite": 0, "paddr": 0, "pwdata": 0, "pstrb": 0}
 
 OUTPUTS = ["pready", "pslverr", "prdata", "irq", "cfg_activated",
-           "load_req", "load_phase", "load_re", "load_im", "cfg_grad_pos"] + list(CFG_FIELDS)
+           "load_req", "sw_restart", "load_phase", "load_re", "load_im", "cfg_grad_pos"] + list(CFG_FIELDS)
 
 
 def pack_taps(taps, part):
@@ -310,6 +362,8 @@ class Bench:
         self.bank = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
         self.bank_phase = 0
         self.random_bank = True
+        self.sup_err = 0
+        self.random_sup_err = False
 
     async def start(self):
         dut = self.dut
@@ -319,6 +373,7 @@ class Bench:
         dut.rst_n.value = 0
         dut.adc_valid.value = 0
         dut.events.value = 0
+        dut.sup_err.value = 0
         dut.lock.value = 0
         dut.sup_state.value = 0
         dut.bank_re.value = 0
@@ -349,14 +404,17 @@ class Bench:
         events = self.event_at.pop(self.cycle, 0)
         if self.random_events and self.rng.random() < self.random_events:
             events |= 1 << self.rng.randrange(8)
+        if self.random_sup_err:
+            self.sup_err = self.rng.getrandbits(32)
         inp = dict(apb, rst_n=rst_n, adc_valid=int(self.valid_fn(self.cycle)) & rst_n,
                    events=events, lock=self.lock, sup_state=self.sup_state,
-                   bank=self.bank, bank_phase=self.bank_phase)
+                   sup_err=self.sup_err, bank=self.bank, bank_phase=self.bank_phase)
         for name in IDLE:
             getattr(dut, name).value = apb[name]
         dut.pprot.value = self.rng.getrandbits(3)
         dut.adc_valid.value = inp["adc_valid"]
         dut.events.value = events
+        dut.sup_err.value = self.sup_err
         dut.lock.value = self.lock
         dut.sup_state.value = self.sup_state
         dut.bank_re.value = pack_taps(self.bank, 0)
@@ -379,6 +437,29 @@ class Bench:
     async def idle(self, cycles):
         for _ in range(cycles):
             await self.tick()
+
+    async def hold_events(self, events, cycles):
+        """Hold events high for many idle cycles, with the outputs checked only at the end.
+
+        The model steps through every cycle, and one idle cycle with no events
+        follows the run.
+        """
+        dut = self.dut
+        assert not self.model.pending
+        await RisingEdge(dut.clk)
+        for name, value in IDLE.items():
+            getattr(dut, name).value = value
+        dut.events.value = events
+        await ClockCycles(dut.clk, cycles)
+        dut.events.value = 0
+        for held in range(cycles + 1):
+            inp = dict(IDLE, rst_n=1, adc_valid=int(dut.adc_valid.value),
+                       events=events if held < cycles else 0, lock=self.lock,
+                       sup_state=self.sup_state, sup_err=self.sup_err, bank=self.bank,
+                       bank_phase=self.bank_phase)
+            self.model.clock(inp)
+            self.history.append({"cycle": self.cycle, "inp": inp})
+            self.cycle += 1
 
     async def transfer(self, write, addr, data=0, strb=0xF):
         setup = {"psel": 1, "penable": 0, "pwrite": write, "paddr": addr,
@@ -456,6 +537,15 @@ async def test_reset_values(dut):
         assert field(sample["cfg_grad_pos"], POS_W * j, POS_W) == expected_pos[j]
     assert sample["cfg_dc_en"] == 1 and sample["cfg_agc_en"] == 1 and sample["cfg_freq_en"] == 1
     assert sample["cfg_fmt"] == 0 and sample["cfg_agc_gain"] == 256
+    supervisor = {
+        "cfg_qam_scale": 57, "cfg_freq_shift": 4, "cfg_win_log2": 7, "cfg_auto_en": 1,
+        "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 2000000,
+        "cfg_unlock_th": 4000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 24,
+        "cfg_norm_max": 1048576, "cfg_norm_min": 8192, "cfg_pwr_min": 4096,
+    }
+    for port, value in supervisor.items():
+        assert sample[port] == value, f"{port} resets to {sample[port]}"
+    assert sample["sw_restart"] == 0
 
 
 @cocotb.test()
@@ -485,7 +575,10 @@ async def test_read_only_and_unmapped(dut):
     rng = bench.rng
     bench.lock = 1
     bench.sup_state = 3
-    for name in ("ID", "BUILD", "STATUS", "IRQ_RAW", "SNAP_PHASE"):
+    bench.sup_err = 0x89ABCDEF
+    data, err = await bench.read(offset("SUP_ERR"))
+    assert (data, err) == (0x89ABCDEF, 0)
+    for name in ("ID", "BUILD", "STATUS", "IRQ_RAW", "SNAP_PHASE", "SUP_ERR"):
         before, _ = await bench.read(offset(name))
         assert await bench.write(offset(name), rng.getrandbits(32)) == 0
         after, err = await bench.read(offset(name))
@@ -500,8 +593,9 @@ async def test_read_only_and_unmapped(dut):
     data, err = await bench.read(offset("CMD"))
     assert (data, err) == (0, 0)
 
-    unmapped = [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x0FC, 0x100, 0x3FC, 0x504, 0x5FC,
-                0x7FC, 0x904, 0xA00, 0xFFC, 0x041, 0x042, 0x043, 0x402, 0x801]
+    unmapped = [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x090, 0x09C, 0x0BC, 0x0DC, 0x0E4,
+                0x0FC, 0x100, 0x3FC, 0x504, 0x5FC, 0x7FC, 0x904, 0xA00, 0xFFC, 0x041,
+                0x042, 0x043, 0x0A2, 0x0C1, 0x0E3, 0x402, 0x801]
     for f in range(NUM_FILTERS):
         unmapped += [tap_offset(SNAP_TAP_BASE, f, 15), tap_offset(LOAD_TAP_BASE, f, 15)]
     unmapped += [rng.randrange(0x18C, 0x400) & ~3 for _ in range(8)]
@@ -757,7 +851,10 @@ async def test_reset_mid_traffic(dut):
     await bench.write(offset("IRQ_ENABLE"), 0xFF)
     bench.event_at[bench.cycle] = 0x44
     await bench.write(offset("CMD"), 2)
+    bench.event_at[bench.cycle + 1] = 0x7F
     await bench.idle(2)
+    data, _ = await bench.read(offset("CNT_RST_SW"))
+    assert data == 2
 
     # Reset falls between the setup and access phases of a write
     await bench.tick({"psel": 1, "pwrite": 1, "paddr": offset("CTRL"), "pwdata": 0x11,
@@ -777,7 +874,7 @@ async def test_reset_mid_traffic(dut):
         if REGS[name][1] == "RW":
             data, _ = await bench.read(offset(name))
             assert data == bench.build.reset_value(name), name
-    for name in ("STATUS", "IRQ_RAW", "IRQ_STATUS", "SNAP_PHASE"):
+    for name in ["STATUS", "IRQ_RAW", "IRQ_STATUS", "SNAP_PHASE"] + COUNTERS:
         data, _ = await bench.read(offset(name))
         assert data == 0, name
     data, _ = await bench.read(tap_offset(LOAD_TAP_BASE, 1, 2))
@@ -804,7 +901,16 @@ async def test_reset_mid_traffic(dut):
     data, _ = await bench.read(offset("AGC_TARGET"))
     assert data == 0x5A5A
 
+    # A restart command cut by reset between its setup and access phases
+    await bench.tick({"psel": 1, "pwrite": 1, "paddr": offset("CMD"), "pwdata": 8,
+                      "pstrb": 0xF})
+    await bench.tick({"psel": 1, "penable": 1, "pwrite": 1, "paddr": offset("CMD"),
+                      "pwdata": 8, "pstrb": 0xF}, rst_n=0)
+    await bench.idle(3)
+    assert all(h["sw_restart"] == 0 for h in bench.history[-4:])
+
     # Random traffic with resets at random points
+    bench.random_events = 0.1
     for _ in range(6):
         for _ in range(rng.randrange(5, 30)):
             await random_transfer(bench)
@@ -832,7 +938,7 @@ async def random_transfer(bench):
     write = rng.random() < 0.5
     data = rng.getrandbits(32)
     if addr == offset("CMD"):
-        write, data = 1, rng.getrandbits(3)
+        write, data = 1, rng.getrandbits(4)
     if addr == offset("CTRL") and rng.random() < 0.7:
         data &= ~1
     strb = rng.choice([0xF, 0xF, rng.getrandbits(4)])
@@ -846,6 +952,7 @@ async def test_random_traffic(dut):
     bench = await make_bench(dut, 9)
     rng = bench.rng
     bench.random_events = 0.05
+    bench.random_sup_err = True
     pattern = [rng.random() < 0.6 for _ in range(97)]
     bench.valid_fn = lambda t: pattern[t % 97] and not 1200 <= t < 1700
     for _ in range(900):
@@ -853,6 +960,151 @@ async def test_random_traffic(dut):
             bench.lock = rng.getrandbits(1)
             bench.sup_state = rng.randrange(5)
         await random_transfer(bench)
+
+
+@cocotb.test()
+async def test_restart_command(dut):
+    bench = await make_bench(dut, 11)
+    hist = bench.history
+
+    # One pulse in the cycle after the access phase
+    assert await bench.write(offset("CMD"), 8) == 0
+    c = bench.cycle - 1
+    await bench.idle(3)
+    assert [hist[t]["sw_restart"] for t in range(c - 1, c + 4)] == [0, 0, 1, 0, 0]
+    assert all(hist[t]["load_req"] == 0 for t in range(c - 1, c + 4))
+
+    # Back-to-back commands give one pulse each
+    starts = []
+    for _ in range(3):
+        assert await bench.write(offset("CMD"), 8) == 0
+        starts.append(bench.cycle - 1)
+    await bench.idle(2)
+    pulses = [h["cycle"] for h in hist[starts[0]:] if h["sw_restart"]]
+    assert pulses == [t + 1 for t in starts]
+
+    # Every command bit in one write acts in the same clock
+    assert await bench.write(offset("CTRL"), 0x72) == 0
+    assert await bench.write(offset("CMD"), 0xF) == 0
+    c = bench.cycle - 1
+    await bench.idle(3)
+    assert hist[c + 1]["sw_restart"] == 1 and hist[c + 1]["load_req"] == 1
+    assert hist[c + 2]["cfg_activated"] == 1 and hist[c + 2]["cfg_cr_bypass"] == 0
+    data, _ = await bench.read(tap_offset(SNAP_TAP_BASE, 0, 0))
+    assert data == tap_word(*hist[c]["inp"]["bank"][0])
+
+    # A masked byte, bit 3 of another register and an unaligned address do nothing
+    mark = bench.cycle
+    assert await bench.write(offset("CMD"), 0xFFFFFF08, strb=0xE) == 0
+    assert await bench.write(offset("CTRL"), 0x78) == 0
+    assert await bench.write(offset("CMD") + 1, 8) == 1
+    assert await bench.write(offset("IRQ_STATUS"), 8) == 0
+    await bench.idle(3)
+    assert all(h["sw_restart"] == 0 for h in hist[mark:])
+
+
+async def read_counters(bench):
+    values = []
+    for name in COUNTERS:
+        data, err = await bench.read(offset(name))
+        assert err == 0
+        values.append(data)
+    return values
+
+
+@cocotb.test()
+async def test_event_counters(dut):
+    bench = await make_bench(dut, 12)
+    rng = bench.rng
+
+    # Each event bit counts in its own counter, and the PRBS bit in none
+    expected = [0] * len(COUNTERS)
+    for _ in range(40):
+        bits = rng.getrandbits(8)
+        bench.event_at[bench.cycle] = bits
+        await bench.tick()
+        for i in range(len(COUNTERS)):
+            expected[i] += bits >> i & 1
+    assert await read_counters(bench) == expected
+
+    # A read whose setup or access phase meets an increment returns the value before it
+    name = "CNT_REBUILD"
+    bit = COUNTERS.index(name)
+    before, _ = await bench.read(offset(name))
+    for delay in (0, 1):
+        bench.event_at[bench.cycle + delay] = 1 << bit
+        data, _ = await bench.read(offset(name))
+        assert data == before, f"read with the increment {delay} cycles after setup"
+        before += 1
+    bench.event_at[bench.cycle] = 1 << bit
+    await bench.tick()
+    data, _ = await bench.read(offset(name))
+    assert data == before + 1
+
+    # A clear meeting an increment leaves 1, an increment in the setup phase is cleared
+    for name in COUNTERS:
+        bit = COUNTERS.index(name)
+        bench.event_at[bench.next_access_cycle()] = 1 << bit
+        assert await bench.write(offset(name), rng.getrandbits(32)) == 0
+        data, _ = await bench.read(offset(name))
+        assert data == 1, name
+        bench.event_at[bench.cycle] = 1 << bit
+        assert await bench.write(offset(name), 0) == 0
+        data, _ = await bench.read(offset(name))
+        assert data == 0, name
+
+    # The clear takes the strobed bytes of the count
+    name = "CNT_LOCK"
+    bench.event_at.update({bench.cycle + t: 1 for t in range(300)})
+    await bench.idle(300)
+    data, _ = await bench.read(offset(name))
+    assert data == 300
+    assert await bench.write(offset(name), 0, strb=0x1) == 0
+    data, _ = await bench.read(offset(name))
+    assert data == 300 & 0xFF00
+    assert await bench.write(offset(name), 0, strb=0xC) == 0
+    data, _ = await bench.read(offset(name))
+    assert data == 300 & 0xFF00
+    assert await bench.write(offset(name), 0, strb=0x2) == 0
+    data, _ = await bench.read(offset(name))
+    assert data == 0
+
+    # Random events against random clears and reads, checked by the model
+    bench.random_events = 0.3
+    for _ in range(200):
+        name = rng.choice(COUNTERS)
+        if rng.random() < 0.3:
+            await bench.write(offset(name), rng.getrandbits(32), rng.choice([0xF, 0xF, 0x3, 0x1]))
+        else:
+            await bench.read(offset(name))
+
+
+@cocotb.test()
+async def test_counter_saturation(dut):
+    bench = await make_bench(dut, 13)
+
+    # Every counter one short of the top, then at the top for several more events
+    await bench.hold_events(0x7F, COUNT_MAX - 1)
+    assert await read_counters(bench) == [COUNT_MAX - 1] * len(COUNTERS)
+    bench.event_at[bench.cycle] = 0x7F
+    await bench.tick()
+    assert await read_counters(bench) == [COUNT_MAX] * len(COUNTERS)
+    for _ in range(5):
+        bench.event_at[bench.cycle] = 0x7F
+        await bench.tick()
+    assert await read_counters(bench) == [COUNT_MAX] * len(COUNTERS)
+
+    # A saturated counter cleared in the clock of an increment holds 1
+    bench.event_at[bench.next_access_cycle()] = 1 << 2
+    assert await bench.write(offset("CNT_REBUILD"), 0xFFFFFFFF) == 0
+    data, _ = await bench.read(offset("CNT_REBUILD"))
+    assert data == 1
+
+    # Only the high byte cleared, with an increment, counts on from 0x00FF
+    bench.event_at[bench.next_access_cycle()] = 1 << 3
+    assert await bench.write(offset("CNT_RECENTER"), 0, strb=0x2) == 0
+    data, _ = await bench.read(offset("CNT_RECENTER"))
+    assert data == 0x0100
 
 
 # -----------------------------------------------------------------------------
@@ -884,6 +1136,12 @@ HEADER_VALUES = {
     "NNQ_LOAD_TAP_RE_MASK": 0x000003FF,
     "NNQ_LOAD_TAP_IM_MASK": 0x03FF0000,
     "NNQ_LOAD_TAP_RESET": 0,
+    "NNQ_SUP_STATE_ACQUIRE": 0,
+    "NNQ_SUP_STATE_TRACK": 1,
+    "NNQ_SUP_STATE_REBUILD": 2,
+    "NNQ_SUP_STATE_RECENTER": 3,
+    "NNQ_SUP_STATE_RESTART": 4,
+    "NNQ_CNT_MAX": COUNT_MAX,
 }
 
 # (macro stem, lsb, width)
@@ -891,6 +1149,7 @@ HEADER_FIELDS = [
     ("BUILD_P", 0, 8), ("BUILD_G", 8, 4), ("BUILD_B", 12, 4), ("BUILD_EN_16QAM", 16, 1),
     ("BUILD_EN_PRBS", 17, 1), ("BUILD_TAPS", 20, 4),
     ("CMD_COMMIT", 0, 1), ("CMD_SNAPSHOT", 1, 1), ("CMD_TAP_LOAD", 2, 1),
+    ("CMD_RESTART", 3, 1),
     ("STATUS_COMMIT_PENDING", 0, 1), ("STATUS_LOCK", 1, 1), ("STATUS_SUP_STATE", 4, 3),
     ("CTRL_FMT", 0, 1), ("CTRL_FREEZE", 1, 1), ("CTRL_CR_BYPASS", 2, 1),
     ("CTRL_LEAK_EN", 3, 1), ("CTRL_DC_EN", 4, 1), ("CTRL_AGC_EN", 5, 1),
@@ -900,7 +1159,11 @@ HEADER_FIELDS = [
     ("SKEW_FRAC", 0, 8), ("SKEW_INT", 8, 5),
     ("STEP_STEP_ACQ", 0, 5), ("STEP_STEP_TRK", 8, 5), ("STEP_LEAK_SHIFT", 16, 5),
     ("RADIUS_VALUE", 0, 20),
-    ("CR_FREQ_SHIFT", 0, 4),
+    ("CR_FREQ_SHIFT", 0, 4), ("CR_QAM_SCALE", 8, 8),
+    ("SUP_CTRL_WIN_LOG2", 0, 4), ("SUP_CTRL_AUTO_EN", 4, 1), ("SUP_CTRL_LOCK_COUNT", 8, 4),
+    ("SUP_CTRL_ACQ_TIMEOUT", 16, 16),
+    ("SUP_TH_T_CORR", 0, 8), ("SUP_TH_T_DET", 8, 8), ("SUP_TH_T_WALK", 16, 8),
+    ("NORM_VALUE", 0, 28), ("CNT_VALUE", 0, 16),
     ("TAP_RE", 0, 16), ("TAP_IM", 16, 16),
     ("SNAP_PHASE_D", 0, 1), ("LOAD_PHASE_D", 0, 1),
 ]
@@ -913,6 +1176,11 @@ HEADER_REGS = {
     "STEP": "STEP", "R2_QPSK": "R2_QPSK", "R2_16QAM": "R2_16QAM", "RDE_R1": "RDE_R1",
     "RDE_R2": "RDE_R2", "RDE_R3": "RDE_R3", "RDE_TH12": "RDE_TH12", "RDE_TH23": "RDE_TH23",
     "GRAD_POS0": "GRAD_POS0", "GRAD_POS1": "GRAD_POS1", "CR": "CR",
+    "SUP_CTRL": "SUP_CTRL", "LOCK_TH": "LOCK_TH", "UNLOCK_TH": "UNLOCK_TH",
+    "SUP_TH": "SUP_TH", "NORM_MAX": "NORM_MAX", "NORM_MIN": "NORM_MIN", "PWR_MIN": "PWR_MIN",
+    "CNT_LOCK": "CNT_LOCK", "CNT_UNLOCK": "CNT_UNLOCK", "CNT_REBUILD": "CNT_REBUILD",
+    "CNT_RECENTER": "CNT_RECENTER", "CNT_RST_DIV": "CNT_RST_DIV",
+    "CNT_RST_TMO": "CNT_RST_TMO", "CNT_RST_SW": "CNT_RST_SW", "SUP_ERR": "SUP_ERR",
     "SNAP_PHASE": "SNAP_PHASE", "LOAD_PHASE": "LOAD_PHASE",
 }
 
@@ -960,6 +1228,11 @@ async def test_register_header(dut):
         assert macros["NNQ_GRAD_POS_MASK"](j) == 0x3F << (8 * (j % 4))
         for p, g in ((48, 8), (4, 4), (bench.build.p, bench.build.g)):
             assert macros["NNQ_GRAD_POS_RESET"](j, p, g) == (j * (p // g) if j < g else 0)
+    # Counter of each interrupt bit, and every register of the map in the header
+    for i, name in enumerate(COUNTERS):
+        assert macros["NNQ_CNT_OFFSET"](i) == REGS[name][0], name
+    assert set(HEADER_REGS) == set(REGS)
+
     for f in range(NUM_FILTERS):
         for k in range(NUM_TAPS):
             assert macros["NNQ_SNAP_TAP_OFFSET"](f, k) == tap_offset(SNAP_TAP_BASE, f, k)
