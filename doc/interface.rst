@@ -762,10 +762,13 @@ completes with ``pslverr_o`` high and CTRL keeps its value.
 ------------
 
 CMD bits act when the write completes, in the order COMMIT, SNAPSHOT,
-TAP_LOAD, RESTART within one write. RESTART is described in section 6.8.
-A counter read in the cycle of its increment returns the value before it,
-and a clear that meets an increment in one clock leaves the counter at 1. Their timing is given in section 6.4. A snapshot
-and a tap load in the same write snapshot the taps in force before the load.
+TAP_LOAD, RESTART within one write. The timing of SNAPSHOT and TAP_LOAD is
+given in section 6.4 and that of RESTART in section 6.8. A snapshot and a tap
+load in the same write snapshot the taps in force before the load.
+
+A write to an event counter clears the bytes that ``pstrb_i`` selects. A
+counter read in the cycle of its increment returns the value before it, and a
+full clear that meets an increment in one clock leaves the counter at 1.
 
 7.6 Interrupts
 --------------
