@@ -6,6 +6,8 @@ import math
 
 import numpy as np
 
+import nnq_model_sup as sup
+
 # =============================================================================
 # Constants
 # =============================================================================
@@ -28,12 +30,21 @@ TAPS_HISTORY    = 4096
 # Stage offsets from the arrival cycle
 OFS_DC_READ     = 1
 OFS_GAIN_READ   = 2
+OFS_DC_SHIFT    = 3
 OFS_DC_UPDATE   = 4
+OFS_GAIN_TARGET = 5
+OFS_GAIN_SHIFT  = 6
 OFS_GAIN_UPDATE = 7
 OFS_BUTTERFLY   = 7
 OFS_ERROR       = 14
+OFS_TAP_CFG     = 22
 OFS_TAP_UPDATE  = 23
+OFS_FREQ_SHIFT  = 22
 OFS_FREQ_SOURCE = 8
+OFS_SLICER      = 50
+OFS_SUP_COUNT   = 20
+OFS_SUP_DECIDE  = 64
+OFS_ACTION_W    = 7
 
 CORDIC_ANGLES   = np.array([8192, 4836, 2555, 1297, 651, 326, 163, 81,
                             41, 20, 10, 5, 3, 1], dtype=np.int64)
@@ -44,6 +55,12 @@ ROT_COS = np.array([round(1023 * math.cos(2 * math.pi * i / 1024)) for i in rang
                    dtype=np.int64)
 ROT_SIN = np.array([round(1023 * math.sin(2 * math.pi * i / 1024)) for i in range(1024)],
                    dtype=np.int64)
+
+# Test phases of the 16QAM search, a sixteenth of a quarter turn apart
+SEARCH_PHASES   = (np.arange(16, dtype=np.int64) - 8) * 1024
+
+# NCO symbol offset of a beat by its slip (none, skip, repeat)
+SLIP_STEP       = (0, 1, -1)
 
 # Differential quadrant to hard bits 1 and 0
 BITS_OF_QUADRANT = np.array([0b00, 0b01, 0b11, 0b10], dtype=np.int64)
@@ -77,6 +94,21 @@ REG_RDE_TH23    = 0x07C
 REG_GRAD_POS0   = 0x080
 REG_GRAD_POS1   = 0x084
 REG_CR          = 0x088
+REG_SUP_CTRL    = 0x0A0
+REG_LOCK_TH     = 0x0A4
+REG_UNLOCK_TH   = 0x0A8
+REG_SUP_TH      = 0x0AC
+REG_NORM_MAX    = 0x0B0
+REG_NORM_MIN    = 0x0B4
+REG_PWR_MIN     = 0x0B8
+REG_CNT_LOCK    = 0x0C0
+REG_CNT_UNLOCK  = 0x0C4
+REG_CNT_REBUILD = 0x0C8
+REG_CNT_RECENTER = 0x0CC
+REG_CNT_RST_DIV = 0x0D0
+REG_CNT_RST_TMO = 0x0D4
+REG_CNT_RST_SW  = 0x0D8
+REG_SUP_ERR     = 0x0E0
 REG_SNAP_TAP    = 0x400
 REG_SNAP_PHASE  = 0x500
 REG_LOAD_TAP    = 0x800
@@ -85,6 +117,12 @@ REG_LOAD_PHASE  = 0x900
 CMD_COMMIT      = 1 << 0
 CMD_SNAPSHOT    = 1 << 1
 CMD_TAP_LOAD    = 1 << 2
+CMD_RESTART     = 1 << 3
+CMD_MASK        = 0xF
+
+# Event counters in event order, lock gained first
+COUNTER_REGS = (REG_CNT_LOCK, REG_CNT_UNLOCK, REG_CNT_REBUILD, REG_CNT_RECENTER,
+                REG_CNT_RST_DIV, REG_CNT_RST_TMO, REG_CNT_RST_SW)
 
 # Shadowed registers and their defined bits
 SHADOW_MASKS = {
@@ -105,7 +143,14 @@ SHADOW_MASKS = {
     REG_RDE_TH23:   0x000FFFFF,
     REG_GRAD_POS0:  0x3F3F3F3F,
     REG_GRAD_POS1:  0x3F3F3F3F,
-    REG_CR:         0x0000000F,
+    REG_CR:         0x0000FF0F,
+    REG_SUP_CTRL:   0xFFFF0F1F,
+    REG_LOCK_TH:    0xFFFFFFFF,
+    REG_UNLOCK_TH:  0xFFFFFFFF,
+    REG_SUP_TH:     0x00FFFFFF,
+    REG_NORM_MAX:   0x0FFFFFFF,
+    REG_NORM_MIN:   0x0FFFFFFF,
+    REG_PWR_MIN:    0xFFFFFFFF,
 }
 
 SKEW_REGS = (REG_SKEW_XI, REG_SKEW_XQ, REG_SKEW_YI, REG_SKEW_YQ)
@@ -133,7 +178,14 @@ def shadow_reset_values(P, G):
         REG_RDE_TH23:   11469,
         REG_GRAD_POS0:  pos0,
         REG_GRAD_POS1:  pos1,
-        REG_CR:         4,
+        REG_CR:         (57 << 8) | 4,
+        REG_SUP_CTRL:   (64 << 16) | (3 << 8) | 0x17,
+        REG_LOCK_TH:    2000000,
+        REG_UNLOCK_TH:  4000000,
+        REG_SUP_TH:     (24 << 16) | (16 << 8) | 128,
+        REG_NORM_MAX:   1048576,
+        REG_NORM_MIN:   8192,
+        REG_PWR_MIN:    4096,
     }
 
 
@@ -229,6 +281,40 @@ def rotate(yr, yi, phi):
     return re, im
 
 
+def viterbi_phase(y1r, y1i, B):
+    """QPSK sub-block phases from the negated fourth power."""
+    pols, P = y1r.shape
+    v1r = sat(rnd(y1r * y1r - y1i * y1i, 6), 10)
+    v1i = sat(rnd(2 * y1r * y1i, 6), 10)
+    v2r, v2i = cmul(v1r, v1i, v1r, v1i)
+    vr = -v2r.reshape(pols, P // B, B).sum(axis=2)
+    vi = -v2i.reshape(pols, P // B, B).sum(axis=2)
+    return angle(vr, vi) >> 2
+
+
+def nearest_level(x, qs):
+    """Nearest of -3QS, -QS, QS, 3QS, the larger one on a tie."""
+    return np.where(x >= 2 * qs, 3 * qs,
+                    np.where(x >= 0, qs, np.where(x >= -2 * qs, -qs, -3 * qs)))
+
+
+def search_phase(y1r, y1i, B, qs):
+    """16QAM sub-block phases by the 16-phase search over a quarter turn."""
+    pols, P = y1r.shape
+    ur, ui = rotate(y1r[None], y1i[None], SEARCH_PHASES[:, None, None])
+    dr = 2 * ur - nearest_level(2 * ur, qs)
+    di = 2 * ui - nearest_level(2 * ui, qs)
+    cost = (dr * dr + di * di).reshape(len(SEARCH_PHASES), pols, P // B, B).sum(axis=3)
+    return SEARCH_PHASES[np.argmin(cost, axis=0)]
+
+
+def quarter_turn(sr, si, quad):
+    """Symbols turned into quadrant 0 by their own quadrant."""
+    a = np.select([quad == 0, quad == 1, quad == 2], [sr, si, -sr], -si)
+    b = np.select([quad == 0, quad == 1, quad == 2], [si, -sr, -si], sr)
+    return a, b
+
+
 def lagrange_coefficients(u):
     """Five fractional-delay coefficients (1024 is 1.0) for fraction u of 256."""
     t = [512 + u - 256 * i for i in range(5)]
@@ -260,7 +346,9 @@ class Config:
                  "dc_shift", "agc_shift", "agc_gain", "agc_target", "skew",
                  "step_acq", "step_trk", "leak_shift", "r2_qpsk", "r2_16qam",
                  "rde_r1", "rde_r2", "rde_r3", "rde_th12", "rde_th23",
-                 "grad_pos", "freq_shift")
+                 "grad_pos", "freq_shift", "qam_scale", "win_log2", "auto_en",
+                 "lock_count", "acq_timeout", "lock_th", "unlock_th", "t_corr", "t_det",
+                 "t_walk", "norm_max", "norm_min", "pwr_min")
 
     def __init__(self, regs):
         ctrl = regs[REG_CTRL]
@@ -295,6 +383,21 @@ class Config:
         words = (regs[REG_GRAD_POS0], regs[REG_GRAD_POS1])
         self.grad_pos = tuple((words[j // 4] >> (8 * (j % 4))) & 0x3F for j in range(GRAD_MAX))
         self.freq_shift = regs[REG_CR] & 0xF
+        self.qam_scale = (regs[REG_CR] >> 8) & 0xFF
+
+        sup_ctrl = regs[REG_SUP_CTRL]
+        self.win_log2 = max(sup.WIN_LOG2_MIN, sup_ctrl & 0xF)
+        self.auto_en = (sup_ctrl >> 4) & 1
+        self.lock_count = max(1, (sup_ctrl >> 8) & 0xF)
+        self.acq_timeout = (sup_ctrl >> 16) & 0xFFFF
+        self.lock_th = regs[REG_LOCK_TH]
+        self.unlock_th = regs[REG_UNLOCK_TH]
+        self.t_corr = regs[REG_SUP_TH] & 0xFF
+        self.t_det = (regs[REG_SUP_TH] >> 8) & 0xFF
+        self.t_walk = (regs[REG_SUP_TH] >> 16) & 0xFF
+        self.norm_max = regs[REG_NORM_MAX]
+        self.norm_min = regs[REG_NORM_MIN]
+        self.pwr_min = regs[REG_PWR_MIN]
 
 # =============================================================================
 # Beat record
@@ -304,7 +407,9 @@ class Config:
 class Beat:
     __slots__ = ("t", "valid", "raw", "sum", "fmt", "pos", "skew_int", "skew_coef",
                  "freq_source", "a_dc", "bsamp", "power", "c", "window", "taps", "d",
-                 "y", "e", "errpow", "freq_term", "soft", "bits", "dphi", "theta", "psi")
+                 "y", "e", "errpow", "freq_term", "soft", "bits", "dphi", "theta", "psi",
+                 "dc_shift", "agc_shift", "agc_target", "slip", "quad", "tap_cfg",
+                 "freq_shift")
 
     def __init__(self, t, valid):
         self.t = t
@@ -312,6 +417,7 @@ class Beat:
         self.taps = None
         self.soft = None
         self.bits = None
+        self.slip = sup.SLIP_NONE
 
 # =============================================================================
 # Model
@@ -366,7 +472,6 @@ class NnqModel:
         self._staging = dict(self._shadow)
         self._cfg = Config(self._shadow)
         self._pending = False
-        self._status_setup = 0
         self._commit_ops = []
         self._irq_raw = 0
         self._irq_enable = 0
@@ -402,9 +507,51 @@ class NnqModel:
         self._beats = {}
         self._taps_log = {}
 
+        # supervisor
+        self._state = sup.ACQUIRE
+        self._lock = 0
+        self._good_count = 0
+        self._acq_count = 0
+        self._action = None
+        self._events_now = 0
+        self._counters = [0] * sup.NUM_COUNTERS
+        self._sup_err = 0
+        self._window_from = 0
+        self._window_clear()
+        self._decisions_due = {}
+        self._slip_pending = None
+        self._sw_request = None
+        self.state_trace = bytearray()
+        self.decisions = []
+        self.actions = []
+
+        # register images: in force now, and in the setup cycle of a read
+        self._image_now = self._capture()
+        self._image_setup = self._image_now
+        self._irq_out = False
+
     # -------------------------------------------------------------------------
     # State access for tests
     # -------------------------------------------------------------------------
+
+    @property
+    def sup_state(self):
+        """Supervisor state in force in the current cycle."""
+        return self._state
+
+    @property
+    def lock(self):
+        """STATUS.LOCK in force in the current cycle."""
+        return self._lock
+
+    def state_at(self, t):
+        """(state, lock) in force in cycle t, for a cycle already stepped."""
+        value = self.state_trace[t]
+        return value & 7, value >> 3
+
+    def counters(self):
+        """Event counters in force in the current cycle, CNT_LOCK first."""
+        return list(self._counters)
 
     @property
     def in_reset(self):
@@ -459,7 +606,8 @@ class NnqModel:
         if addr & 3:
             return None
         if addr in (REG_ID, REG_BUILD, REG_CMD, REG_STATUS, REG_IRQ_STATUS,
-                    REG_IRQ_ENABLE, REG_IRQ_RAW, REG_SNAP_PHASE, REG_LOAD_PHASE):
+                    REG_IRQ_ENABLE, REG_IRQ_RAW, REG_SNAP_PHASE, REG_LOAD_PHASE,
+                    REG_SUP_ERR) or addr in COUNTER_REGS:
             return addr
         if addr in SHADOW_MASKS:
             return addr
@@ -485,15 +633,20 @@ class NnqModel:
             value = (self.P | (self.G << 8) | (self.B << 12) | (int(self.en_16qam) << 16)
                      | (int(self.en_prbs) << 17) | (NUM_TAPS << 20))
             return value, False
+        # read data is taken in the setup phase, one cycle before this access
+        image = self._image_setup
         if reg == REG_STATUS:
-            # read data is taken in the setup phase, one cycle before this access
-            return int(self._status_setup), False
+            return image["status"], False
         if reg == REG_IRQ_STATUS:
-            return self._irq_raw & self._irq_enable, False
+            return image["irq_raw"] & self._irq_enable, False
         if reg == REG_IRQ_ENABLE:
             return self._irq_enable, False
         if reg == REG_IRQ_RAW:
-            return self._irq_raw, False
+            return image["irq_raw"], False
+        if reg in COUNTER_REGS:
+            return image["counters"][COUNTER_REGS.index(reg)], False
+        if reg == REG_SUP_ERR:
+            return image["sup_err"], False
         if reg in SHADOW_MASKS:
             return self._shadow[reg], False
         if reg == REG_SNAP_TAP:
@@ -525,8 +678,14 @@ class NnqModel:
 
         # commands act inside the step of this cycle
         if reg == REG_CMD:
-            if data & mask & 7:
-                self._commit_ops.append((data & mask & 7, dict(self._shadow)))
+            if data & mask & CMD_MASK:
+                self._commit_ops.append((data & mask & CMD_MASK, dict(self._shadow)))
+            return False
+
+        # a clear meets an increment of the same clock inside step()
+        if reg in COUNTER_REGS:
+            index = COUNTER_REGS.index(reg)
+            self._counters[index] &= ~mask & 0xFFFF
             return False
 
         if reg == REG_IRQ_STATUS:
@@ -555,17 +714,21 @@ class NnqModel:
 
     def step(self, valid, xi=None, xq=None, yi=None, yq=None):
         t = self.cycle
-        self._status_setup = int(self._pending)
+        self._image_setup = self._image_now
+        irq = self._irq_out
         ops = self._commit_ops
         self._commit_ops = []
 
         if self._reset_hold:
             self._reset_hold -= 1
+            self.state_trace.append(self._state | (self._lock << 3))
             self.cycle += 1
             return self._idle_output(False)
 
         cfg = self._cfg
         beats = self._beats
+        state = self._state
+        self.state_trace.append(state | (self._lock << 3))
         self._freq_hist[t % RING] = self._freq
 
         # ingest reads
@@ -577,16 +740,25 @@ class NnqModel:
             self._gain_and_skew(beat)
 
         # snapshot of the bank as it stands in this cycle, W(t - 8), before
-        # this cycle's tap write (APB spacing keeps a load out of cycle t - 1)
+        # this cycle's tap write
         for bits, _ in ops:
             if bits & CMD_SNAPSHOT:
                 self._snap_taps = self._acc >> ACC_FRAC
                 self._snap_d = self._d
 
+        # an action of this cycle aborts the window before beat t - 20 is counted
+        action = self._action
+        self._action = None
+        if action is not None:
+            self._abort(t)
+        self._count_beat(beats.get(t - OFS_SUP_COUNT), cfg, t)
+
         # tap write of this cycle, then the butterfly read of W(t - 7)
         tap_beat = beats.get(t - OFS_TAP_UPDATE)
-        if tap_beat is not None and tap_beat.valid:
-            self._tap_update(tap_beat, cfg)
+        if action is not None:
+            self._make_action(action, t)
+        elif tap_beat is not None and tap_beat.valid:
+            self._tap_update(tap_beat, tap_beat.tap_cfg, state)
         bf_beat = beats.get(t - OFS_BUTTERFLY)
         if bf_beat is not None:
             taps = self._acc >> ACC_FRAC
@@ -594,25 +766,56 @@ class NnqModel:
             bf_beat.d = self._d
             self._taps_log[t - OFS_BUTTERFLY] = (taps, self._d)
             if bf_beat.valid:
+                if self._slip_pending is not None:
+                    bf_beat.slip = self._slip_pending
+                    self._slip_pending = None
                 self._butterfly(bf_beat, taps, self._d)
-
-        # tap load
-        for bits, _ in ops:
-            if bits & CMD_TAP_LOAD:
-                self._acc = self._load_taps << ACC_FRAC
-                self._d = self._load_d
-                self._discard_before = t - 6
 
         # error, carrier recovery and decision
         beat = beats.get(t - OFS_ERROR)
         if beat is not None and beat.valid:
-            self._error(beat, cfg)
+            self._error(beat, cfg, state)
             self._carrier(beat, cfg)
+        beat = beats.get(t - OFS_SLICER)
+        if beat is not None and beat.valid:
+            self._inner_bits(beat, cfg)
+
+        # loop shifts and AGC target, read ahead of the loop writes
+        beat = beats.get(t - OFS_DC_SHIFT)
+        if beat is not None:
+            beat.dc_shift = cfg.dc_shift
+        beat = beats.get(t - OFS_GAIN_TARGET)
+        if beat is not None:
+            beat.agc_target = cfg.agc_target
+        beat = beats.get(t - OFS_GAIN_SHIFT)
+        if beat is not None:
+            beat.agc_shift = cfg.agc_shift
+        beat = beats.get(t - OFS_TAP_CFG)
+        if beat is not None:
+            beat.tap_cfg = cfg
+        beat = beats.get(t - OFS_FREQ_SHIFT)
+        if beat is not None:
+            beat.freq_shift = cfg.freq_shift
 
         # loop state writes
         self._update_dc(beats.get(t - OFS_DC_UPDATE), cfg)
         self._update_gain(beats.get(t - OFS_GAIN_UPDATE), cfg)
         self._update_freq(tap_beat, cfg)
+        if action is not None and action[0] == "restart":
+            self._clear_carrier()
+
+        # events of this cycle, after any clear written in it
+        self._count_events(self._events_now)
+        self._events_now = 0
+
+        # decision of this cycle and software requests, for the next cycle
+        decision = self._decide(t, cfg)
+        for bits, _ in ops:
+            if bits & CMD_TAP_LOAD:
+                self._sw_request = ("load", self._load_taps << ACC_FRAC, self._load_d)
+            if bits & CMD_RESTART:
+                self._sw_request = ("restart", sup.EVT_RESTART_SW)
+        self._resolve(decision)
 
         # arrival
         activate = self._arrive(t, valid, xi, xq, yi, yq)
@@ -625,6 +828,10 @@ class NnqModel:
         if activate is not None:
             self._cfg = Config(activate)
 
+        # registers as they stand for the next cycle
+        self._image_now = self._capture()
+        self._irq_out = bool(self._irq_raw & self._irq_enable)
+
         # output
         out = beats.pop(t - LATENCY, None)
         # keep W(t) long enough for a snapshot read back over APB
@@ -633,18 +840,201 @@ class NnqModel:
                 del self._taps_log[old]
         self.cycle += 1
         if out is None or not out.valid:
-            return self._idle_output(self._irq())
+            return self._idle_output(irq)
         return {"valid": True, "soft": out.soft, "bits": out.bits, "ted": 0,
-                "ted_valid": False, "irq": self._irq()}
+                "ted_valid": False, "irq": irq}
 
-    def _irq(self):
-        return bool(self._irq_raw & self._irq_enable)
+    def _capture(self):
+        status = int(self._pending) | (self._lock << 1) | (self._state << 4)
+        return {"status": status, "irq_raw": self._irq_raw,
+                "counters": tuple(self._counters), "sup_err": self._sup_err}
 
     def _idle_output(self, irq):
         return {"valid": False,
                 "soft": np.zeros((2, self.P, 2), dtype=np.int64),
                 "bits": np.zeros((2, self.P), dtype=np.int64),
                 "ted": 0, "ted_valid": False, "irq": irq}
+
+    # -------------------------------------------------------------------------
+    # Supervisor windows
+    # -------------------------------------------------------------------------
+
+    def _window_clear(self):
+        self._window = {"count": 0, "first": None, "E": 0, "PX": 0, "PY": 0,
+                        "C": [[0, 0] for _ in sup.LAGS]}
+
+    def _abort(self, t):
+        self._window_from = t - OFS_ACTION_W
+        self._window_clear()
+        for cycle in sorted(self._decisions_due):
+            record = self._decisions_due.pop(cycle)
+            record.update(cycle=cycle, aborted_in=t, action=None, made=False)
+            self.decisions.append(record)
+
+    def _count_beat(self, beat, cfg, t):
+        if beat is None or not beat.valid or beat.t < self._window_from:
+            return
+        window = self._window
+        window["count"] += 1
+        if window["first"] is None:
+            window["first"] = beat.t
+        window["E"] += beat.errpow
+        px, py, corr = sup.beat_sums(beat.y, beat.pos, self.P)
+        window["PX"] += px
+        window["PY"] += py
+        for total, (re, im) in zip(window["C"], corr):
+            total[0] += re
+            total[1] += im
+
+        # close with the 2^W-th beat, against the bank in force now, W(t - 8)
+        win_log2 = cfg.win_log2
+        if window["count"] < (1 << win_log2):
+            return
+        taps = self._acc >> ACC_FRAC
+        record = {
+            "window_end": t, "first_beat": window["first"], "last_beat": beat.t,
+            "beats": window["count"], "win_log2": win_log2,
+            "E": window["E"] >> win_log2, "PX": window["PX"], "PY": window["PY"],
+            "C": [tuple(c) for c in window["C"]], "taps": taps, "d": self._d,
+        }
+        record.update(sup.tap_metrics(taps))
+        self._decisions_due[beat.t + OFS_SUP_DECIDE] = record
+        self._window_clear()
+
+    # -------------------------------------------------------------------------
+    # Supervisor decisions and actions
+    # -------------------------------------------------------------------------
+
+    def _decide(self, t, cfg):
+        record = self._decisions_due.pop(t, None)
+        if record is None:
+            return None
+        state = self._state
+        cond = sup.conditions(record, record, cfg, record["win_log2"])
+
+        # recovery actions come first
+        request = None
+        if cfg.auto_en:
+            if cond["diverged"]:
+                request = ("restart", sup.EVT_RESTART_DIV)
+            elif cond["singular"]:
+                request = ("rebuild", sup.rebuild_point(record["SX0"], record["SX1"]))
+            elif cond["walked"]:
+                request = ("recenter", record["S1"] > 0)
+
+        # lock decisions
+        enter = lost = False
+        if request is None:
+            if state == sup.ACQUIRE:
+                if cond["good"]:
+                    self._good_count += 1
+                    enter = self._good_count >= cfg.lock_count
+                else:
+                    self._good_count = 0
+            elif state == sup.TRACK and cond["bad"]:
+                lost = True
+
+        # acquisition timeout
+        if state == sup.ACQUIRE and not enter:
+            self._acq_count = min(self._acq_count + 1, sup.COUNT_MAX)
+            if (cfg.auto_en and request is None and cfg.acq_timeout
+                    and self._acq_count >= cfg.acq_timeout):
+                request = ("restart", sup.EVT_RESTART_TMO)
+        if enter:
+            self._good_count = 0
+            self._acq_count = 0
+
+        self._sup_err = min(record["E"], sup.SUP_ERR_MAX)
+        record.update(cycle=t, state=state, conditions=cond, action=request,
+                      r=request[1] if request and request[0] == "rebuild" else None,
+                      enter=enter, lost=lost, good_count=self._good_count,
+                      acq_count=self._acq_count)
+        self.decisions.append(record)
+        return record
+
+    def _resolve(self, decision):
+        """Action, state and lock of the next cycle, with the events they raise."""
+        state, lock = self._state, self._lock
+        software = self._sw_request
+        self._sw_request = None
+        request = decision["action"] if decision is not None else None
+
+        # restart, then software load, then rebuild, then re-center
+        if software is not None and software[0] == "restart":
+            action = software
+        elif request is not None and request[0] == "restart":
+            action = request
+        elif software is not None:
+            action = software
+        else:
+            action = request
+        if decision is not None:
+            decision["made"] = action is request and request is not None
+
+        events = 0
+        if action is None:
+            if decision is not None and decision["enter"]:
+                state, lock = sup.TRACK, 1
+            elif decision is not None and decision["lost"]:
+                state, lock = sup.ACQUIRE, 0
+            elif state in (sup.REBUILD, sup.RECENTER, sup.RESTART):
+                state = sup.TRACK if lock else sup.ACQUIRE
+        elif action[0] == "restart":
+            state, lock = sup.RESTART, 0
+            self._good_count = 0
+            self._acq_count = 0
+            events |= 1 << action[1]
+        elif action[0] == "load":
+            state, lock = sup.ACQUIRE, 0
+            self._good_count = 0
+        elif action[0] == "rebuild":
+            state, lock = sup.REBUILD, 0
+            self._good_count = 0
+            events |= 1 << sup.EVT_REBUILD
+        else:
+            state = sup.RECENTER
+            if not lock:
+                self._good_count = 0
+            events |= 1 << sup.EVT_RECENTER
+
+        if lock and not self._lock:
+            events |= 1 << sup.EVT_LOCK_GAINED
+        if self._lock and not lock:
+            events |= 1 << sup.EVT_LOCK_LOST
+        self._state, self._lock = state, lock
+        self._action = action
+        self._events_now = events
+
+    def _make_action(self, action, t):
+        kind = action[0]
+        entry = {"cycle": t, "kind": kind}
+        self._slip_pending = None
+        if kind == "restart":
+            self._acc = sup.center_spike(ACC_CENTER)
+            self._d = 0
+            entry["event"] = action[1]
+        elif kind == "load":
+            self._acc = action[1].copy()
+            self._d = action[2]
+        elif kind == "rebuild":
+            self._acc = sup.rebuild(self._acc, action[1])
+            entry["r"] = action[1]
+        else:
+            self._acc, self._d, slip = sup.recenter(self._acc, self._d, action[1])
+            if slip != sup.SLIP_NONE:
+                self._slip_pending = slip
+            entry.update(down=action[1], slip=slip)
+        entry["d"] = self._d
+        self._discard_before = t - OFS_ACTION_W
+        self.actions.append(entry)
+
+    def _count_events(self, events):
+        if not events:
+            return
+        self._irq_raw |= events
+        for bit in range(sup.NUM_COUNTERS):
+            if (events >> bit) & 1:
+                self._counters[bit] = min(self._counters[bit] + 1, sup.COUNT_MAX)
 
     # -------------------------------------------------------------------------
     # Arrival and tag
@@ -712,13 +1102,13 @@ class NnqModel:
         if not cfg.dc_en:
             self._dc = np.zeros(NUM_LANES, dtype=np.int64)
         elif beat is not None and beat.valid:
-            self._dc = sat(self._dc + ((beat.sum * 256 - self.S * self._dc) >> cfg.dc_shift), 16)
+            self._dc = sat(self._dc + ((beat.sum * 256 - self.S * self._dc) >> beat.dc_shift), 16)
 
     def _update_gain(self, beat, cfg):
         if not cfg.agc_en:
             self._gain = np.full(NUM_LANES, cfg.agc_gain * 256, dtype=np.int64)
         elif beat is not None and beat.valid:
-            delta = (cfg.agc_target * self.S - beat.power) >> cfg.agc_shift
+            delta = (beat.agc_target * self.S - beat.power) >> beat.agc_shift
             self._gain = usat(self._gain + delta, 20)
 
     # -------------------------------------------------------------------------
@@ -745,20 +1135,17 @@ class NnqModel:
     # Error and tap update
     # -------------------------------------------------------------------------
 
-    def _error(self, beat, cfg):
+    def _error(self, beat, cfg, state):
         ysel = beat.y[:, beat.pos, :]
         yr = ysel[:, :, 0]
         yi = ysel[:, :, 1]
         m = yr * yr + yi * yi
 
-        # ACQUIRE is the only supervisor state of this release
+        # CMA error, and the radius-directed one for 16QAM
         radius = cfg.r2_qpsk if beat.fmt == 0 else cfg.r2_16qam
         e = np.empty_like(ysel)
         e[:, :, 0] = sat(rnd(yr * (radius - m), 10), 12)
         e[:, :, 1] = sat(rnd(yi * (radius - m), 10), 12)
-        beat.e = e
-
-        # error power, radius-directed for 16QAM
         if beat.fmt == 0:
             ep = e
         else:
@@ -767,9 +1154,12 @@ class NnqModel:
             ep = np.empty_like(ysel)
             ep[:, :, 0] = sat(rnd(yr * (r - m), 10), 12)
             ep[:, :, 1] = sat(rnd(yi * (r - m), 10), 12)
+            if state == sup.TRACK:
+                e = ep
+        beat.e = e
         beat.errpow = int((ep * ep).sum())
 
-    def _tap_update(self, beat, cfg):
+    def _tap_update(self, beat, cfg, state):
         if cfg.freeze:
             return
         if self._discard_before is not None and beat.t < self._discard_before:
@@ -789,7 +1179,7 @@ class NnqModel:
         g = np.stack((g_re.reshape(NUM_FILTERS, NUM_TAPS),
                       g_im.reshape(NUM_FILTERS, NUM_TAPS)), axis=2)
 
-        step = cfg.step_acq
+        step = cfg.step_trk if state == sup.TRACK else cfg.step_acq
         delta = rnd(g, step)
         leak = (self._acc >> cfg.leak_shift) if cfg.leak_en else 0
         self._acc = sat(self._acc - leak + delta, 20)
@@ -822,17 +1212,17 @@ class NnqModel:
         else:
             dphi = 0
         beat.dphi = dphi
-        phi = wrap(self._phi0 + np.arange(P, dtype=np.int64) * dphi, 16)
-        self._phi0 = int(wrap(self._phi0 + P * dphi, 16))
+        m = SLIP_STEP[beat.slip]
+        phi0 = self._phi0
+        phi = wrap(self._phi0 + np.arange(m, P + m, dtype=np.int64) * dphi, 16)
+        self._phi0 = int(wrap(self._phi0 + (P + m) * dphi, 16))
         y1r, y1i = rotate(yr, yi, phi[None, :])
 
-        # Viterbi-Viterbi phase per sub-block
-        v1r = sat(rnd(y1r * y1r - y1i * y1i, 6), 10)
-        v1i = sat(rnd(2 * y1r * y1i, 6), 10)
-        v2r, v2i = cmul(v1r, v1i, v1r, v1i)
-        vr = -v2r.reshape(2, P // B, B).sum(axis=2)
-        vi = -v2i.reshape(2, P // B, B).sum(axis=2)
-        theta = angle(vr, vi) >> 2
+        # phase per sub-block
+        if beat.fmt == 0:
+            theta = viterbi_phase(y1r, y1i, B)
+        else:
+            theta = search_phase(y1r, y1i, B, cfg.qam_scale)
 
         # unwrap against the last sub-block of the previous valid beat
         prev = np.concatenate((self._theta_prev[:, None], theta[:, :-1]), axis=1)
@@ -859,6 +1249,7 @@ class NnqModel:
         quad = np.where(neg_i, np.where(neg_r, 2, 3), np.where(neg_r, 1, 0))
         prev_quad = np.concatenate((self._quad_last[:, None], quad[:, :-1]), axis=1)
         self._quad_last = quad[:, -1].copy()
+        beat.quad = quad
         beat.bits = BITS_OF_QUADRANT[(quad - prev_quad) & 3]
 
         # narrow copies keep long runs small
@@ -868,12 +1259,29 @@ class NnqModel:
                 "c": beat.c.astype(np.int16), "bsamp": beat.bsamp.astype(np.int16),
                 "taps": beat.taps.astype(np.int16), "d": beat.d, "pos": beat.pos,
                 "fmt": beat.fmt, "errpow": beat.errpow, "freq_term": beat.freq_term,
-                "dphi": dphi, "theta": theta, "psi": psi,
+                "dphi": dphi, "theta": theta, "psi": psi, "slip": beat.slip, "phi0": phi0,
                 "soft": soft.astype(np.int16), "bits": beat.bits.astype(np.int8),
             }
+
+    def _inner_bits(self, beat, cfg):
+        if beat.fmt == 0:
+            return
+        a, b = quarter_turn(beat.soft[:, :, 0], beat.soft[:, :, 1], beat.quad)
+        qs = cfg.qam_scale
+        beat.bits = beat.bits | ((a >= qs).astype(np.int64) << 3) | ((b >= qs).astype(np.int64) << 2)
+        entry = self.log.get(beat.t) if self.log_enabled else None
+        if entry is not None:
+            entry["bits"] = beat.bits.astype(np.int8)
+
+    def _clear_carrier(self):
+        self._freq = np.zeros(2, dtype=np.int64)
+        self._phi0 = 0
+        self._psi_prev = np.zeros(2, dtype=np.int64)
+        self._theta_prev = np.zeros(2, dtype=np.int64)
+        self._y_last = np.zeros((2, 2), dtype=np.int64)
 
     def _update_freq(self, beat, cfg):
         if not cfg.freq_en:
             self._freq = np.zeros(2, dtype=np.int64)
         elif beat is not None and beat.valid:
-            self._freq = wrap(self._freq + ((16 * beat.freq_term - self._freq) >> cfg.freq_shift), 32)
+            self._freq = wrap(self._freq + ((16 * beat.freq_term - self._freq) >> beat.freq_shift), 32)

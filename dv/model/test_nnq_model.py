@@ -183,7 +183,17 @@ def test_register_reset_values():
         nm.REG_RDE_TH23: 11469,
         nm.REG_GRAD_POS0: 0 | (6 << 8) | (12 << 16) | (18 << 24),
         nm.REG_GRAD_POS1: 24 | (30 << 8) | (36 << 16) | (42 << 24),
-        nm.REG_CR: 4,
+        nm.REG_CR: (57 << 8) | 4,
+        nm.REG_SUP_CTRL: (64 << 16) | (3 << 8) | 0x17,
+        nm.REG_LOCK_TH: 2000000,
+        nm.REG_UNLOCK_TH: 4000000,
+        nm.REG_SUP_TH: (24 << 16) | (16 << 8) | 128,
+        nm.REG_NORM_MAX: 1048576,
+        nm.REG_NORM_MIN: 8192,
+        nm.REG_PWR_MIN: 4096,
+        nm.REG_CNT_LOCK: 0,
+        nm.REG_CNT_RST_SW: 0,
+        nm.REG_SUP_ERR: 0,
         nm.REG_LOAD_PHASE: 0,
         nm.REG_SNAP_PHASE: 0,
     }
@@ -802,8 +812,9 @@ def test_cr_bypass_sampled_at_arrival_plus_14():
             assert not bypass, t
 
 
-def test_freeze_sampled_at_arrival_plus_23():
+def test_freeze_sampling_offset():
     P, S = 4, 8
+    offset = getattr(nm, "OFS_TAP_CFG", nm.OFS_TAP_UPDATE)
     model = NnqModel(P=P, G=4, B=4)
     commit(model, [(nm.REG_CTRL, CTRL_CR_BYPASS), (nm.REG_STEP, (16 << 16) | (11 << 8) | 0)])
     rng = np.random.default_rng(11)
@@ -816,10 +827,11 @@ def test_freeze_sampled_at_arrival_plus_23():
     for _ in range(40):
         model.step(True, *random_lanes(rng, S, -20, 20))
 
-    # the last update is that of beat t_a - 23, which lands in W(t_a - 7)
-    assert not np.array_equal(model.taps(t_a - 8)[0], model.taps(t_a - 7)[0])
-    for t in range(t_a - 7, t_a + 30):
-        assert np.array_equal(model.taps(t)[0], model.taps(t_a - 7)[0]), t
+    # the last update made with FREEZE low is that of beat t_a - offset, in W(t_a - offset + 16)
+    last = t_a - offset + 16
+    assert not np.array_equal(model.taps(last - 1)[0], model.taps(last)[0])
+    for t in range(last, t_a + 30):
+        assert np.array_equal(model.taps(t)[0], model.taps(last)[0]), t
 
 
 def test_fixed_gain_with_agc_off():
@@ -843,3 +855,650 @@ def test_fixed_gain_with_agc_off():
         expect = np.clip(2 * np.array(lanes), -128, 127)
         assert np.array_equal(model.log[t]["bsamp"], expect), t
     assert list(model.gain_state) == [512 * 256] * 4
+
+# =============================================================================
+# Supervisor arithmetic
+# =============================================================================
+
+import nnq_model_sup as sup  # noqa: E402
+
+
+class SupConfig:
+    """Decision thresholds at their reset values."""
+
+    t_corr = 128
+    t_det = 16
+    t_walk = 24
+    norm_max = 1048576
+    norm_min = 8192
+    pwr_min = 4096
+    lock_th = 2000000
+    unlock_th = 4000000
+
+
+def window_of(px, py, corr=None, error=0):
+    corr = corr or [(0, 0)] * 5
+    return {"PX": px, "PY": py, "C": corr, "E": error}
+
+
+def test_normalization_shift_by_hand():
+    # largest magnitudes of 15 bits stay, 16 bits lose one, 41 bits lose 26
+    assert sup.norm_shift([32767, -3]) == 0
+    assert sup.norm_shift([-32768, 5]) == 1
+    assert sup.norm_shift([1 << 40, 1]) == 26
+    assert sup.norm_shift([0, 0]) == 0
+    # the shift is arithmetic: -5 >>> 1 = -3
+    assert sup.normalize([-5, 40000]) == ([-3, 20000], 1)
+
+
+def test_correlation_test_on_shifted_values():
+    # PX = PY = 131071 and C_0 = 92680 are 17 bits, so s = 2 and the test is
+    # 256 * 23170^2 = 137433318400 > 128 * 32767^2 = 137430564992: singular,
+    # where the unshifted values (2198933094400 < 2198989701248) are not
+    taps = {"NRM": 131072, "DET": (65536, 0), "S0": 131072, "S1": 0}
+    corr = [(0, 0), (0, 0), (92680, 0), (0, 0), (0, 0)]
+    cond = sup.conditions(window_of(131071, 131071, corr), taps, SupConfig, 7)
+    assert cond["corr_shift"] == 2 and cond["corr"] and cond["singular"]
+
+    # one less in C_0 gives 23169 after the shift, below the threshold
+    corr[2] = (92676, 0)
+    cond = sup.conditions(window_of(131071, 131071, corr), taps, SupConfig, 7)
+    assert not cond["corr"] and not cond["singular"]
+
+    # a negative lag term counts the same, floor shift included
+    corr[2] = (0, 0)
+    corr[0] = (0, -92680)
+    assert sup.conditions(window_of(131071, 131071, corr), taps, SupConfig, 7)["corr"]
+
+
+def test_determinant_test_on_shifted_values():
+    # DET = 16384, NRM = 65536: L = 17, s = 2, 256 * 4096^2 = 2^32 against
+    # T_DET * 16384^2, equal at 16 and below at 17
+    taps = {"NRM": 65536, "DET": (16384, 0), "S0": 65536, "S1": 0}
+    cond = sup.conditions(window_of(1 << 20, 1 << 20), taps, SupConfig, 7)
+    assert cond["det_shift"] == 2 and not cond["det"]
+
+    class Higher(SupConfig):
+        t_det = 17
+    assert sup.conditions(window_of(1 << 20, 1 << 20), taps, Higher, 7)["det"]
+
+
+def test_quiet_good_bad_and_walked_by_hand():
+    taps = {"NRM": 131072, "DET": (65536, 0), "S0": 131072, "S1": 0}
+    # PX >>> 7 = 4095 is quiet, 4096 is not
+    cond = sup.conditions(window_of(4095 * 128 + 127, 1 << 30, error=10), taps, SupConfig, 7)
+    assert cond["quiet"] and cond["bad"] and not cond["good"]
+    cond = sup.conditions(window_of(4096 * 128, 1 << 30, error=1999999), taps, SupConfig, 7)
+    assert not cond["quiet"] and cond["good"] and not cond["bad"]
+    cond = sup.conditions(window_of(4096 * 128, 1 << 30, error=2000000), taps, SupConfig, 7)
+    assert not cond["good"] and not cond["bad"]
+    cond = sup.conditions(window_of(4096 * 128, 1 << 30, error=4000000), taps, SupConfig, 7)
+    assert cond["bad"]
+
+    # 16 |S1| > 24 S0: 3 * 65536 * 16 > 24 * 131072 is false, one more is true
+    taps["S1"] = -3 * 65536
+    assert not sup.conditions(window_of(1 << 30, 1 << 30), taps, SupConfig, 7)["walked"]
+    taps["S1"] = -3 * 65536 - 1
+    assert sup.conditions(window_of(1 << 30, 1 << 30), taps, SupConfig, 7)["walked"]
+
+    # divergence bounds are strict
+    for nrm, diverged in ((8192, False), (8191, True), (1048576, False), (1048577, True)):
+        taps["NRM"] = nrm
+        assert sup.conditions(window_of(1 << 30, 1 << 30), taps, SupConfig, 7)["diverged"] == diverged
+
+
+def test_reversal_point_for_centroids():
+    # r is twice the centroid rounded half up, limited to 12 to 16
+    expect = {60: 12, 61: 12, 62: 12, 63: 13, 64: 13, 65: 13, 66: 13, 67: 13,
+              68: 14, 69: 14, 70: 14, 71: 14, 72: 14, 73: 15, 74: 15, 75: 15,
+              76: 15, 77: 15, 78: 16, 79: 16, 80: 16, 81: 16, 82: 16, 83: 16, 84: 16}
+    for tenths, r in expect.items():
+        assert sup.rebuild_point(10, tenths) == r, tenths
+    # the half-way points 6.25, 6.75, 7.25 and 7.75 round up
+    assert [sup.rebuild_point(4, x) for x in (25, 27, 29, 31)] == [13, 14, 15, 16]
+    assert [sup.rebuild_point(4, x) for x in (24, 26, 28, 30)] == [12, 13, 14, 15]
+    assert sup.rebuild_point(0, 0) == 14
+
+    # from taps: equal energy on taps 6 and 7 of wxx is a centroid of 6.5
+    taps = np.zeros((4, 15, 2), dtype=int)
+    taps[0, 6, 0] = taps[0, 7, 1] = 100
+    metrics = sup.tap_metrics(taps)
+    assert (metrics["SX0"], metrics["SX1"]) == (20000, 130000)
+    assert sup.rebuild_point(metrics["SX0"], metrics["SX1"]) == 13
+
+
+def test_tap_metrics_by_hand():
+    taps = np.zeros((4, 15, 2), dtype=int)
+    taps[0, 7] = (200, 10)
+    taps[1, 6] = (0, -50)
+    taps[2, 8] = (30, 40)
+    taps[3, 7] = (256, 0)
+    m = sup.tap_metrics(taps)
+    assert m["H"] == [(200, 10), (0, -50), (30, 40), (256, 0)]
+    # (200 + 10j)(256) - (-50j)(30 + 40j) = 51200 + 2560j - (2000 - 1500j)
+    assert m["DET"] == (49200, 4060)
+    assert m["NRM"] == 40100 + 2500 + 2500 + 65536
+    assert m["S0"] == m["NRM"]
+    assert m["S1"] == -2500 + 2500
+    assert (m["SX0"], m["SX1"]) == (42600, 7 * 40100 + 6 * 2500)
+
+
+def test_rebuild_and_recenter_on_accumulators():
+    acc = np.zeros((4, 15, 2), dtype=np.int64)
+    acc[0, 5] = (1000, -(1 << 19))
+    acc[0, 6] = (7, 8)
+    acc[1, 6] = (-(1 << 19), 3)
+    acc[1, 14] = (11, 12)
+    acc[2, 0] = (99, 99)
+    acc[3, 3] = (98, 98)
+
+    # r = 12: wyy[k] = conj(wxx[12 - k]), wyx[k] = -conj(wxy[12 - k]), with saturation
+    out = sup.rebuild(acc, 12)
+    yy = np.zeros((15, 2), dtype=np.int64)
+    yy[7] = (1000, (1 << 19) - 1)
+    yy[6] = (7, -8)
+    yx = np.zeros((15, 2), dtype=np.int64)
+    yx[6] = ((1 << 19) - 1, 3)
+    assert np.array_equal(out[3], yy)
+    assert np.array_equal(out[2], yx)
+    assert np.array_equal(out[:2], acc[:2])
+
+    # r = 16 reaches wxy[14] from wyx[2]
+    assert tuple(sup.rebuild(acc, 16)[2, 2]) == (-11, 12)
+
+    # a shift down from d = 0 wraps to d = 1 and skips
+    down, d, slip = sup.recenter(acc, 0, True)
+    assert (d, slip) == (1, sup.SLIP_SKIP)
+    assert tuple(down[0, 4]) == (1000, -(1 << 19)) and tuple(down[1, 13]) == (11, 12)
+    assert not down[:, 14].any() and tuple(down[2, 0]) == (0, 0)
+    assert sup.recenter(acc, 1, True)[1:] == (0, sup.SLIP_NONE)
+
+    # a shift up from d = 1 wraps to d = 0 and repeats
+    up, d, slip = sup.recenter(acc, 1, False)
+    assert (d, slip) == (0, sup.SLIP_REPEAT)
+    assert tuple(up[2, 1]) == (99, 99) and not up[:, 0].any()
+    assert sup.recenter(acc, 0, False)[1:] == (1, sup.SLIP_NONE)
+
+# =============================================================================
+# 16QAM phase search and inner bits
+# =============================================================================
+
+
+def spec_nearest(x, qs):
+    points = [-3 * qs, -qs, qs, 3 * qs]
+    best = None
+    for p in points:
+        if best is None or abs(x - p) < abs(x - best) or (abs(x - p) == abs(x - best) and p > best):
+            best = p
+    return best
+
+
+def spec_search(y1, qs):
+    """th of one sub-block [(re, im)] by the literal search."""
+    best = None
+    for i in range(16):
+        ph = (i - 8) * 1024
+        total = 0
+        for yr, yi in y1:
+            ur, ui = rot(yr, yi, ph)
+            total += (2 * ur - spec_nearest(2 * ur, qs)) ** 2 + (2 * ui - spec_nearest(2 * ui, qs)) ** 2
+        if best is None or total < best[0]:
+            best = (total, ph)
+    return best[1]
+
+
+def test_nearest_level_ties():
+    qs = 57
+    got = [int(nm.nearest_level(np.int64(x), qs)) for x in (114, 113, 0, -1, -114, -115, 500, -500)]
+    assert got == [171, 57, 57, -57, -57, -171, 171, -171]
+    for x in range(-300, 300):
+        assert int(nm.nearest_level(np.int64(x), 40)) == spec_nearest(x, 40)
+
+
+def test_search_exact_on_rotated_16qam():
+    qs = 60
+    levels = [-90, -30, 30, 90]
+    rng = np.random.default_rng(20)
+    for i0 in range(16):
+        for turns in range(4):
+            ph = (i0 - 8) * 1024
+            angle_rad = 2 * math.pi * (ph + 16384 * turns) / 65536
+            points = rng.choice(levels, (2, 8)) + 1j * rng.choice(levels, (2, 8))
+            turned = points * np.exp(1j * angle_rad)
+            y1r = np.round(turned.real).astype(np.int64)
+            y1i = np.round(turned.imag).astype(np.int64)
+            theta = nm.search_phase(y1r, y1i, 8, qs)
+            assert list(theta) == [ph, ph], (i0, turns)
+
+
+def test_search_against_literal_rendering():
+    rng = np.random.default_rng(21)
+    B = 4
+    for qs in (0, 20, 57, 255):
+        y1r = rng.integers(-512, 512, (2, 8))
+        y1i = rng.integers(-512, 512, (2, 8))
+        y1r[1, 4:] = 0
+        y1i[1, 4:] = 0
+        theta = nm.search_phase(y1r, y1i, B, qs)
+        for pol in range(2):
+            for s in range(2):
+                block = [(int(y1r[pol, n]), int(y1i[pol, n])) for n in range(s * B, (s + 1) * B)]
+                assert theta[pol, s] == spec_search(block, qs), (qs, pol, s)
+    # an all-zero sub-block ties on every phase and takes the lowest
+    assert spec_search([(0, 0)] * 4, 57) == -8192
+
+
+def send_symbols(model, symbols):
+    """Pure-delay beats whose sample pairs both carry the given symbol halves."""
+    S = model.S
+    lanes = np.zeros((4, S), dtype=np.int64)
+    lanes[0] = np.repeat([s[0] for s in symbols[0]], 2)
+    lanes[1] = np.repeat([s[1] for s in symbols[0]], 2)
+    lanes[2] = np.repeat([s[0] for s in symbols[1]], 2)
+    lanes[3] = np.repeat([s[1] for s in symbols[1]], 2)
+    t = model.cycle
+    model.step(True, *lanes)
+    return t
+
+
+def test_inner_bits_under_quarter_turns():
+    P = 8
+    model = NnqModel(P=P, G=8, B=8)
+    qs = 40
+    commit(model, [(nm.REG_CTRL, CTRL_FMT | CTRL_FREEZE | CTRL_CR_BYPASS),
+                   (nm.REG_CR, (qs << 8) | 4), (nm.REG_SUP_CTRL, 0x7)])
+
+    # soft = 2c, so c = (30, 10) is the point (60, 20): outer real, inner imaginary.
+    # (60, -20) sits in quadrant 3 and turns to (20, 60) in quadrant 0.
+    base = [(30, 10), (10, 30), (30, 30), (10, 10), (20, 20), (19, 19), (30, -10), (-10, 30)]
+    labels = [0b10, 0b01, 0b11, 0b00, 0b11, 0b00, 0b01, 0b10]
+    turns = [lambda s: s, lambda s: (-s[1], s[0]), lambda s: (-s[0], -s[1]), lambda s: (s[1], -s[0])]
+    sent = []
+    for turn in turns:
+        for _ in range(3):
+            symbols = [[turn(s) for s in base], [turn(s) for s in base[::-1]]]
+            sent.append(send_symbols(model, symbols))
+    for _ in range(60):
+        idle(model)
+
+    # output n carries sample 2n - 9 of the lane, the symbol n - 5 of the stream
+    for t in sent[1:]:
+        bits = model.log[t]["bits"]
+        for n in range(P):
+            k = (n - 5) % P
+            assert bits[0][n] >> 2 == labels[k], (t, n)
+            assert bits[1][n] >> 2 == labels[P - 1 - k], (t, n)
+
+
+def test_qam_scale_sampled_at_arrival_plus_50():
+    P = 8
+    model = NnqModel(P=P, G=8, B=8)
+    commit(model, [(nm.REG_CTRL, CTRL_FMT | CTRL_FREEZE | CTRL_CR_BYPASS),
+                   (nm.REG_CR, (40 << 8) | 4), (nm.REG_SUP_CTRL, 0x7)])
+    sent = [send_symbols(model, [[(25, 25)] * P] * 2) for _ in range(60)]
+    commit(model, [(nm.REG_CR, (60 << 8) | 4)])
+    t_a = model.cycle
+    sent += [send_symbols(model, [[(25, 25)] * P] * 2) for _ in range(70)]
+    for _ in range(60):
+        idle(model)
+
+    # the next beat activates the commit, so beats from t_a - 49 see 60
+    assert sent[60] == t_a
+    for t in sent[2:]:
+        inner = model.log[t]["bits"][0][5] >> 2
+        assert inner == (0 if t >= t_a - 49 else 3), t
+
+# =============================================================================
+# Supervisor timing
+# =============================================================================
+
+SPIKE = np.zeros((4, 15, 2), dtype=np.int64)
+SPIKE[0, 7, 0] = SPIKE[3, 7, 0] = 256
+
+
+def supervisor_setup(model, ctrl=CTRL_FREEZE | CTRL_CR_BYPASS, sup_ctrl=0x16, extra=()):
+    """Window of 64 beats, no quiet windows, lock after one good window."""
+    commit(model, [(nm.REG_CTRL, ctrl), (nm.REG_SUP_CTRL, (1 << 8) | sup_ctrl),
+                   (nm.REG_PWR_MIN, 0), (nm.REG_LOCK_TH, 0xFFFFFFFF),
+                   (nm.REG_UNLOCK_TH, 0xFFFFFFFF)] + list(extra))
+
+
+def run_beats(model, count, rng, spread=60):
+    arrivals = []
+    for _ in range(count):
+        arrivals.append(model.cycle)
+        model.step(True, *random_lanes(rng, model.S, -spread, spread))
+    return arrivals
+
+
+def issue(model, addr, data):
+    """A write that completes in the current cycle; returns that cycle."""
+    c = model.cycle
+    assert not model.apb_write(addr, data)
+    return c
+
+
+def test_rebuild_of_singular_bank_by_hand():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model)
+    rng = np.random.default_rng(30)
+
+    # both rows equal: wyx = wxx and wyy = wxy, centroid 6.21 so r = 12
+    taps = np.zeros((4, 15, 2), dtype=np.int64)
+    taps[0, 6] = (200, 10)
+    taps[0, 7] = (100, -20)
+    taps[1, 6] = (0, 50)
+    taps[1, 7] = (-30, 0)
+    taps[2] = taps[0]
+    taps[3] = taps[1]
+    load_taps(model, taps, 1)
+    run_beats(model, 20, rng)
+    c = issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    arrivals = run_beats(model, 150, rng)
+
+    # window from the beat of c - 6, its 64th beat arrives at c + 57
+    assert model.actions[0] == {"cycle": c + 1, "kind": "load", "d": 1}
+    first = [d for d in model.decisions if "aborted_in" not in d][0]
+    assert (first["first_beat"], first["last_beat"]) == (c - 6, c + 57)
+    assert first["window_end"] == c + 77 and first["cycle"] == c + 121
+    assert first["conditions"]["singular"] and first["DET"] == (0, 0)
+    assert (first["SX0"], first["SX1"], first["r"]) == (53900, 334700, 12)
+
+    a = c + 122
+    assert model.actions[1] == {"cycle": a, "kind": "rebuild", "r": 12, "d": 1}
+    expect = taps.copy()
+    expect[2] = 0
+    expect[3] = 0
+    expect[3, 5] = (100, 20)
+    expect[3, 6] = (200, -10)
+    expect[2, 5] = (30, 0)
+    expect[2, 6] = (0, 50)
+    assert np.array_equal(model.taps(a - 8)[0], taps)
+    assert np.array_equal(model.taps(a - 7)[0], expect) and model.taps(a - 7)[1] == 1
+    assert model.state_at(a - 1) == (sup.ACQUIRE, 0)
+    assert model.state_at(a) == (sup.REBUILD, 0)
+    assert model.state_at(a + 1) == (sup.ACQUIRE, 0)
+    assert arrivals[-1] > a + 2
+
+    # the event is counted from the cycle after its pulse
+    assert model.apb_read(nm.REG_CNT_REBUILD) == (1, False)
+    assert model.apb_read(nm.REG_IRQ_RAW) == (1 << sup.EVT_REBUILD, False)
+
+
+def test_recenter_slip_and_nco_phase():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, ctrl=CTRL_FREEZE | CTRL_FREQ_EN, extra=[(nm.REG_CR, (57 << 8) | 1)])
+    rng = np.random.default_rng(31)
+
+    # both main taps at 9: S1 = 2 * 131072 walks down, d = 0 wraps to 1
+    taps = np.zeros((4, 15, 2), dtype=np.int64)
+    taps[0, 9, 0] = taps[3, 9, 0] = 256
+    load_taps(model, taps, 0)
+    c = issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    arrivals = []
+    for i in range(200):
+        if i % 9 == 4:
+            idle(model)
+        else:
+            arrivals += run_beats(model, 1, rng)
+    for _ in range(60):
+        idle(model)
+
+    action = model.actions[1]
+    a = action["cycle"]
+    assert action["kind"] == "recenter" and action["down"] and action["slip"] == sup.SLIP_SKIP
+    expect = np.zeros((4, 15, 2), dtype=np.int64)
+    expect[0, 8, 0] = expect[3, 8, 0] = 256
+    assert np.array_equal(model.taps(a - 7)[0], expect) and model.taps(a - 7)[1] == 1
+    assert model.state_at(a) == (sup.RECENTER, 0)
+
+    # the slip marks the first valid beat at or after a - 7
+    slipped = [t for t in arrivals if model.log[t]["slip"] != sup.SLIP_NONE]
+    first = min(t for t in arrivals if t >= a - 7)
+    assert slipped == [first]
+    assert model.log[first]["slip"] == sup.SLIP_SKIP
+
+    # the output skips one symbol: sample 2n - 9 before, 2n - 7 after
+    stream = np.concatenate([model.log[t]["c"][0] for t in arrivals])
+    for index, t in enumerate(arrivals):
+        if index < 8:
+            continue
+        shift = 7 if t >= first else 9
+        for n in range(P):
+            sample = stream[index * 2 * P + 2 * n - shift]
+            assert model.log[t]["y"][0][n][0] == 2 * sample, (t, n)
+
+    # phase base: P increments per beat, P + 1 on the skip beat
+    phi0 = 0
+    for t in arrivals:
+        entry = model.log[t]
+        assert entry["phi0"] == phi0, t
+        step = P + (1 if entry["slip"] == sup.SLIP_SKIP else 0)
+        phi0 = wrap16(phi0 + step * int(entry["dphi"]))
+    entry = model.log[first]
+    assert entry["dphi"] != 0
+
+    # symbol phases of the skip beat start one symbol on
+    out = None
+    for t in arrivals:
+        if t == first:
+            out = model.log[t]
+    for n in range(P):
+        phi = wrap16(out["phi0"] + (n + 1) * int(out["dphi"]))
+        r1, i1 = rot(int(out["y"][0][n][0]), int(out["y"][0][n][1]), phi)
+        r2, i2 = rot(r1, i1, int(out["psi"][0][0]))
+        assert tuple(out["soft"][0][n]) == (sat(r2, 8), sat(i2, 8)), n
+
+
+def test_window_abort_after_software_load():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x06)
+    rng = np.random.default_rng(32)
+    load_taps(model, SPIKE, 0)
+    t0 = model.cycle
+    run_beats(model, 200, rng)
+
+    # without AUTO_EN the first good window locks: decision at t0 + 63 + 64
+    first = model.decisions[0]
+    assert (first["first_beat"], first["cycle"]) == (t0, t0 + 127) and first["enter"]
+    assert model.state_at(t0 + 127) == (sup.ACQUIRE, 0)
+    assert model.state_at(t0 + 128) == (sup.TRACK, 1)
+    assert [d["cycle"] for d in model.decisions] == [t0 + 127, t0 + 191]
+
+    # a load made in c + 1 aborts the decision due at c + 30 and clears lock
+    c = model.cycle
+    while (c + 1 - t0) % 64 != 34:
+        run_beats(model, 1, rng)
+        c = model.cycle
+    issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    run_beats(model, 200, rng)
+    aborted = [d for d in model.decisions if "aborted_in" in d]
+    assert [(d["cycle"], d["aborted_in"]) for d in aborted] == [(c + 30, c + 1)]
+    assert model.state_at(c + 1) == (sup.ACQUIRE, 0) and model.state_at(c) == (sup.TRACK, 1)
+    after = [d for d in model.decisions if d.get("cycle", 0) > c + 30]
+    assert (after[0]["first_beat"], after[0]["last_beat"], after[0]["cycle"]) == (c - 6, c + 57, c + 121)
+    assert model.apb_read(nm.REG_CNT_LOCK)[0] == 2
+    assert model.apb_read(nm.REG_CNT_UNLOCK)[0] == 1
+    assert model.apb_read(nm.REG_STATUS) == ((1 << 1) | (sup.TRACK << 4), False)
+
+
+def test_window_skips_gap_and_uses_beats_counted():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x06)
+    rng = np.random.default_rng(33)
+    arrivals = []
+    for i in range(300):
+        if i % 3 == 1:
+            idle(model)
+        else:
+            arrivals += run_beats(model, 1, rng)
+    first = model.decisions[0]
+    assert first["first_beat"] == arrivals[0] and first["last_beat"] == arrivals[63]
+    assert first["window_end"] == arrivals[63] + 20 and first["cycle"] == arrivals[63] + 64
+    second = model.decisions[1]
+    assert second["first_beat"] == arrivals[64] and second["last_beat"] == arrivals[127]
+
+    # E is the window's error power sum shifted by W
+    powers = sum(int(model.log[t]["errpow"]) for t in arrivals[:64])
+    assert first["E"] == powers >> 6
+    assert model.apb_read(nm.REG_SUP_ERR)[0] == model.decisions[-1]["E"]
+
+
+def test_restart_command_timing_and_priority():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, ctrl=CTRL_FREQ_EN, sup_ctrl=0x16, extra=[(nm.REG_CR, (57 << 8) | 1)])
+    write(model, nm.REG_IRQ_ENABLE, 0xFF)
+    rng = np.random.default_rng(34)
+
+    # a singular bank asks for a rebuild in the cycle after its decision
+    taps = SPIKE.copy()
+    taps[2] = taps[0]
+    taps[3] = taps[1]
+    load_taps(model, taps, 0)
+    c0 = issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    run_beats(model, 20, rng)
+
+    # the window starts with the beat of c0, the first valid one after c0 - 7
+    decision = c0 + 127
+    while model.cycle < decision:
+        run_beats(model, 1, rng)
+
+    # RESTART completes in the decision cycle, so the restart wins in c + 1
+    c = issue(model, nm.REG_CMD, nm.CMD_RESTART | nm.CMD_TAP_LOAD)
+    assert c == decision
+    outputs = {}
+    for _ in range(60):
+        t = model.cycle
+        outputs[t] = model.step(True, *random_lanes(rng, model.S, -60, 60))
+    assert model.decisions[-1]["action"] == ("rebuild", 14) and not model.decisions[-1]["made"]
+    assert model.actions[-1] == {"cycle": c + 1, "kind": "restart", "event": sup.EVT_RESTART_SW, "d": 0}
+    assert model.state_at(c + 1) == (sup.RESTART, 0) and model.state_at(c + 2) == (sup.ACQUIRE, 0)
+
+    # W from c - 6 is the spike until the first kept update lands in W(c + 10)
+    assert not np.array_equal(model.taps(c - 7)[0], SPIKE)
+    for t in range(c - 6, c + 10):
+        assert np.array_equal(model.taps(t)[0], SPIKE), t
+    assert not np.array_equal(model.taps(c + 10)[0], SPIKE)
+
+    # carrier state cleared at the end of c + 1: the beat at c - 12 starts over
+    entry = model.log[c - 12]
+    assert entry["phi0"] == 0 and list(entry["psi"][:, 0]) == list(entry["theta"][:, 0])
+    assert model.log[c - 13]["phi0"] != 0 or model.log[c - 13]["dphi"] == 0
+
+    # event pulse in c + 1, IRQ_RAW and counter from c + 2, irq_o with them
+    assert not outputs[c + 1]["irq"] and outputs[c + 2]["irq"]
+    counts = model.counters()
+    assert counts[sup.EVT_RESTART_SW] == 1 and counts[sup.EVT_REBUILD] == 0
+
+
+def test_restart_clear_of_frequency_state():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, ctrl=CTRL_FREQ_EN, sup_ctrl=0x06, extra=[(nm.REG_CR, (57 << 8) | 1)])
+    rng = np.random.default_rng(35)
+    run_beats(model, 60, rng)
+    c = issue(model, nm.REG_CMD, nm.CMD_RESTART)
+    run_beats(model, 1, rng)
+    assert model.freq_state.any()
+    run_beats(model, 1, rng)
+    assert model.cycle == c + 2 and not model.freq_state.any()
+
+
+def test_status_read_in_setup_phase():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x06)
+    rng = np.random.default_rng(36)
+    run_beats(model, 2, rng)
+    c = issue(model, nm.REG_CMD, nm.CMD_RESTART)
+    idle(model)
+    # access in c + 1 reads cycle c, access in c + 2 reads the RESTART state of c + 1
+    assert model.apb_read(nm.REG_STATUS) == (0, False)
+    idle(model)
+    assert model.apb_read(nm.REG_STATUS) == (sup.RESTART << 4, False)
+    assert model.apb_read(nm.REG_CNT_RST_SW) == (0, False)
+    idle(model)
+    assert model.apb_read(nm.REG_STATUS) == (0, False)
+    assert model.apb_read(nm.REG_CNT_RST_SW) == (1, False)
+    assert model.cycle == c + 3
+
+
+def test_counter_saturation_and_clear():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x06)
+
+    # two restarts from one below the limit stop at 0xFFFF
+    model._counters[sup.EVT_RESTART_SW] = 0xFFFE
+    for _ in range(2):
+        issue(model, nm.REG_CMD, nm.CMD_RESTART)
+        for _ in range(4):
+            idle(model)
+    assert read(model, nm.REG_CNT_RST_SW) == (0xFFFF, False)
+    assert read(model, nm.REG_IRQ_RAW) == (1 << sup.EVT_RESTART_SW, False)
+
+    # a write of any value clears, strobes permitting
+    assert not write(model, nm.REG_CNT_RST_SW, 0x1234, strb=0)
+    idle(model)
+    assert read(model, nm.REG_CNT_RST_SW) == (0xFFFF, False)
+    assert not write(model, nm.REG_CNT_RST_SW, 0x5A5A5A5A)
+    idle(model)
+    assert read(model, nm.REG_CNT_RST_SW) == (0, False)
+
+    # IRQ_RAW ignores writes, a one written to IRQ_STATUS clears the raw bit
+    assert not write(model, nm.REG_IRQ_RAW, 0xFF)
+    idle(model)
+    assert read(model, nm.REG_IRQ_RAW) == (1 << sup.EVT_RESTART_SW, False)
+    assert not write(model, nm.REG_IRQ_STATUS, 0xFF)
+    idle(model)
+    assert read(model, nm.REG_IRQ_RAW) == (0, False)
+
+
+def test_clear_meeting_an_increment_leaves_one():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model)
+    rng = np.random.default_rng(37)
+    taps = SPIKE.copy()
+    taps[2] = taps[0]
+    taps[3] = taps[1]
+    load_taps(model, taps, 0)
+    c0 = issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    model._counters[sup.EVT_REBUILD] = 7
+
+    # the rebuild pulses in c0 + 128, the cycle of the clear
+    while model.cycle < c0 + 128:
+        run_beats(model, 1, rng)
+    issue(model, nm.REG_CNT_REBUILD, 0)
+    run_beats(model, 2, rng)
+    assert model.counters()[sup.EVT_REBUILD] == 1
+    assert model.actions[-1]["kind"] == "rebuild" and model.actions[-1]["cycle"] == c0 + 128
+    assert model.apb_read(nm.REG_CNT_REBUILD) == (1, False)
+
+
+def test_divergence_and_timeout_restarts():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    rng = np.random.default_rng(38)
+
+    # NORM_MAX below the spike norm of 131072
+    supervisor_setup(model, extra=[(nm.REG_NORM_MAX, 131071)])
+    t0 = model.cycle
+    run_beats(model, 140, rng)
+    assert model.actions[0]["kind"] == "restart" and model.actions[0]["event"] == sup.EVT_RESTART_DIV
+    assert model.actions[0]["cycle"] == t0 + 128
+    assert model.counters()[sup.EVT_RESTART_DIV] == 1
+
+    # never good: the second window in ACQUIRE times out
+    model.reset()
+    supervisor_setup(model, extra=[(nm.REG_LOCK_TH, 0), (nm.REG_SUP_CTRL, (2 << 16) | (1 << 8) | 0x16)])
+    t0 = model.cycle
+    run_beats(model, 320, rng)
+    assert [d["acq_count"] for d in model.decisions[:2]] == [1, 2]
+    assert model.actions[0] == {"cycle": t0 + 192, "kind": "restart", "event": sup.EVT_RESTART_TMO, "d": 0}
+    assert model.decisions[2]["acq_count"] == 1

@@ -1,0 +1,202 @@
+# =============================================================================
+# nnq_model_sup.py : supervisor arithmetic of the bit-exact model
+# =============================================================================
+
+import numpy as np
+
+# =============================================================================
+# States, events and actions
+# =============================================================================
+
+ACQUIRE         = 0
+TRACK           = 1
+REBUILD         = 2
+RECENTER        = 3
+RESTART         = 4
+
+STATE_NAMES     = ("ACQUIRE", "TRACK", "REBUILD", "RECENTER", "RESTART")
+
+EVT_LOCK_GAINED = 0
+EVT_LOCK_LOST   = 1
+EVT_REBUILD     = 2
+EVT_RECENTER    = 3
+EVT_RESTART_DIV = 4
+EVT_RESTART_TMO = 5
+EVT_RESTART_SW  = 6
+EVT_PRBS_ERR    = 7
+NUM_COUNTERS    = 7
+
+SLIP_NONE       = 0
+SLIP_SKIP       = 1
+SLIP_REPEAT     = 2
+
+ACC_WIDTH       = 20
+NORM_BITS       = 15
+CENTER_TAP      = 7
+LAGS            = (-2, -1, 0, 1, 2)
+WIN_LOG2_MIN    = 6
+COUNT_MAX       = 0xFFFF
+SUP_ERR_MAX     = 0xFFFFFFFF
+
+
+def sat_acc(x):
+    limit = 1 << (ACC_WIDTH - 1)
+    return np.minimum(np.maximum(x, -limit), limit - 1)
+
+# =============================================================================
+# Normalization of ratio tests
+# =============================================================================
+
+
+def norm_shift(values):
+    """Right shift that brings the largest magnitude down to 15 bits."""
+    length = max(abs(int(v)).bit_length() for v in values)
+    return max(0, length - NORM_BITS)
+
+
+def normalize(values):
+    s = norm_shift(values)
+    return [int(v) >> s for v in values], s
+
+# =============================================================================
+# Tap metrics
+# =============================================================================
+
+
+def tap_metrics(taps):
+    """Metrics of one bank of taps [4][15][2] (10-bit values)."""
+    taps = np.asarray(taps, dtype=np.int64)
+    re = taps[:, :, 0]
+    im = taps[:, :, 1]
+    energy = re * re + im * im
+    h = [(int(re[f].sum()), int(im[f].sum())) for f in range(4)]
+
+    # H_xx H_yy - H_xy H_yx
+    (a, b), (c, d), (e, f), (g, h_im) = h
+    det = (a * g - b * h_im - (c * e - d * f), a * h_im + b * g - (c * f + d * e))
+
+    per_tap = energy.sum(axis=0)
+    weight = np.arange(taps.shape[1], dtype=np.int64)
+    x_energy = energy[0] + energy[1]
+    return {
+        "H": h,
+        "DET": det,
+        "NRM": int(energy.sum()),
+        "S0": int(per_tap.sum()),
+        "S1": int(((weight - CENTER_TAP) * per_tap).sum()),
+        "SX0": int(x_energy.sum()),
+        "SX1": int((weight * x_energy).sum()),
+    }
+
+
+def rebuild_point(sx0, sx1):
+    """Reversal point r, twice the X filters' centroid rounded into 12 to 16."""
+    if sx0 == 0:
+        return 14
+    return 12 + sum(1 for rp in (12, 13, 14, 15) if 4 * sx1 >= (2 * rp + 1) * sx0)
+
+# =============================================================================
+# Conditions
+# =============================================================================
+
+
+def conditions(window, taps, cfg, win_log2):
+    """Conditions of a closed window from its sums and tap metrics."""
+    px = window["PX"]
+    py = window["PY"]
+    corr = window["C"]
+    nrm = taps["NRM"]
+
+    # correlation against the output powers on one shared shift
+    values = [v for c in corr for v in c] + [px, py]
+    (shifted, corr_shift) = normalize(values)
+    px_n, py_n = shifted[-2:]
+    corr_hit = False
+    for lag in range(len(corr)):
+        cr, ci = shifted[2 * lag], shifted[2 * lag + 1]
+        if 256 * (cr * cr + ci * ci) > cfg.t_corr * px_n * py_n:
+            corr_hit = True
+
+    # determinant against the squared norm
+    (dr, di, nrm_n), det_shift = normalize([taps["DET"][0], taps["DET"][1], nrm])
+    det_hit = 256 * (dr * dr + di * di) < cfg.t_det * nrm_n * nrm_n
+
+    s0 = taps["S0"]
+    s1 = taps["S1"]
+    error = window["E"]
+    quiet = (px >> win_log2) < cfg.pwr_min or (py >> win_log2) < cfg.pwr_min
+    singular = corr_hit or det_hit
+    return {
+        "diverged": nrm > cfg.norm_max or nrm < cfg.norm_min,
+        "singular": singular,
+        "corr": corr_hit,
+        "det": det_hit,
+        "corr_shift": corr_shift,
+        "det_shift": det_shift,
+        "walked": 16 * abs(s1) > cfg.t_walk * s0,
+        "quiet": quiet,
+        "good": error < cfg.lock_th and not quiet and not singular,
+        "bad": error >= cfg.unlock_th or quiet,
+    }
+
+# =============================================================================
+# Window sums of one beat
+# =============================================================================
+
+
+def beat_sums(y, pos, P):
+    """Output powers and lagged X-Y correlations over the gradient positions."""
+    xr = y[0, :, 0]
+    xi = y[0, :, 1]
+    yr = y[1, :, 0]
+    yi = y[1, :, 1]
+    px = int((xr[pos] * xr[pos] + xi[pos] * xi[pos]).sum())
+    py = int((yr[pos] * yr[pos] + yi[pos] * yi[pos]).sum())
+    corr = []
+    for lag in LAGS:
+        other = pos + lag
+        keep = (other >= 0) & (other < P)
+        n = pos[keep]
+        m = other[keep]
+        corr.append((int((xr[n] * yr[m] + xi[n] * yi[m]).sum()),
+                     int((xi[n] * yr[m] - xr[n] * yi[m]).sum())))
+    return px, py, corr
+
+# =============================================================================
+# Tap writes of the recovery actions
+# =============================================================================
+
+
+def center_spike(acc_center):
+    acc = np.zeros((4, 15, 2), dtype=np.int64)
+    acc[0, CENTER_TAP, 0] = acc_center
+    acc[3, CENTER_TAP, 0] = acc_center
+    return acc
+
+
+def rebuild(acc, r):
+    """Y filters from the X filters reversed about r, on the accumulators."""
+    out = acc.copy()
+    reversed_index = r - np.arange(15)
+    inside = (reversed_index >= 0) & (reversed_index <= 14)
+    source = np.clip(reversed_index, 0, 14)
+
+    xx = np.where(inside[:, None], acc[0][source], 0)
+    xy = np.where(inside[:, None], acc[1][source], 0)
+
+    # wyy = conj(wxx), wyx = -conj(wxy)
+    out[3, :, 0] = xx[:, 0]
+    out[3, :, 1] = sat_acc(-xx[:, 1])
+    out[2, :, 0] = sat_acc(-xy[:, 0])
+    out[2, :, 1] = xy[:, 1]
+    return out
+
+
+def recenter(acc, d, down):
+    """One-tap shift of every filter and the new d with its slip."""
+    out = np.zeros_like(acc)
+    if down:
+        out[:, :-1] = acc[:, 1:]
+        return out, (1 if d == 0 else 0), (SLIP_SKIP if d == 0 else SLIP_NONE)
+    out[:, 1:] = acc[:, :-1]
+    return out, (0 if d == 1 else 1), (SLIP_REPEAT if d == 1 else SLIP_NONE)
