@@ -161,8 +161,8 @@ uses the value active in cycle t_b + offset.
    AGC_EN, AGC_GAIN                     7       Gain update of beat b
    AGC_SHIFT                            6       Gain update of beat b
    AGC_TARGET                           5       Gain update of beat b
-   FREEZE, STEP_ACQ, STEP_TRK,          23      Tap accumulator write of beat b
-   LEAK_EN, LEAK_SHIFT
+   FREEZE, STEP_ACQ, STEP_TRK,          22      Tap accumulator write of beat b
+   LEAK_EN, LEAK_SHIFT                          (made in cycle t_b + 23)
    R2_QPSK, R2_16QAM, RDE_*             14      Error of beat b
    FREQ_EN, FREQ_SHIFT                  23      Frequency accumulator update of beat b
    FREQ_EN                              14      Frequency applied to beat b
@@ -288,7 +288,8 @@ and the sample phase d are those of the tap set in force for beat b (section
 A re-center whose d wraps (section 6.4) marks a slip. The slip is carried in
 the tag of the first valid beat filtered with the re-centered set, as SKIP
 when the output skips one symbol and REPEAT when it repeats one. Every other
-beat carries NONE.
+beat carries NONE. A slip not yet carried is dropped when a restart or load
+replaces the set before a valid beat has used it.
 
 6.3 Error
 ---------
@@ -334,8 +335,9 @@ the butterfly inputs and d of beat b::
 for output a in {X, Y}, input b in {X, Y} and k = 0 to 14 (wab is the filter
 from input b to output a). The sum is exact.
 
-**Update.** The update of beat b is made in cycle t_b + 23 with the
-configuration of that cycle, and lands in W(t_b + 16) and not earlier. This
+**Update.** The update of beat b is made in cycle t_b + 23, with the
+configuration active in cycle t_b + 22 and the supervisor state of cycle
+t_b + 23, and lands in W(t_b + 16) and not earlier. This
 is the loop delay of 16 clocks::
 
    step  = STEP_TRK if the supervisor state is TRACK, else STEP_ACQ
@@ -585,6 +587,14 @@ acquisition count, whichever of the above it takes. When the count reaches
 ACQ_TIMEOUT and no other action is taken, a restart is requested
 (RESTART_TMO). ACQ_TIMEOUT = 0 disables the timeout. LOCK (STATUS) is set on
 entering TRACK and stays set through a re-center made in TRACK.
+
+The decision takes effect in cycle t_bN + 65: the new state, LOCK, SUP_ERR,
+the event pulses and any requested action appear in that cycle. The good
+count and the acquisition count are cleared on entering TRACK. The
+acquisition count saturates at 16 bits and counts with AUTO_EN at 0 too, and
+the timeout holds while the count is at or above ACQ_TIMEOUT, so a timeout
+masked by another action fires at the next decision. A window closes when
+its count reaches 2^W, and E and the quiet test use that W.
 
 A requested action is made in cycle t_bN + 65. The state is REBUILD,
 RECENTER or RESTART in that cycle alone, and returns to ACQUIRE in the next
