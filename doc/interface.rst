@@ -164,7 +164,8 @@ uses the value active in cycle t_b + offset.
    FREEZE, STEP_ACQ, STEP_TRK,          22      Tap accumulator write of beat b
    LEAK_EN, LEAK_SHIFT                          (made in cycle t_b + 23)
    R2_QPSK, R2_16QAM, RDE_*             14      Error of beat b
-   FREQ_EN, FREQ_SHIFT                  23      Frequency accumulator update of beat b
+   FREQ_EN                              23      Frequency accumulator update of beat b
+   FREQ_SHIFT                           22      Frequency accumulator update of beat b
    FREQ_EN                              14      Frequency applied to beat b
    CR_BYPASS                            14      Output selection of beat b
    QAM_SCALE                            14      Phase search of beat b
@@ -173,6 +174,10 @@ uses the value active in cycle t_b + offset.
    AUTO_EN, LOCK_COUNT, ACQ_TIMEOUT,    64      Decision of the window that beat b
    LOCK_TH, UNLOCK_TH, SUP_TH,                  closes
    NORM_MAX, NORM_MIN, PWR_MIN
+   TED_EN, KP_SHIFT, KI_SHIFT           13      Loop filter of beat b
+   QAM_SCALE                            51      SNR decision levels of beat b
+   SNR_LOG2                             56      Length of the window that beat b opens
+   PRBS_POLY, PRBS_INV                  53      Check of beat b
    ===================================  ======  ===========================================
 
 The DC and gain states are also forced in cycles without a valid beat, as
@@ -419,8 +424,9 @@ by every valid beat::
 
    F <= F + ((16 * F_b - F) >>> FREQ_SHIFT)
 
-The update of beat b is made in cycle t_b + 23 and is in force from cycle
-t_b + 24. In a cycle in which FREQ_EN is 0, no update is made and F is 0 from
+The update of beat b is made in cycle t_b + 23 (with FREQ_SHIFT as active in
+cycle t_b + 22) and is in force from cycle t_b + 24. In a cycle in which
+FREQ_EN is 0, no update is made and F is 0 from
 the next cycle. The frequency applied to beat b is
 ``dphi_b = ang(F) >>> 2`` (signed 16 bit), with F as in force in cycle
 t_b - 8, so it includes the updates of all valid beats that arrived in cycles
@@ -445,7 +451,18 @@ The frequency-corrected symbol is ``y1[n] = rot(y[n], phi[n])``.
 
 **Restart.** A restart made in cycle a (section 6.4) also clears F, phi0,
 the unwrap state psi_prev and th_prev, and y[-1] of both polarizations at the
-end of cycle a, after the updates of that cycle, as reset does.
+end of cycle a, after the updates of that cycle, as reset does. Each of these
+states is read and written by beat b in one fixed cycle, listed below, so
+the beats that see the cleared value follow from the table.
+
+==================  =====================================  ======================
+State               Read and written by beat b in cycle    First beat cleared
+==================  =====================================  ======================
+y[-1]               t_b + 15                               t_b = a - 14
+phi0                t_b + 16                               t_b = a - 15
+psi_prev, th_prev   t_b + 42                               t_b = a - 41
+F                   written in t_b + 23                    update of t_b = a - 22
+==================  =====================================  ======================
 
 **Phase estimate (QPSK).** Each polarization's P symbols are cut into P/B
 sub-blocks of B consecutive symbols. For sub-block s::
@@ -505,8 +522,56 @@ inner bits do not change under a rotation by a quarter turn.
 6.7 Timing-error word
 ---------------------
 
-The timing detector is not part of this release. ``ted_o`` is 0 and
-``ted_valid_o`` is low.
+A Gardner detector measures the sampling phase on the ingest output, and a
+proportional-integral loop filter turns the measurement into the timing-error
+word ``ted_o`` that steers the sampling synthesizer. A positive word means the
+on-time samples are late with respect to the symbol centers.
+
+6.7.1 Detector
+~~~~~~~~~~~~~~
+
+The detector reads the butterfly input samples of beat b (section 6.2), which
+leave the ingest in cycle t_b + 8. Samples of even index are taken as on-time
+samples and samples of odd index as mid-symbol samples. This phase is fixed
+and does not follow the sample phase d of the butterfly.
+
+For each lane l (XI, XQ, YI, YQ), let c_l[i] be sample i of the beat (0 to
+S-1), and c_l[-1], c_l[-2] the last and second-last sample of the previous
+valid beat of that lane. Both are 0 after reset, and an invalid beat leaves
+them unchanged. The detector output of beat b is::
+
+   g_b = sum over l and n = 0 .. P-1 of (c_l[2n] - c_l[2n-2]) * c_l[2n-1]
+   u_b = sat_16(rnd(g_b, K_SUM))
+
+with ``K_SUM = ceil(log2(4 P))``, which is 8 for P = 48 and 4 for P = 4. The
+sum is exact. The products of the I and Q lanes together form the real part of
+``(x[2n] - x[2n-2]) conj(x[2n-1])`` for each polarization, and both
+polarizations are added.
+
+6.7.2 Loop filter
+~~~~~~~~~~~~~~~~~
+
+The loop filter holds a 32-bit signed integrator I, reset to 0. For every
+valid beat b, with TED_EN, KP_SHIFT and KI_SHIFT as active in cycle t_b + 13::
+
+   i_b  = (u_b * 2^16) >>> KI_SHIFT
+   p_b  = (u_b * 2^16) >>> KP_SHIFT
+   I   <= sat_32(I + i_b)                      (when TED_EN is 1)
+   w_b  = sat_16((I + p_b + 2^15) >>> 16)      (I after the update)
+
+The integrator is written at the end of cycle t_b + 14. When TED_EN is 0 the
+integrator keeps its value and w_b is 0, so the synthesizer runs open loop and
+the integrator resumes from the same value when TED_EN returns to 1.
+
+6.7.3 Output
+~~~~~~~~~~~~
+
+The word w_b is presented on ``ted_o`` in cycle t_b + 17 with ``ted_valid_o``
+high for that one cycle. Every valid beat gives one word, also with TED_EN at 0.
+In every other cycle ``ted_valid_o`` is low and ``ted_o`` keeps the last word,
+so an input gap holds both the integrator and the word. ``ted_o`` is 0 after
+reset. TED_WORD reads ``ted_o`` and TED_INTEG reads I, both as in the cycle
+before the access phase (section 7.1).
 
 6.8 Supervisor
 --------------
@@ -627,6 +692,167 @@ an action.
 **Events.** Each event pulses for one cycle, sets its bit in IRQ_RAW and
 increments its 16-bit saturating counter.
 
+6.9 SNR estimate
+----------------
+
+The SNR estimate measures the ratio of decision power to error-vector power of
+each polarization over a window of valid beats and converts it to decibels.
+It reads the soft outputs s of every symbol (section 6.5) together with the
+format of the beat, as they enter the decision unit in cycle t_b + 50.
+
+6.9.1 Beat sums
+~~~~~~~~~~~~~~~
+
+For each polarization and valid beat b, the sums below run over the P symbols
+of the beat and, within a symbol, over both components v = sr and v = si.
+QS is QAM_SCALE as active in cycle t_b + 51::
+
+   A_b  = sum of |v|
+   Q_b  = sum of v^2
+   l(v) = 3 QS if |v| >= QS, else QS
+   D_b  = sum of l(v)^2
+   E_b  = sum of (2 |v| - l(v))^2
+
+A_b and Q_b serve QPSK, and D_b and E_b serve 16QAM. l(v) is twice the level
+of the nearest 16QAM point, whose levels are QS/2 and 3QS/2 (section 6.5), so
+D_b and E_b are four times the decision and error powers. All four sums are
+formed for every beat, whatever its format. A build without 16QAM forms only
+A_b and Q_b and measures every window as QPSK.
+
+6.9.2 Window
+~~~~~~~~~~~~
+
+A window is 2^W valid beats, with ``W = max(6, SNR_LOG2)`` taken from SNR_LOG2
+as active in cycle t_b1 + 56, where b1 is the first beat of the window. The
+first window starts with the first valid beat after reset, and each window
+starts with the valid beat after the last beat of the previous one. Let N =
+2^W, bN the last beat of the window, and SA, SQ, SD, SE the sums of A_b, Q_b,
+D_b and E_b over the window. The format of the window is the format of bN.
+
+For a QPSK window, the decision point of every symbol is the point
+(sign(sr) a, sign(si) a) at the scale ``a = SA / (2 N P)``, the mean absolute
+component. The decision power is ``2 N P a^2`` and the error-vector power is
+``SQ - 2 N P a^2``. Both are multiplied by 2 N P, which removes the division::
+
+   D = SA^2
+   E = 2 N P * SQ - SA^2
+
+For a 16QAM window::
+
+   D = SD
+   E = SE
+
+E is never negative, and E = 0 only when every component has the same
+magnitude (QPSK) or sits on a point (16QAM).
+
+6.9.3 Conversion to decibels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ratio D/E is converted to a signed value in units of 1/256 dB. For X > 0,
+let L(X) be the position of its leading one, ``L(X) = floor(log2 X)``, and
+f(X) the eight bits below the leading one, ``f(X) = floor(X * 2^(8 - L(X))) -
+256``, which for L(X) < 8 reads zero bits below the last bit of X. Then::
+
+   lg(X) = 197283 * L(X) + T[f(X)]
+   snr   = sat_16(rnd(lg(D) - lg(E), 8))
+
+where lg(X) is 10 log10 X in units of 2^-16 dB and T is a table of 256
+unsigned 18-bit entries::
+
+   T[f] = round(2^16 * 10 * log10(1 + (f + 0.5) / 256))
+
+with 197283 = round(2^16 * 10 * log10 2). The rounding is half away from zero
+and no entry lies within 10^-6 of a tie. The value is ``snr = -32768`` when
+D = 0, and ``snr = 32767`` when D > 0 and E = 0.
+
+T reads the center of each mantissa interval, so lg(X) is within 0.0085 dB of
+10 log10 X for every X > 0, and snr is within 0.02 dB of 10 log10(D/E) wherever
+it does not saturate.
+
+6.9.4 Update
+~~~~~~~~~~~~
+
+The values of both polarizations are written together. The value of a window
+is in SNR_X and SNR_Y from cycle t_bN + 96 until the next window replaces it,
+and SNR_VALID of both registers is set from then on. Before the first window
+completes, after reset, both registers read 0. An input gap delays the next
+update and changes no sum. A change of SNR_LOG2 takes effect with the next
+window.
+
+6.10 PRBS checker
+-----------------
+
+The PRBS checker counts bit errors in a pseudo-random test pattern carried by
+the decoded hard bits of each polarization. It is self-synchronizing, so it
+needs no seed and locks to the pattern at any phase. A build with EN_PRBS = 0
+contains no checker, its registers read 0, writes to them are ignored, and the
+PRBS event never fires.
+
+6.10.1 Bit stream
+~~~~~~~~~~~~~~~~~
+
+Each polarization is checked on its own bit stream, which is built from the
+hard bits of its valid beats (section 6.6), as they leave the block in cycle
+t_b + 53. The symbols are taken in order n = 0 to P-1, and within a symbol
+bit 1 comes before bit 0 for a QPSK beat, and bits 3, 2, 1, 0 come in that
+order for a 16QAM beat. A beat therefore adds M = 2P bits (QPSK) or M = 4P
+bits (16QAM) to the stream. Invalid beats add nothing.
+
+6.10.2 Check
+~~~~~~~~~~~~
+
+The pattern is selected by PRBS_POLY and PRBS_INV as active in cycle t_b + 53.
+The polynomials and their taps are listed below.
+
+=========  =========  ===================  ======
+PRBS_POLY  Pattern    Polynomial           A, B
+=========  =========  ===================  ======
+0          PRBS7      x^7 + x^6 + 1        6, 7
+1          PRBS15     x^15 + x^14 + 1      14, 15
+2          PRBS23     x^23 + x^18 + 1      18, 23
+3          PRBS31     x^31 + x^28 + 1      28, 31
+=========  =========  ===================  ======
+
+With r[k] the stream bits and r[k-1] the bit before r[k], bit k is flagged
+when::
+
+   r[k] xor r[k-A] xor r[k-B] xor PRBS_INV = 1
+
+The previous bits reach back across beats and through gaps. The history is 0
+after reset. A single bit error in a locked stream is flagged three times (at
+k, k + A and k + B), so the counters read three times the number of bit
+errors. Set PRBS_INV for a pattern sent inverted. The flag count F_b of a
+beat is the number of flagged bits among its M bits.
+
+6.10.3 Synchronization
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each polarization has a sync state, HUNT or SYNC, which is HUNT after reset.
+It is updated once per valid beat, at the end of cycle t_b + 56, by the rules
+below.
+
+* In HUNT, a beat with F_b = 0 increments a run count and any other beat
+  clears it. When the run count reaches 8 the state becomes SYNC and the run
+  count is cleared.
+* In SYNC, a beat with ``4 F_b > M`` increments a loss count and any other beat
+  clears it. When the loss count reaches 4 the state becomes HUNT and the loss
+  count is cleared.
+
+A random stream flags half its bits, so four such beats in a row end the sync.
+
+6.10.4 Error count and event
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each polarization has a 32-bit error counter, reset to 0. Every valid beat
+whose state is SYNC before its own update adds its F_b to the counter, which
+saturates at 2^32 - 1. Beats in HUNT add nothing, and the beat that completes
+the sync has no flags. The counter is written at the end of cycle t_b + 56.
+A clear of PRBS_ERR_X or PRBS_ERR_Y (type RC) in the same clock as an addition
+leaves that addition alone in the counter.
+
+The PRBS event (interrupt bit 7) pulses in cycle t_b + 57 when beat b added a
+non-zero count to either counter.
+
 7 Registers
 ===========
 
@@ -701,6 +927,17 @@ write of any value clearing it.
    0x0D4       CNT_RST_TMO   RC    [15:0] restarts on acquisition timeout
    0x0D8       CNT_RST_SW    RC    [15:0] restarts by software
    0x0E0       SUP_ERR       RO    [31:0] E of the last decided window, saturated
+   0x100       SNR_CTRL      RW    [3:0] SNR_LOG2 (6 to 15, lower values act as 6)
+   0x104       SNR_X         RO    [15:0] SNR of X in 1/256 dB, two's complement,
+                                   [16] SNR_VALID
+   0x108       SNR_Y         RO    as SNR_X, for Y
+   0x110       TED_CTRL      RW    [0] TED_EN, [12:8] KP_SHIFT, [20:16] KI_SHIFT
+   0x114       TED_WORD      RO    [15:0] ``ted_o``
+   0x118       TED_INTEG     RO    [31:0] integrator I
+   0x120       PRBS_CTRL     RW    [1:0] PRBS_POLY, [4] PRBS_INV
+   0x124       PRBS_STATUS   RO    [0] SYNC of X, [1] SYNC of Y
+   0x128       PRBS_ERR_X    RC    [31:0] flags counted on X, saturating
+   0x12C       PRBS_ERR_Y    RC    [31:0] flags counted on Y, saturating
    0x400       SNAP_TAP      RO    64 words, filter f at 0x400 + 64 f, tap k at + 4 k
                                    (k = 0 to 14); [15:0] real, [31:16] imaginary,
                                    each sign-extended from 10 bits
@@ -745,6 +982,9 @@ SUP_TH          (24 << 16) | (16 << 8) | 128     T_WALK 1.5 taps, T_DET 1/16,
 NORM_MAX        1048576
 NORM_MIN        8192
 PWR_MIN         4096
+SNR_CTRL        10                               Windows of 1024 valid beats
+TED_CTRL        (14 << 16) | (6 << 8)            Open loop, KP_SHIFT 6, KI_SHIFT 14
+PRBS_CTRL       3                                PRBS31, not inverted
 IRQ_ENABLE      0
 LOAD_TAP        0
 LOAD_PHASE      0
@@ -755,7 +995,8 @@ SNAP_PHASE      0
 7.4 Shadowed configuration
 --------------------------
 
-Writes to the RW registers from CTRL to PWR_MIN land in shadow registers, and
+Writes to the RW registers from CTRL to PWR_MIN, and to SNR_CTRL, TED_CTRL
+and PRBS_CTRL, land in shadow registers, and
 reads return the shadow values. A COMMIT copies every shadow into a staging
 set in the clock of the write and sets COMMIT_PENDING. The staging set becomes
 active with the first valid beat that arrives in a cycle after the commit's

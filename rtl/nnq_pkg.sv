@@ -282,6 +282,13 @@ package nnq_pkg;
     logic [27:0]                                   norm_max;
     logic [27:0]                                   norm_min;
     logic [31:0]                                   pwr_min;
+    // monitors and timing loop
+    logic [3:0]                                    snr_log2;
+    logic                                          ted_en;
+    logic [NNQ_SHIFT_W-1:0]                        kp_shift;
+    logic [NNQ_SHIFT_W-1:0]                        ki_shift;
+    logic [1:0]                                    prbs_poly;
+    logic                                          prbs_inv;
   } nnq_rcfg_t;
 
   // ---------------------------------------------------------------------------

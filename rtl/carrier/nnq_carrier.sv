@@ -15,6 +15,7 @@ module nnq_carrier
     // verilator lint_on SYNCASYNCNET
     input  nnq_y_t    [NNQ_POLS-1:0][P-1:0] y_i,
     input  nnq_tag_t                        tag_i,
+    input  logic                            restart_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the carrier fields of the shared configuration are read here
     input  nnq_rcfg_t                       rcfg_i,
@@ -100,6 +101,7 @@ module nnq_carrier
       .rst_n       (rst_n),
       .y_i         (y_i),
       .valid_i     (tag_i.valid),
+      .restart_i   (restart_i),
       .freq_en_i   (rcfg_i.freq_en),
       .freq_shift_i(rcfg_i.freq_shift),
       .dphi_o      (dphi)
@@ -111,6 +113,8 @@ module nnq_carrier
       .clk      (clk),
       .rst_n    (rst_n),
       .valid_i  (tag_i.valid),
+      .slip_i   (tag_i.slip),
+      .restart_i(restart_i),
       .freq_en_i(rcfg_i.freq_en),
       .dphi_i   (dphi),
       .phase_o  (nco_phase)
@@ -170,8 +174,7 @@ module nnq_carrier
   // Phase estimate and unwrap
   // ---------------------------------------------------------------------------
 
-  // 16QAM beats use this estimate too. A format-specific estimator must have
-  // exactly PhaseEstLat clocks and select on the beat's tag format.
+  logic [NNQ_POLS-1:0][NumSub-1:0][  ThetaW-1:0] theta_vv;
   logic [NNQ_POLS-1:0][NumSub-1:0][  ThetaW-1:0] theta;
   logic [NNQ_POLS-1:0][NumSub-1:0][NNQ_PH_W-1:0] psi;
 
@@ -183,17 +186,53 @@ module nnq_carrier
         .clk    (clk),
         .rst_n  (rst_n),
         .y_i    (y1[pol]),
-        .theta_o(theta[pol])
+        .theta_o(theta_vv[pol])
     );
+  end
 
+  if (CFG.EN_16QAM) begin : g_search
+    localparam int unsigned ScaleW = $bits(rcfg_i.qam_scale);
+
+    logic [NNQ_POLS-1:0][NumSub-1:0][ThetaW-1:0] theta_bps;
+    logic [  ScaleW-1:0]                         scale_q   [1:StageY1];
+
+    // QAM_SCALE travels with the beat from the unit's input
+    always_ff @(posedge clk) begin
+      scale_q[1] <= rcfg_i.qam_scale;
+      for (int k = 2; k <= StageY1; k++) begin
+        scale_q[k] <= scale_q[k-1];
+      end
+    end
+
+    for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_pol
+      nnq_phase_bps #(
+          .CFG    (CFG),
+          .LATENCY(PhaseEstLat)
+      ) u_phase_bps (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .y_i    (y1[pol]),
+          .scale_i(scale_q[StageY1]),
+          .theta_o(theta_bps[pol])
+      );
+    end
+
+    assign theta = tag_q[StageTheta].fmt == NNQ_FMT_16QAM ? theta_bps : theta_vv;
+
+  end else begin : g_no_search
+    assign theta = theta_vv;
+  end
+
+  for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_unwrap
     nnq_unwrap #(
         .NUM_SUB(NumSub)
     ) u_unwrap (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .valid_i(tag_q[StageTheta].valid),
-        .theta_i(theta[pol]),
-        .psi_o  (psi[pol])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .valid_i  (tag_q[StageTheta].valid),
+        .restart_i(restart_i),
+        .theta_i  (theta[pol]),
+        .psi_o    (psi[pol])
     );
   end
 

@@ -25,6 +25,21 @@ module nnq_cordic_atan
   typedef logic [NNQ_PH_W-1:0] angle_t;
 
   localparam angle_t HalfTurn = angle_t'(1) << (NNQ_PH_W - 1);
+  localparam int unsigned LowW = WorkW / 2;
+  localparam int unsigned HighW = WorkW - LowW;
+
+  // Carry-select add. The upper half is formed for both carries and picked
+  // by the carry out of the lower half, which halves the carry chain of the
+  // widest stages.
+  function automatic work_t add_select(work_t a, work_t b, logic carry_in);
+    logic [LowW:0] low;
+    logic [HighW-1:0] high0;
+    logic [HighW-1:0] high1;
+    low   = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]} + (LowW + 1)'(carry_in);
+    high0 = a[WorkW-1:LowW] + b[WorkW-1:LowW];
+    high1 = a[WorkW-1:LowW] + b[WorkW-1:LowW] + 1'b1;
+    return {low[LowW] ? high1 : high0, low[LowW-1:0]};
+  endfunction
 
   // round(2^16 atan(2^-i) / (2 pi))
   localparam angle_t AtanStep[Iterations] = '{
@@ -78,14 +93,14 @@ module nnq_cordic_atan
       if (v_q[i] >= 0) begin
         angle_d[i+1] = angle_q[i] + AtanStep[i];
         if (i + 1 < Iterations) begin
-          x_d[i+1] = x_q[i] + (v_q[i] >>> i);
-          v_d[i+1] = v_q[i] - (x_q[i] >>> i);
+          x_d[i+1] = add_select(x_q[i], v_q[i] >>> i, 1'b0);
+          v_d[i+1] = add_select(v_q[i], ~(x_q[i] >>> i), 1'b1);
         end
       end else begin
         angle_d[i+1] = angle_q[i] - AtanStep[i];
         if (i + 1 < Iterations) begin
-          x_d[i+1] = x_q[i] - (v_q[i] >>> i);
-          v_d[i+1] = v_q[i] + (x_q[i] >>> i);
+          x_d[i+1] = add_select(x_q[i], ~(v_q[i] >>> i), 1'b1);
+          v_d[i+1] = add_select(v_q[i], x_q[i] >>> i, 1'b0);
         end
       end
       if (i + 1 < Iterations) begin

@@ -16,6 +16,7 @@ module nnq_freq_est
     // verilator lint_on SYNCASYNCNET
     input  nnq_y_t      [NNQ_POLS-1:0][P-1:0] y_i,
     input  logic                              valid_i,
+    input  logic                              restart_i,
     input  logic                              freq_en_i,
     input  logic        [ SHIFT_W-1:0]        freq_shift_i,
     output logic signed [NNQ_PH_W-1:0]        dphi_o
@@ -108,14 +109,13 @@ module nnq_freq_est
   // With acc = ah 2^s + al and target = th 2^s + tl, the floor of the
   // difference is th - ah - (tl < al), so the sum is acc + th + ~ah + (tl >= al).
   function automatic logic signed [AccW-1:0] leaky_step(
-      logic signed [AccW-1:0] acc, logic signed [AccW-1:0] target, logic [SHIFT_W-1:0] shift);
+      logic signed [AccW-1:0] acc, logic signed [AccW-1:0] target, logic [SHIFT_W-1:0] shift,
+      logic [AccW-1:0] low_mask);
     logic signed [AccW-1:0] acc_high;
     logic signed [AccW-1:0] target_high;
-    logic        [AccW-1:0] low_mask;
     logic                   no_borrow;
     acc_high    = acc >>> shift;
     target_high = target >>> shift;
-    low_mask    = ~({AccW{1'b1}} << shift);
     no_borrow   = (target & low_mask) >= (acc & low_mask);
     return acc + target_high + ~acc_high + AccW'(no_borrow);
   endfunction
@@ -152,6 +152,8 @@ module nnq_freq_est
   // Last symbol of the previous valid beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      last_q <= '0;
+    end else if (restart_i) begin
       last_q <= '0;
     end else if (valid_q[1]) begin
       for (int pol = 0; pol < NNQ_POLS; pol++) begin
@@ -247,8 +249,17 @@ module nnq_freq_est
   // Leaky accumulator
   // ---------------------------------------------------------------------------
 
-  acc_t target;
-  acc_t freq_q;
+  acc_t               target;
+  acc_t               freq_q;
+  logic [SHIFT_W-1:0] shift_q;
+  logic [   AccW-1:0] low_mask_q;
+
+  // The shift is taken one clock before the update, so the port does not
+  // reach the accumulator through the shifter in the same clock
+  always_ff @(posedge clk) begin
+    shift_q    <= freq_shift_i;
+    low_mask_q <= ~({AccW{1'b1}} << freq_shift_i);
+  end
 
   assign target.re = AccW'(level_q[TreeStages-1][0].re) <<< GainShift;
   assign target.im = AccW'(level_q[TreeStages-1][0].im) <<< GainShift;
@@ -256,11 +267,11 @@ module nnq_freq_est
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_q <= '0;
-    end else if (!freq_en_i) begin
+    end else if (restart_i || !freq_en_i) begin
       freq_q <= '0;
     end else if (valid_q[EstimateLat]) begin
-      freq_q.re <= leaky_step(freq_q.re, target.re, freq_shift_i);
-      freq_q.im <= leaky_step(freq_q.im, target.im, freq_shift_i);
+      freq_q.re <= leaky_step(freq_q.re, target.re, shift_q, low_mask_q);
+      freq_q.im <= leaky_step(freq_q.im, target.im, shift_q, low_mask_q);
     end
   end
 
@@ -319,12 +330,17 @@ module nnq_freq_est
 
   a_freq_holds : assert property (
     @(posedge clk) disable iff (!rst_n)
-    freq_en_i && !valid_q[EstimateLat] |=> $stable(freq_q)
+    freq_en_i && !restart_i && !valid_q[EstimateLat] |=> $stable(freq_q)
+  );
+
+  a_freq_restart : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    restart_i |=> freq_q == '0 && last_q == '0
   );
 
   a_last_holds : assert property (
     @(posedge clk) disable iff (!rst_n)
-    !valid_q[1] |=> $stable(last_q)
+    !valid_q[1] && !restart_i |=> $stable(last_q)
   );
   // verilog_format: on
 `endif

@@ -14,6 +14,8 @@ module nnq_nco
     input  logic                                     rst_n,
     // verilator lint_on SYNCASYNCNET
     input  logic                                     valid_i,
+    input  nnq_slip_e                                slip_i,
+    input  logic                                     restart_i,
     input  logic                                     freq_en_i,
     input  logic signed [NNQ_PH_W-1:0]               dphi_i,
     output logic        [       P-1:0][NNQ_PH_W-1:0] phase_o
@@ -21,12 +23,13 @@ module nnq_nco
 
   typedef logic [NNQ_PH_W-1:0] phase_t;
 
-  logic   [  1:0] valid_q;
-  phase_t         dphi_q;
-  phase_t         step_q;
-  phase_t [P-1:0] offset_q;
-  phase_t         base_q;
-  phase_t [P-1:0] phase_q;
+  logic      [  1:0] valid_q;
+  nnq_slip_e         slip_q;
+  phase_t            dphi_q;
+  phase_t            step_q;
+  phase_t    [P-1:0] offset_q;
+  phase_t            base_q;
+  phase_t    [P-1:0] phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -39,19 +42,39 @@ module nnq_nco
   // Frequency gate
   always_ff @(posedge clk) begin
     dphi_q <= freq_en_i ? dphi_i : '0;
+    slip_q <= slip_i;
   end
 
-  // Beat step and symbol offsets, all modulo one turn
+  // Beat step and symbol offsets, all modulo one turn. A slipped beat counts
+  // from one symbol later (SKIP) or earlier (REPEAT).
   always_ff @(posedge clk) begin
-    step_q <= NNQ_PH_W'(P) * dphi_q;
-    for (int n = 0; n < P; n++) begin
-      offset_q[n] <= NNQ_PH_W'(n) * dphi_q;
-    end
+    unique case (slip_q)
+      NNQ_SLIP_SKIP: begin
+        step_q <= NNQ_PH_W'(P + 1) * dphi_q;
+        for (int n = 0; n < P; n++) begin
+          offset_q[n] <= NNQ_PH_W'(n + 1) * dphi_q;
+        end
+      end
+      NNQ_SLIP_REPEAT: begin
+        step_q <= NNQ_PH_W'(P - 1) * dphi_q;
+        for (int n = 0; n < P; n++) begin
+          offset_q[n] <= NNQ_PH_W'(n - 1) * dphi_q;
+        end
+      end
+      default: begin
+        step_q <= NNQ_PH_W'(P) * dphi_q;
+        for (int n = 0; n < P; n++) begin
+          offset_q[n] <= NNQ_PH_W'(n) * dphi_q;
+        end
+      end
+    endcase
   end
 
-  // Phase base
+  // Phase base, read and advanced by a beat two clocks after it arrives
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      base_q <= '0;
+    end else if (restart_i) begin
       base_q <= '0;
     end else if (valid_q[1]) begin
       base_q <= base_q + step_q;
@@ -75,12 +98,23 @@ module nnq_nco
   // verilog_format: off
   a_base_holds : assert property (
     @(posedge clk) disable iff (!rst_n)
-    !valid_q[1] |=> $stable(base_q)
+    !valid_q[1] && !restart_i |=> $stable(base_q)
   );
 
   a_base_steps : assert property (
     @(posedge clk) disable iff (!rst_n)
-    valid_q[1] |=> base_q == phase_t'($past(base_q) + $past(step_q))
+    valid_q[1] && !restart_i |=> base_q == phase_t'($past(base_q) + $past(step_q))
+  );
+
+  a_base_cleared : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    restart_i |=> base_q == '0
+  );
+
+  // Step and first offset share the slip, (P + m) d = m d + P d
+  a_slip_steps : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !$isunknown($past({dphi_q, slip_q})) |-> step_q == phase_t'(offset_q[0] + NNQ_PH_W'(P) * $past(dphi_q))
   );
   // verilog_format: on
 `endif

@@ -22,7 +22,8 @@ module nnq_rotator
   localparam int unsigned QuarterW = IndexW - 2;
   localparam int unsigned CoefW = 10;
   localparam int unsigned TurnW = NNQ_Y_W + 1;
-  localparam int unsigned ProdW = TurnW + CoefW + 2;
+  localparam int unsigned MulW = TurnW + CoefW;
+  localparam int unsigned ProdW = MulW + 1;
   localparam int unsigned RoundShift = 10;
   localparam int unsigned IndexLsb = NNQ_PH_W - IndexW;
 
@@ -35,8 +36,8 @@ module nnq_rotator
   } turned_t;
 
   typedef struct packed {
-    logic signed [ProdW-1:0] re;
-    logic signed [ProdW-1:0] im;
+    logic signed [MulW-1:0] re;
+    logic signed [MulW-1:0] im;
   } prod_t;
 
   // ---------------------------------------------------------------------------
@@ -124,21 +125,24 @@ module nnq_rotator
   // Products
   // ---------------------------------------------------------------------------
 
-  prod_t [NUM_PHASES-1:0][GROUP-1:0] prod_q;
+  // The four products are registered apart from their sums, so that each
+  // stage holds one multiplier or one carry-propagate add
+  prod_t [NUM_PHASES-1:0][GROUP-1:0] prod_cos_q;
+  prod_t [NUM_PHASES-1:0][GROUP-1:0] prod_sin_q;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       for (int g = 0; g < GROUP; g++) begin
-        prod_q[p][g].re <= ProdW'(y_turned_q[p][g].re) * ProdW'(signed'({1'b0, cos_q[p]}))
-                         + ProdW'(y_turned_q[p][g].im) * ProdW'(signed'({1'b0, sin_q[p]}));
-        prod_q[p][g].im <= ProdW'(y_turned_q[p][g].im) * ProdW'(signed'({1'b0, cos_q[p]}))
-                         - ProdW'(y_turned_q[p][g].re) * ProdW'(signed'({1'b0, sin_q[p]}));
+        prod_cos_q[p][g].re <= MulW'(y_turned_q[p][g].re) * MulW'(signed'({1'b0, cos_q[p]}));
+        prod_cos_q[p][g].im <= MulW'(y_turned_q[p][g].im) * MulW'(signed'({1'b0, cos_q[p]}));
+        prod_sin_q[p][g].re <= MulW'(y_turned_q[p][g].re) * MulW'(signed'({1'b0, sin_q[p]}));
+        prod_sin_q[p][g].im <= MulW'(y_turned_q[p][g].im) * MulW'(signed'({1'b0, sin_q[p]}));
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Rounding
+  // Sums and rounding
   // ---------------------------------------------------------------------------
 
   nnq_y_t [NUM_PHASES-1:0][GROUP-1:0] y_q;
@@ -146,8 +150,8 @@ module nnq_rotator
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       for (int g = 0; g < GROUP; g++) begin
-        y_q[p][g].re <= round_sat(prod_q[p][g].re);
-        y_q[p][g].im <= round_sat(prod_q[p][g].im);
+        y_q[p][g].re <= round_sat(ProdW'(prod_cos_q[p][g].re) + ProdW'(prod_sin_q[p][g].im));
+        y_q[p][g].im <= round_sat(ProdW'(prod_cos_q[p][g].im) - ProdW'(prod_sin_q[p][g].re));
       end
     end
   end

@@ -14,6 +14,7 @@ module nnq_unwrap
     input  logic                             rst_n,
     // verilator lint_on SYNCASYNCNET
     input  logic                             valid_i,
+    input  logic                             restart_i,
     input  logic [NUM_SUB-1:0][ THETA_W-1:0] theta_i,
     output logic [NUM_SUB-1:0][NNQ_PH_W-1:0] psi_o
 );
@@ -94,6 +95,9 @@ module nnq_unwrap
     if (!rst_n) begin
       turns_q      <= '0;
       last_theta_q <= '0;
+    end else if (restart_i) begin
+      turns_q      <= '0;
+      last_theta_q <= '0;
     end else if (valid_q) begin
       turns_q      <= quarter[NUM_SUB-1];
       last_theta_q <= theta_q[NUM_SUB-1];
@@ -116,7 +120,12 @@ module nnq_unwrap
   // verilog_format: off
   a_state_holds : assert property (
     @(posedge clk) disable iff (!rst_n)
-    !valid_q |=> $stable(turns_q) && $stable(last_theta_q)
+    !valid_q && !restart_i |=> $stable(turns_q) && $stable(last_theta_q)
+  );
+
+  a_state_cleared : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    restart_i |=> turns_q == '0 && last_theta_q == '0
   );
 
   // Neighbouring unwrapped phases differ by less than an eighth of a turn

@@ -15,8 +15,22 @@ TABLE_AMPLITUDE = 1023
 # Cycles after arrival at the ADC ports, and the unit's own input offset
 INPUT_OFFSET = 14
 UPDATE_OFFSET = 23
+FREQ_SHIFT_OFFSET = 22
 FREQ_LOOKBACK = 8
 LATENCY = 36
+
+# Cycles after arrival in which a beat reads and writes y[-1], phi0, and
+# psi_prev with th_prev. A restart clears them at the end of its cycle.
+LAST_OFFSET = 15
+PHASE_BASE_OFFSET = 16
+UNWRAP_OFFSET = 42
+
+SLIP_NONE = 0
+SLIP_SKIP = 1
+SLIP_REPEAT = 2
+FMT_QPSK = 0
+FMT_16QAM = 1
+TEST_PHASES = 16
 
 ANGLE_STEPS = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 
@@ -95,24 +109,79 @@ def wrapq(x):
     return ((np.asarray(x, dtype=np.int64) + 8192) % 16384) - 8192
 
 
+def nearest_point(x, scale):
+    """Nearest of -3QS, -QS, QS, 3QS to x, a tie taking the larger point."""
+    x = np.asarray(x, dtype=np.int64)
+    return np.where(
+        x >= 2 * scale,
+        3 * scale,
+        np.where(x >= 0, scale, np.where(x >= -2 * scale, -scale, -3 * scale)),
+    )
+
+
+def dist(v, scale):
+    twice = 2 * np.asarray(v, dtype=np.int64)
+    return (twice - nearest_point(twice, scale)) ** 2
+
+
+def phase_search(y1r, y1i, subblock, scale):
+    """16QAM sub-block phases of one beat, shape (pols, sub-blocks)."""
+    pols, syms = y1r.shape
+    costs = np.zeros((TEST_PHASES, pols, syms // subblock), dtype=np.int64)
+    for i in range(TEST_PHASES):
+        ur, ui = rot(y1r, y1i, (i - 8) * 1024)
+        d = dist(ur, scale) + dist(ui, scale)
+        costs[i] = d.reshape(pols, syms // subblock, subblock).sum(axis=2)
+    # argmin returns the first of equal minima, the lowest test phase
+    return (np.argmin(costs, axis=0) - 8) * 1024
+
+
+def vv_phase(y1r, y1i, subblock):
+    """QPSK sub-block phases of one beat, shape (pols, sub-blocks)."""
+    pols, syms = y1r.shape
+    sr, si = square(y1r, y1i)
+    v1r = sat(rnd(sr, 6), Y_W)
+    v1i = sat(rnd(si, 6), Y_W)
+    v2r, v2i = square(v1r, v1i)
+    vr = -v2r.reshape(pols, syms // subblock, subblock).sum(axis=2)
+    vi = -v2i.reshape(pols, syms // subblock, subblock).sum(axis=2)
+    return ang(vr, vi) >> 2
+
+
+def cycle_order(valid, restart, offset):
+    """Yields ('beat', c) and ('restart', k) in the order the hardware sees
+    them, for a state that beat c reads and writes in cycle c + offset and
+    that a restart in cycle k clears after that cycle's update."""
+    n_cycles = len(valid)
+    for k in range(n_cycles + offset):
+        c = k - offset
+        if 0 <= c < n_cycles and valid[c]:
+            yield "beat", c
+        if k < n_cycles and restart[k]:
+            yield "restart", k
+
+
 class CarrierRef:
     """Beat-level model of section 6.5 with the cycle timing of the
     frequency loop. Cycle c is the cycle in which a beat is at the unit's
     input (c = t + 14)."""
 
-    def __init__(self, syms, subblock):
+    def __init__(self, syms, subblock, en_16qam=True):
         assert syms % subblock == 0
         self.p = syms
         self.b = subblock
+        self.en_16qam = en_16qam
 
-    def beat_frequency_terms(self, valid, yr, yi):
+    def beat_frequency_terms(self, valid, yr, yi, restart):
         """F_b of every cycle, with y[-1] from the previous valid beat."""
         n_cycles = len(valid)
         fb = np.zeros((n_cycles, 2), dtype=np.int64)
         last_r = np.zeros(2, dtype=np.int64)
         last_i = np.zeros(2, dtype=np.int64)
-        for c in range(n_cycles):
-            if not valid[c]:
+        for event, c in cycle_order(valid, restart, LAST_OFFSET - INPUT_OFFSET):
+            if event == "restart":
+                last_r = np.zeros(2, dtype=np.int64)
+                last_i = np.zeros(2, dtype=np.int64)
                 continue
             pr = np.concatenate([last_r[:, None], yr[c][:, :-1]], axis=1)
             pi = np.concatenate([last_i[:, None], yi[c][:, :-1]], axis=1)
@@ -129,87 +198,93 @@ class CarrierRef:
             last_i = yi[c][:, -1].copy()
         return fb
 
-    def accumulator_history(self, valid, fb, freq_en, freq_shift):
+    def accumulator_history(self, valid, fb, freq_en, freq_shift, restart):
         """F in force in each cycle. A beat at the input in cycle c has its
-        update made in cycle c + UPDATE_OFFSET - INPUT_OFFSET."""
+        update made in cycle c + UPDATE_OFFSET - INPUT_OFFSET, with the
+        FREQ_SHIFT of cycle c + FREQ_SHIFT_OFFSET - INPUT_OFFSET."""
         n_cycles = len(valid)
         lag = UPDATE_OFFSET - INPUT_OFFSET
+        shift_lag = UPDATE_OFFSET - FREQ_SHIFT_OFFSET
         history = np.zeros((n_cycles, 2), dtype=np.int64)
         fr, fi = 0, 0
         for c in range(n_cycles):
             history[c] = (fr, fi)
             beat = c - lag
-            if not freq_en[c]:
+            if restart[c] or not freq_en[c]:
                 fr, fi = 0, 0
             elif beat >= 0 and valid[beat]:
-                shift = int(freq_shift[c])
+                shift = int(freq_shift[c - shift_lag])
                 fr = fr + ((16 * int(fb[beat][0]) - fr) >> shift)
                 fi = fi + ((16 * int(fb[beat][1]) - fi) >> shift)
                 limit = 1 << (ACC_W - 1)
                 assert -limit <= fr < limit and -limit <= fi < limit, "accumulator overflow"
         return history
 
-    def run(self, valid, yr, yi, freq_en, freq_shift, bypass):
+    def run(self, stim):
         """Soft outputs (re, im) of every cycle, shape (cycles, 2, P). Only
-        valid beats are defined. Arrays of the configuration are indexed by
+        valid beats are defined. Every array of the stimulus is indexed by
         the cycle in which the beat is at the unit's input."""
-        valid = np.asarray(valid, dtype=bool)
-        yr = np.asarray(yr, dtype=np.int64)
-        yi = np.asarray(yi, dtype=np.int64)
+        valid = np.asarray(stim.valid, dtype=bool)
+        yr = np.asarray(stim.yr, dtype=np.int64)
+        yi = np.asarray(stim.yi, dtype=np.int64)
+        restart = np.asarray(stim.restart, dtype=bool)
         n_cycles = len(valid)
         p, b = self.p, self.b
         n_sub = p // b
 
-        fb = self.beat_frequency_terms(valid, yr, yi)
-        history = self.accumulator_history(valid, fb, freq_en, freq_shift)
+        fb = self.beat_frequency_terms(valid, yr, yi, restart)
+        history = self.accumulator_history(valid, fb, stim.freq_en, stim.freq_shift, restart)
         delay = INPUT_OFFSET + FREQ_LOOKBACK
 
-        soft_r = np.zeros((n_cycles, 2, p), dtype=np.int64)
-        soft_i = np.zeros((n_cycles, 2, p), dtype=np.int64)
+        # NCO and the two estimators
+        y1r = np.zeros((n_cycles, 2, p), dtype=np.int64)
+        y1i = np.zeros((n_cycles, 2, p), dtype=np.int64)
+        theta = np.zeros((n_cycles, 2, n_sub), dtype=np.int64)
         phi0 = 0
+        n_idx = np.arange(p, dtype=np.int64)
+        for event, c in cycle_order(valid, restart, PHASE_BASE_OFFSET - INPUT_OFFSET):
+            if event == "restart":
+                phi0 = 0
+                continue
+            f = history[c - delay] if c >= delay else (0, 0)
+            dphi = int(ang(f[0], f[1])) >> 2 if stim.freq_en[c] else 0
+            m = {SLIP_SKIP: 1, SLIP_REPEAT: -1}.get(int(stim.slip[c]), 0)
+            phi = wrap(phi0 + (n_idx + m) * dphi, PHASE_W)
+            phi0 = int(wrap(phi0 + (p + m) * dphi, PHASE_W))
+            y1r[c], y1i[c] = rot(yr[c], yi[c], phi[None, :])
+            if self.en_16qam and stim.fmt[c] == FMT_16QAM:
+                theta[c] = phase_search(y1r[c], y1i[c], b, int(stim.qam_scale[c]))
+            else:
+                theta[c] = vv_phase(y1r[c], y1i[c], b)
+
+        # Unwrap
+        psi = np.zeros((n_cycles, 2, n_sub), dtype=np.int64)
         psi_prev = np.zeros(2, dtype=np.int64)
         th_prev = np.zeros(2, dtype=np.int64)
-        n_idx = np.arange(p, dtype=np.int64)
-
-        for c in range(n_cycles):
-            if not valid[c]:
+        for event, c in cycle_order(valid, restart, UNWRAP_OFFSET - INPUT_OFFSET):
+            if event == "restart":
+                psi_prev[:] = 0
+                th_prev[:] = 0
                 continue
-
-            # Frequency
-            f = history[c - delay] if c >= delay else (0, 0)
-            dphi = int(ang(f[0], f[1])) >> 2 if freq_en[c] else 0
-
-            # NCO and derotation
-            phi = wrap(phi0 + n_idx * dphi, PHASE_W)
-            phi0 = int(wrap(phi0 + p * dphi, PHASE_W))
-            y1r, y1i = rot(yr[c], yi[c], phi[None, :])
-
-            # Viterbi-Viterbi per sub-block
-            sr, si = square(y1r, y1i)
-            v1r = sat(rnd(sr, 6), Y_W)
-            v1i = sat(rnd(si, 6), Y_W)
-            v2r, v2i = square(v1r, v1i)
-            vr = -v2r.reshape(2, n_sub, b).sum(axis=2)
-            vi = -v2i.reshape(2, n_sub, b).sum(axis=2)
-            th = ang(vr, vi) >> 2
-
-            # Unwrap
-            psi = np.zeros((2, n_sub), dtype=np.int64)
             for pol in range(2):
                 prev_psi, prev_th = psi_prev[pol], th_prev[pol]
                 for s in range(n_sub):
-                    prev_psi = wrap(prev_psi + wrapq(th[pol, s] - prev_th), PHASE_W)
-                    prev_th = th[pol, s]
-                    psi[pol, s] = prev_psi
+                    prev_psi = wrap(prev_psi + wrapq(theta[c, pol, s] - prev_th), PHASE_W)
+                    prev_th = theta[c, pol, s]
+                    psi[c, pol, s] = prev_psi
                 psi_prev[pol], th_prev[pol] = prev_psi, prev_th
 
-            # Phase rotation and output
-            if bypass[c]:
+        # Phase rotation and output
+        soft_r = np.zeros((n_cycles, 2, p), dtype=np.int64)
+        soft_i = np.zeros((n_cycles, 2, p), dtype=np.int64)
+        for c in np.flatnonzero(valid):
+            if stim.bypass[c]:
                 out_r, out_i = yr[c], yi[c]
             else:
-                psi_sym = np.repeat(psi, b, axis=1)
-                out_r, out_i = rot(y1r, y1i, psi_sym)
+                out_r, out_i = rot(y1r[c], y1i[c], np.repeat(psi[c], b, axis=1))
             soft_r[c] = sat(out_r, SOFT_W)
             soft_i[c] = sat(out_i, SOFT_W)
 
+        self.theta = theta
+        self.psi = psi
         return soft_r, soft_i

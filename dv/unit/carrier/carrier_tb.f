@@ -6,6 +6,7 @@ rtl/carrier/nnq_rotator.sv
 rtl/carrier/nnq_freq_est.sv
 rtl/carrier/nnq_nco.sv
 rtl/carrier/nnq_phase_vv.sv
+rtl/carrier/nnq_phase_bps.sv
 rtl/carrier/nnq_unwrap.sv
 rtl/carrier/nnq_carrier.sv
 dv/unit/carrier/nnq_carrier_tb.sv

@@ -7,6 +7,7 @@ module nnq_carrier_tb
 #(
     parameter  int unsigned SYMS_PER_CLK = 4,
     parameter  int unsigned SUBBLOCK     = 4,
+    parameter  bit          EN_16QAM     = 1'b1,
     localparam int unsigned P            = SYMS_PER_CLK,
     localparam int unsigned TAG_W        = $bits(nnq_tag_t),
     localparam int unsigned Y_W          = NNQ_POLS * P * $bits(nnq_y_t),
@@ -16,8 +17,10 @@ module nnq_carrier_tb
     input  logic              rst_n,
     input  logic [   Y_W-1:0] y_i,
     input  logic [ TAG_W-1:0] tag_i,
+    input  logic              restart_i,
     input  logic              freq_en_i,
     input  logic [       3:0] freq_shift_i,
+    input  logic [       7:0] qam_scale_i,
     input  logic              cr_bypass_i,
     output logic [SOFT_W-1:0] soft_o,
     output logic [ TAG_W-1:0] tag_o
@@ -28,7 +31,7 @@ module nnq_carrier_tb
       NUM_TAPS: NNQ_NUM_TAPS,
       GRAD_SYMS: (SYMS_PER_CLK < NNQ_GRAD_MAX) ? SYMS_PER_CLK : NNQ_GRAD_MAX,
       SUBBLOCK: SUBBLOCK,
-      EN_16QAM: 1'b1,
+      EN_16QAM: EN_16QAM,
       EN_PRBS: 1'b1
   };
 
@@ -47,19 +50,21 @@ module nnq_carrier_tb
     rcfg            = '0;
     rcfg.freq_en    = freq_en_i;
     rcfg.freq_shift = freq_shift_i;
+    rcfg.qam_scale  = qam_scale_i;
     rcfg.cr_bypass  = cr_bypass_i;
   end
 
   nnq_carrier #(
       .CFG(CFG)
   ) u_carrier (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .y_i   (y),
-      .tag_i (tag_in),
-      .rcfg_i(rcfg),
-      .soft_o(soft_beat),
-      .tag_o (tag_out)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .y_i      (y),
+      .tag_i    (tag_in),
+      .restart_i(restart_i),
+      .rcfg_i   (rcfg),
+      .soft_o   (soft_beat),
+      .tag_o    (tag_out)
   );
 
 endmodule

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from carrier_ref import LATENCY, Y_W, SOFT_W, CarrierRef
+from carrier_ref import FMT_16QAM, LATENCY, SLIP_REPEAT, SLIP_SKIP, SOFT_W, Y_W, CarrierRef, rot
 
 POLS = 2
 CLOCK_NS = 2
@@ -30,30 +30,57 @@ class Stimulus:
         self.freq_en = np.ones(n_cycles, dtype=bool)
         self.freq_shift = np.full(n_cycles, 4, dtype=np.int64)
         self.bypass = np.zeros(n_cycles, dtype=bool)
-        self.tag_rest = rng.integers(0, 1 << 53, size=n_cycles, dtype=np.int64)
+        self.restart = np.zeros(n_cycles, dtype=bool)
+        self.qam_scale = np.full(n_cycles, 57, dtype=np.int64)
+        self.fmt = np.zeros(n_cycles, dtype=np.int64)
+        self.slip = np.zeros(n_cycles, dtype=np.int64)
+        self.tag_rest = rng.integers(0, 1 << 50, size=n_cycles, dtype=np.int64)
 
     def random_symbols(self, rng):
         half = 1 << (Y_W - 1)
         self.yr = rng.integers(-half, half, size=self.yr.shape, dtype=np.int64)
         self.yi = rng.integers(-half, half, size=self.yi.shape, dtype=np.int64)
 
-    def qpsk(self, rng, amplitude, freq_turns, phase_noise_rad, noise_rms, start_phase=0.3):
-        """QPSK on both polarizations with a carrier frequency offset and
-        Wiener phase noise. Symbols advance only on valid beats."""
-        count = int(self.valid.sum()) * self.p
-        data = rng.integers(0, 4, size=(POLS, count))
-        points = np.exp(1j * (np.pi / 4 + np.pi / 2 * data))
+    def modulate(self, rng, points, freq_turns, phase_noise_rad, noise_rms, start_phase):
+        """Places the symbols of a continuous carrier on the valid beats. A
+        beat marked SKIP starts one symbol later in time and REPEAT one
+        earlier, as after a re-center, so the carrier phase runs on."""
+        beats = np.flatnonzero(self.valid)
+        moves = np.where(self.slip == SLIP_SKIP, 1, np.where(self.slip == SLIP_REPEAT, -1, 0))
+        starts = np.arange(len(beats)) * self.p + np.cumsum(moves[beats])
+        first = int(starts.min()) if len(beats) else 0
+        count = int(starts.max()) + self.p - first if len(beats) else 0
         steps = 2 * np.pi * freq_turns + phase_noise_rad * rng.standard_normal(count)
         phase = start_phase + np.cumsum(steps)
-        sig = amplitude * np.sqrt(2) * points * np.exp(1j * phase)[None, :]
+        sig = points(count) * np.exp(1j * phase)[None, :]
         sig += noise_rms * (rng.standard_normal(sig.shape) + 1j * rng.standard_normal(sig.shape))
         half = 1 << (Y_W - 1)
         re = np.clip(np.round(sig.real), -half, half - 1).astype(np.int64)
         im = np.clip(np.round(sig.imag), -half, half - 1).astype(np.int64)
-        beats = np.flatnonzero(self.valid)
-        for k, c in enumerate(beats):
-            self.yr[c] = re[:, k * self.p : (k + 1) * self.p]
-            self.yi[c] = im[:, k * self.p : (k + 1) * self.p]
+        for c, start in zip(beats, starts - first):
+            self.yr[c] = re[:, start : start + self.p]
+            self.yi[c] = im[:, start : start + self.p]
+
+    def qpsk(self, rng, amplitude, freq_turns, phase_noise_rad, noise_rms, start_phase=0.3):
+        """QPSK on both polarizations with a carrier frequency offset and
+        Wiener phase noise. Symbols advance only on valid beats."""
+
+        def points(count):
+            data = rng.integers(0, 4, size=(POLS, count))
+            return amplitude * np.sqrt(2) * np.exp(1j * (np.pi / 4 + np.pi / 2 * data))
+
+        self.modulate(rng, points, freq_turns, phase_noise_rad, noise_rms, start_phase)
+
+    def qam16(self, rng, scale, freq_turns, phase_noise_rad, noise_rms, start_phase):
+        """16QAM with the points at plus or minus scale / 2 and 3 scale / 2."""
+
+        def points(count):
+            levels = np.array([-3, -1, 1, 3]) * scale / 2
+            return levels[rng.integers(0, 4, size=(POLS, count))] + 1j * levels[
+                rng.integers(0, 4, size=(POLS, count))
+            ]
+
+        self.modulate(rng, points, freq_turns, phase_noise_rad, noise_rms, start_phase)
 
     def random_runs(self, rng, values, min_len, max_len, weights=None):
         """A sequence that changes value at random run boundaries."""
@@ -65,8 +92,22 @@ class Stimulus:
             c += length
         return out
 
+    def random_slips(self, rng, rate):
+        """SKIP or REPEAT on a random few valid beats, NONE elsewhere."""
+        marked = self.valid & (rng.random(self.n) < rate)
+        self.slip = np.where(marked, rng.choice([SLIP_SKIP, SLIP_REPEAT], size=self.n), 0)
+
     def tag(self, c, tag_w):
-        return (int(self.valid[c]) << (tag_w - 1)) | (int(self.tag_rest[c]) & ((1 << (tag_w - 1)) - 1))
+        """valid, first, fmt, phase, slip and the gradient positions, from
+        the top bit down. first, phase and the positions are random."""
+        rest = int(self.tag_rest[c])
+        low = tag_w - 6
+        value = int(self.valid[c])
+        value = (value << 1) | ((rest >> low) & 1)
+        value = (value << 1) | int(self.fmt[c])
+        value = (value << 1) | ((rest >> (low + 1)) & 1)
+        value = (value << 2) | int(self.slip[c])
+        return (value << low) | (rest & ((1 << low) - 1))
 
 
 def pack_beat(yr, yi, syms):
@@ -104,6 +145,7 @@ class Bench:
         self.dut = dut
         self.p = int(dut.SYMS_PER_CLK.value)
         self.b = int(dut.SUBBLOCK.value)
+        self.en_16qam = bool(int(dut.EN_16QAM.value))
         self.tag_w = len(dut.tag_i)
         assert len(dut.y_i) == POLS * self.p * 2 * Y_W
         self.errors = []
@@ -113,6 +155,8 @@ class Bench:
         self.dut.tag_i.value = 0
         self.dut.freq_en_i.value = 0
         self.dut.freq_shift_i.value = 0
+        self.dut.qam_scale_i.value = 0
+        self.dut.restart_i.value = 0
         self.dut.cr_bypass_i.value = 0
 
     async def start(self):
@@ -139,8 +183,11 @@ class Bench:
     async def run_segment(self, stim, drain=LATENCY, name="segment"):
         """Drives one segment from reset release and checks every output
         cycle up to n + drain against the model."""
-        ref = CarrierRef(self.p, self.b)
-        exp_r, exp_i = ref.run(stim.valid, stim.yr, stim.yi, stim.freq_en, stim.freq_shift, stim.bypass)
+        if not self.en_16qam:
+            stim.fmt[:] = 0
+        ref = CarrierRef(self.p, self.b, self.en_16qam)
+        exp_r, exp_i = ref.run(stim)
+        self.ref = ref
         checked = 0
         for k in range(stim.n + drain):
             # Cycle k starts here: read its outputs, then drive its inputs
@@ -169,10 +216,13 @@ class Bench:
                 self.dut.tag_i.value = stim.tag(k, self.tag_w)
                 self.dut.freq_en_i.value = int(stim.freq_en[k])
                 self.dut.freq_shift_i.value = int(stim.freq_shift[k])
+                self.dut.qam_scale_i.value = int(stim.qam_scale[k])
+                self.dut.restart_i.value = int(stim.restart[k])
                 self.dut.cr_bypass_i.value = int(stim.bypass[k])
             else:
                 self.idle_inputs()
         self.dut._log.info(f"{name}: {checked} beats checked")
+        self.last_expected = (exp_r, exp_i)
         return exp_r, exp_i, checked
 
     def finish(self):
@@ -208,6 +258,9 @@ async def test_random_symbols(dut):
     stim.freq_en = stim.random_runs(rng, [0, 1], 3, 40, [0.25, 0.75]).astype(bool)
     stim.freq_shift = stim.random_runs(rng, np.arange(16), 1, 30)
     stim.bypass = stim.random_runs(rng, [0, 1], 1, 25, [0.7, 0.3]).astype(bool)
+    stim.fmt = stim.random_runs(rng, [0, 1], 1, 8)
+    stim.qam_scale = stim.random_runs(rng, np.arange(256), 1, 20)
+    stim.random_slips(rng, 0.1)
     await bench.run_segment(stim, name="random")
     bench.finish()
 
@@ -298,4 +351,149 @@ async def test_reset_mid_traffic(dut):
     second = Stimulus(bench.p, 150, rng)
     second.qpsk(rng, amplitude=64, freq_turns=-0.003, phase_noise_rad=0.01, noise_rms=4.0)
     await bench.run_segment(second, name="after reset")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reset_across_phase_wrap(dut):
+    """Reset between two clean QPSK segments whose carrier phases lie on
+    either side of the quarter-turn wrap. The unwrap must start from its
+    reset history, not from the last phase seen before reset."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(606)
+    segments = []
+    for start_phase in (0.7, -0.7):
+        stim = Stimulus(bench.p, 80, rng)
+        stim.freq_en[:] = False
+        stim.qpsk(rng, amplitude=64, freq_turns=0.0, phase_noise_rad=0.0, noise_rms=1.0,
+                  start_phase=start_phase)
+        segments.append(stim)
+    await bench.run_segment(segments[0], drain=0, name="upper phase")
+    await bench.hold_reset(2)
+    await bench.run_segment(segments[1], name="lower phase")
+    bench.finish()
+
+
+def nearest_qam16(soft_r, soft_i, scale):
+    """Per symbol, the index of the nearest 16QAM point on each axis."""
+    levels = np.array([-3, -1, 1, 3]) * scale / 2
+    return (
+        np.argmin(np.abs(soft_r[..., None] - levels), axis=-1),
+        np.argmin(np.abs(soft_i[..., None] - levels), axis=-1),
+    )
+
+
+@cocotb.test()
+async def test_16qam_random(dut):
+    """Full-range random symbols with the format switching beat by beat,
+    QAM_SCALE changing under traffic (0 and 255 included), slips and gaps."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(707)
+    stim = Stimulus(bench.p, 200 if bench.p > 8 else 600, rng)
+    stim.random_symbols(rng)
+    stim.valid = rng.random(stim.n) < 0.8
+    stim.fmt = rng.integers(0, 2, size=stim.n)
+    stim.qam_scale = stim.random_runs(rng, [0, 1, 20, 57, 100, 170, 255], 1, 12)
+    stim.freq_shift = stim.random_runs(rng, np.arange(16), 1, 30)
+    stim.bypass = stim.random_runs(rng, [0, 1], 1, 25, [0.85, 0.15]).astype(bool)
+    stim.random_slips(rng, 0.1)
+    # Silent sub-blocks tie every test phase, which the lowest one must win
+    for c in np.flatnonzero(rng.random(stim.n) < 0.15):
+        pol = int(rng.integers(0, POLS))
+        first = int(rng.integers(0, bench.p // bench.b)) * bench.b
+        stim.yr[c, pol, first : first + bench.b] = 0
+        stim.yi[c, pol, first : first + bench.b] = 0
+    await bench.run_segment(stim, name="16qam random")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_16qam_fixed_phase(dut):
+    """Clean 16QAM at a fixed phase offset on each test phase in turn, with
+    a restart between offsets. The search must return exactly the offset
+    for every sub-block, and every symbol must land on its own point."""
+    bench = Bench(dut)
+    await bench.start()
+    if not bench.en_16qam:
+        dut._log.info("build without 16QAM: the search is absent")
+        return
+    rng = np.random.default_rng(808)
+    scale = 57
+    offsets = [-8, -5, -1, 0, 3, 7]
+    per_offset = 24
+    stim = Stimulus(bench.p, per_offset * len(offsets), rng)
+    stim.freq_en[:] = False
+    stim.fmt[:] = FMT_16QAM
+    stim.qam_scale[:] = scale
+    levels = np.array([-3, -1, 1, 3]) * scale / 2
+    sent_r = rng.integers(0, 4, size=(stim.n, POLS, bench.p))
+    sent_i = rng.integers(0, 4, size=(stim.n, POLS, bench.p))
+    expected_theta = np.zeros(stim.n, dtype=np.int64)
+    for k, step in enumerate(offsets):
+        span = slice(k * per_offset, (k + 1) * per_offset)
+        z = (levels[sent_r[span]] + 1j * levels[sent_i[span]]) * np.exp(2j * np.pi * step / 64)
+        stim.yr[span] = np.round(z.real).astype(np.int64)
+        stim.yi[span] = np.round(z.imag).astype(np.int64)
+        expected_theta[span] = step * 1024
+        # A restart before each offset, so the unwrap starts from zero
+        stim.restart[k * per_offset] = k > 0
+    await bench.run_segment(stim, name="16qam fixed phase")
+    bench.finish()
+
+    # Neighbouring offsets differ by less than an eighth of a turn, so the
+    # unwrap passes every estimate through unchanged
+    checked = stim.valid
+    theta = bench.ref.theta[checked]
+    assert np.all(theta == expected_theta[checked][:, None, None]), "search missed the offset"
+    soft_r, soft_i = bench.last_expected
+    got_r, got_i = nearest_qam16(soft_r[checked], soft_i[checked], scale)
+    assert np.array_equal(got_r, sent_r[checked]) and np.array_equal(got_i, sent_i[checked]), (
+        "recovered 16QAM symbols are off their points"
+    )
+
+
+@cocotb.test()
+async def test_slips(dut):
+    """QPSK and 16QAM with a frequency offset and slips of both kinds. The
+    symbols are cut from a continuous carrier, so the recovered
+    constellation must stay on its points across every slip."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(909)
+    n_cycles = 220 if bench.p > 8 else 900
+    stim = Stimulus(bench.p, n_cycles, rng)
+    stim.valid = rng.random(stim.n) < 0.9
+    stim.freq_shift[:] = 3
+    stim.random_slips(rng, 0.05)
+    stim.qpsk(rng, amplitude=64, freq_turns=0.004, phase_noise_rad=0.005, noise_rms=3.0)
+    exp_r, exp_i, _ = await bench.run_segment(stim, name="slips")
+    bench.finish()
+
+    skip = 120 if bench.p > 8 else 400
+    quality = qpsk_quality(exp_r, exp_i, stim.valid, skip)
+    dut._log.info(f"slips: {quality:.4f} of symbols within 20 degrees of a QPSK point")
+    assert quality > 0.97, f"slips break the carrier phase, only {quality:.3f} on the QPSK points"
+
+
+@cocotb.test()
+async def test_restart_under_traffic(dut):
+    """Restart pulses at random cycles, some back to back and some in gaps,
+    on QPSK and 16QAM beats with a frequency offset and slips."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = np.random.default_rng(1010)
+    n_cycles = 260 if bench.p > 8 else 800
+    stim = Stimulus(bench.p, n_cycles, rng)
+    stim.valid = rng.random(stim.n) < 0.85
+    stim.freq_shift = stim.random_runs(rng, [2, 3, 4], 20, 80)
+    stim.fmt = stim.random_runs(rng, [0, 1], 3, 60)
+    stim.random_slips(rng, 0.03)
+    stim.qam16(rng, scale=57, freq_turns=-0.003, phase_noise_rad=0.01, noise_rms=2.0, start_phase=0.2)
+    for c in rng.choice(np.arange(5, n_cycles - 5), size=12, replace=False):
+        stim.restart[c] = True
+        if rng.random() < 0.3:
+            stim.restart[c + 1] = True
+    await bench.run_segment(stim, name="restart")
     bench.finish()
