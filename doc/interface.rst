@@ -293,8 +293,9 @@ and the sample phase d are those of the tap set in force for beat b (section
 A re-center whose d wraps (section 6.4) marks a slip. The slip is carried in
 the tag of the first valid beat filtered with the re-centered set, as SKIP
 when the output skips one symbol and REPEAT when it repeats one. Every other
-beat carries NONE. A slip not yet carried is dropped when a restart or load
-replaces the set before a valid beat has used it.
+beat carries NONE. A slip not yet carried stays pending until a valid beat
+carries it, also across a later restart, load or rebuild, and a later slip
+replaces it.
 
 6.3 Error
 ---------

@@ -136,9 +136,24 @@ module nnq_top
   nnq_tap_set_t   load_set;
   logic           load_req;
   nnq_sup_state_e sup_state;
-  logic           restart_req;
+  nnq_sup_act_t   sup_act;
+  logic           sw_restart;
+  logic [31:0]    sup_err;
   logic           lock;
   logic [NNQ_EVT_W-1:0] events;
+  logic [NNQ_EVT_W-1:0] sup_events;
+
+  localparam int unsigned SnrW       = 16;
+  localparam int unsigned TedIntegW  = 32;
+  localparam int unsigned PrbsCountW = 32;
+
+  logic [NNQ_POLS-1:0][SnrW-1:0]       snr;
+  logic                                snr_valid;
+  logic [TedIntegW-1:0]                ted_integ;
+  logic [NNQ_POLS-1:0]                 prbs_sync;
+  logic [NNQ_POLS-1:0][PrbsCountW-1:0] prbs_count;
+  logic [NNQ_POLS-1:0]                 prbs_clear;
+  logic                                prbs_event;
 
   nnq_regs #(
     .CFG       (CFG),
@@ -155,10 +170,19 @@ module nnq_top
     .tap_bank_i      (tap_bank),
     .load_set_o      (load_set),
     .load_req_o      (load_req),
+    .sw_restart_o    (sw_restart),
     .sup_state_i     (sup_state),
     .lock_i          (lock),
     .events_i        (events),
-    .irq_o           (irq_o)
+    .sup_err_i       (sup_err),
+    .irq_o           (irq_o),
+    .snr_i           (snr),
+    .snr_valid_i     (snr_valid),
+    .ted_word_i      (ted_o),
+    .ted_integ_i     (ted_integ),
+    .prbs_sync_i     (prbs_sync),
+    .prbs_count_i    (prbs_count),
+    .prbs_clear_o    (prbs_clear)
   );
 
   // ---------------------------------------------------------------------------
@@ -182,10 +206,29 @@ module nnq_top
   );
 
   // ---------------------------------------------------------------------------
+  // Timing loop
+  // ---------------------------------------------------------------------------
+
+  nnq_timing #(
+    .CFG (CFG)
+  ) u_timing (
+    .clk         (clk),
+    .rst_n       (rst_sync_n),
+    .samples_i   (bf_in),
+    .tag_i       (bf_in_tag),
+    .ted_en_i    (rcfg.ted_en),
+    .kp_shift_i  (rcfg.kp_shift),
+    .ki_shift_i  (rcfg.ki_shift),
+    .ted_o       (ted_o),
+    .ted_valid_o (ted_valid_o),
+    .integ_o     (ted_integ)
+  );
+
+  // ---------------------------------------------------------------------------
   // Butterfly
   // ---------------------------------------------------------------------------
 
-  nnq_tap_set_t                                          tap_dist;
+  nnq_tap_dist_t                                         tap_dist;
   nnq_y_t [NNQ_POLS-1:0][P-1:0]                          bf_y;
   nnq_tag_t                                              bf_y_tag;
   logic [NNQ_LANES-1:0][S+NNQ_HIST_BF-1:0][NNQ_BFI_W-1:0] bf_window;
@@ -245,7 +288,7 @@ module nnq_top
     .e_tag_i      (err_tag),
     .rcfg_i       (rcfg),
     .sup_state_i  (sup_state),
-    .restart_req_i(restart_req),
+    .act_i        (sup_act),
     .load_req_i   (load_req),
     .load_set_i   (load_set),
     .bank_o       (tap_bank),
@@ -267,6 +310,7 @@ module nnq_top
     .y_i    (bf_y),
     .tag_i  (bf_y_tag),
     .rcfg_i (rcfg),
+    .restart_i (sup_act.restart),
     .soft_o (cr_soft),
     .tag_o  (cr_tag)
   );
@@ -283,19 +327,58 @@ module nnq_top
     .rst_n  (rst_sync_n),
     .soft_i (cr_soft),
     .tag_i  (cr_tag),
+    .rcfg_i (rcfg),
     .out_o  (out_beat)
   );
 
   // ---------------------------------------------------------------------------
-  // Supervisor and timing loop, not yet present
+  // SNR estimate and PRBS checker
+  // ---------------------------------------------------------------------------
+
+  nnq_snr_est #(
+    .CFG (CFG)
+  ) u_snr_est (
+    .clk         (clk),
+    .rst_n       (rst_sync_n),
+    .soft_i      (cr_soft),
+    .tag_i       (cr_tag),
+    .qam_scale_i (rcfg.qam_scale),
+    .snr_log2_i  (rcfg.snr_log2),
+    .snr_o       (snr),
+    .snr_valid_o (snr_valid)
+  );
+
+  // The checker takes its format from the tag at the decision input
+  nnq_prbs_check #(
+    .CFG (CFG)
+  ) u_prbs_check (
+    .clk      (clk),
+    .rst_n    (rst_sync_n),
+    .tag_i    (cr_tag),
+    .valid_i  (out_beat.valid),
+    .bits_i   (out_beat.bits),
+    .poly_i   (rcfg.prbs_poly),
+    .invert_i (rcfg.prbs_inv),
+    .clear_i  (prbs_clear),
+    .sync_o   (prbs_sync),
+    .count_o  (prbs_count),
+    .event_o  (prbs_event)
+  );
+
+  always_comb begin
+    events                   = sup_events;
+    events[NNQ_EVT_PRBS_ERR] = prbs_event;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Supervisor, not yet present
   // ---------------------------------------------------------------------------
 
   assign sup_state   = NNQ_SUP_ACQUIRE;
-  assign restart_req = 1'b0;
+  assign sup_act     = '{restart: sw_restart, default: '0};
+  assign sup_err     = '0;
   assign lock        = 1'b0;
-  assign events      = '0;
-  assign ted_o       = '0;
-  assign ted_valid_o = 1'b0;
+  assign sup_events  = '0;
 
   // ---------------------------------------------------------------------------
   // Assertions

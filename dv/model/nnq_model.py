@@ -6,6 +6,7 @@ import math
 
 import numpy as np
 
+import nnq_model_monitor as mon
 import nnq_model_sup as sup
 
 # =============================================================================
@@ -37,6 +38,16 @@ OFS_GAIN_SHIFT  = 6
 OFS_GAIN_UPDATE = 7
 OFS_BUTTERFLY   = 7
 OFS_ERROR       = 14
+OFS_Y_LAST      = 15
+OFS_NCO         = 16
+OFS_UNWRAP      = 42
+OFS_TED_CFG     = 13
+OFS_TED_INTEG   = 14
+OFS_TED_OUT     = 17
+OFS_SNR_SUMS    = 51
+OFS_SNR_WINDOW  = 56
+OFS_SNR_UPDATE  = 96
+OFS_PRBS_UPDATE = 56
 OFS_TAP_CFG     = 22
 OFS_TAP_UPDATE  = 23
 OFS_FREQ_SHIFT  = 22
@@ -109,6 +120,16 @@ REG_CNT_RST_DIV = 0x0D0
 REG_CNT_RST_TMO = 0x0D4
 REG_CNT_RST_SW  = 0x0D8
 REG_SUP_ERR     = 0x0E0
+REG_SNR_CTRL    = 0x100
+REG_SNR_X       = 0x104
+REG_SNR_Y       = 0x108
+REG_TED_CTRL    = 0x110
+REG_TED_WORD    = 0x114
+REG_TED_INTEG   = 0x118
+REG_PRBS_CTRL   = 0x120
+REG_PRBS_STATUS = 0x124
+REG_PRBS_ERR_X  = 0x128
+REG_PRBS_ERR_Y  = 0x12C
 REG_SNAP_TAP    = 0x400
 REG_SNAP_PHASE  = 0x500
 REG_LOAD_TAP    = 0x800
@@ -151,7 +172,15 @@ SHADOW_MASKS = {
     REG_NORM_MAX:   0x0FFFFFFF,
     REG_NORM_MIN:   0x0FFFFFFF,
     REG_PWR_MIN:    0xFFFFFFFF,
+    REG_SNR_CTRL:   0x0000000F,
+    REG_TED_CTRL:   0x001F1F01,
+    REG_PRBS_CTRL:  0x00000013,
 }
+
+# Read-only monitor registers, read from the image of the setup cycle
+MONITOR_REGS = (REG_SNR_X, REG_SNR_Y, REG_TED_WORD, REG_TED_INTEG, REG_PRBS_STATUS)
+PRBS_ERR_REGS = (REG_PRBS_ERR_X, REG_PRBS_ERR_Y)
+PRBS_REGS = (REG_PRBS_CTRL, REG_PRBS_STATUS) + PRBS_ERR_REGS
 
 SKEW_REGS = (REG_SKEW_XI, REG_SKEW_XQ, REG_SKEW_YI, REG_SKEW_YQ)
 
@@ -186,6 +215,9 @@ def shadow_reset_values(P, G):
         REG_NORM_MAX:   1048576,
         REG_NORM_MIN:   8192,
         REG_PWR_MIN:    4096,
+        REG_SNR_CTRL:   10,
+        REG_TED_CTRL:   (14 << 16) | (6 << 8),
+        REG_PRBS_CTRL:  3,
     }
 
 
@@ -348,7 +380,8 @@ class Config:
                  "rde_r1", "rde_r2", "rde_r3", "rde_th12", "rde_th23",
                  "grad_pos", "freq_shift", "qam_scale", "win_log2", "auto_en",
                  "lock_count", "acq_timeout", "lock_th", "unlock_th", "t_corr", "t_det",
-                 "t_walk", "norm_max", "norm_min", "pwr_min")
+                 "t_walk", "norm_max", "norm_min", "pwr_min", "snr_log2", "ted_en",
+                 "kp_shift", "ki_shift", "prbs_poly", "prbs_inv")
 
     def __init__(self, regs):
         ctrl = regs[REG_CTRL]
@@ -399,6 +432,14 @@ class Config:
         self.norm_min = regs[REG_NORM_MIN]
         self.pwr_min = regs[REG_PWR_MIN]
 
+        self.snr_log2 = max(mon.SNR_LOG2_MIN, regs[REG_SNR_CTRL] & 0xF)
+        ted_ctrl = regs[REG_TED_CTRL]
+        self.ted_en = ted_ctrl & 1
+        self.kp_shift = (ted_ctrl >> 8) & 0x1F
+        self.ki_shift = (ted_ctrl >> 16) & 0x1F
+        self.prbs_poly = regs[REG_PRBS_CTRL] & 3
+        self.prbs_inv = (regs[REG_PRBS_CTRL] >> 4) & 1
+
 # =============================================================================
 # Beat record
 # =============================================================================
@@ -409,7 +450,7 @@ class Beat:
                  "freq_source", "a_dc", "bsamp", "power", "c", "window", "taps", "d",
                  "y", "e", "errpow", "freq_term", "soft", "bits", "dphi", "theta", "psi",
                  "dc_shift", "agc_shift", "agc_target", "slip", "quad", "tap_cfg",
-                 "freq_shift")
+                 "freq_shift", "cr_cfg", "y1", "ted_u", "ted_cfg", "ted_word")
 
     def __init__(self, t, valid):
         self.t = t
@@ -503,6 +544,25 @@ class NnqModel:
         self._theta_prev = np.zeros(2, dtype=np.int64)
         self._psi_prev = np.zeros(2, dtype=np.int64)
         self._quad_last = np.zeros(2, dtype=np.int64)
+
+        # timing detector
+        self._ted_hist = np.zeros((NUM_LANES, 2), dtype=np.int64)
+        self._ted_integ = 0
+        self._ted_out = (0, False)
+        self._ted_next = (0, False)
+
+        # SNR estimate
+        self._snr_due = {}
+        self._snr_window = None
+        self._snr_updates = {}
+        self._snr_regs = [0, 0]
+
+        # PRBS checker
+        self._prbs_due = {}
+        self._prbs_hist = np.zeros((2, mon.PRBS_HISTORY), dtype=np.int64)
+        self._prbs_sync = [[mon.HUNT, 0, 0], [mon.HUNT, 0, 0]]
+        self._prbs_err = [0, 0]
+        self.snr_windows = []
 
         self._beats = {}
         self._taps_log = {}
@@ -609,6 +669,8 @@ class NnqModel:
                     REG_IRQ_ENABLE, REG_IRQ_RAW, REG_SNAP_PHASE, REG_LOAD_PHASE,
                     REG_SUP_ERR) or addr in COUNTER_REGS:
             return addr
+        if addr in MONITOR_REGS or addr in PRBS_ERR_REGS:
+            return addr
         if addr in SHADOW_MASKS:
             return addr
         for base in (REG_SNAP_TAP, REG_LOAD_TAP):
@@ -647,6 +709,10 @@ class NnqModel:
             return image["counters"][COUNTER_REGS.index(reg)], False
         if reg == REG_SUP_ERR:
             return image["sup_err"], False
+        if reg in PRBS_REGS and not self.en_prbs:
+            return 0, False
+        if reg in MONITOR_REGS or reg in PRBS_ERR_REGS:
+            return image[reg], False
         if reg in SHADOW_MASKS:
             return self._shadow[reg], False
         if reg == REG_SNAP_TAP:
@@ -668,6 +734,9 @@ class NnqModel:
             return True
         mask = strobe_mask(strb)
 
+        if reg in PRBS_REGS and not self.en_prbs:
+            return False
+
         # shadowed configuration
         if reg in SHADOW_MASKS:
             value = ((self._shadow[reg] & ~mask) | (data & mask)) & SHADOW_MASKS[reg]
@@ -686,6 +755,10 @@ class NnqModel:
         if reg in COUNTER_REGS:
             index = COUNTER_REGS.index(reg)
             self._counters[index] &= ~mask & 0xFFFF
+            return False
+        if reg in PRBS_ERR_REGS:
+            index = PRBS_ERR_REGS.index(reg)
+            self._prbs_err[index] &= ~mask & 0xFFFFFFFF
             return False
 
         if reg == REG_IRQ_STATUS:
@@ -771,14 +844,37 @@ class NnqModel:
                     self._slip_pending = None
                 self._butterfly(bf_beat, taps, self._d)
 
-        # error, carrier recovery and decision
+        # error and the carrier stages, each in the cycle of its own state
         beat = beats.get(t - OFS_ERROR)
         if beat is not None and beat.valid:
             self._error(beat, cfg, state)
-            self._carrier(beat, cfg)
+            self._carrier_setup(beat, cfg)
+        beat = beats.get(t - OFS_Y_LAST)
+        if beat is not None and beat.valid:
+            self._carrier_freq_term(beat)
+        beat = beats.get(t - OFS_NCO)
+        if beat is not None and beat.valid:
+            self._carrier_nco(beat)
+        beat = beats.get(t - OFS_UNWRAP)
+        if beat is not None and beat.valid:
+            self._carrier_unwrap(beat)
+
+        # decision and SNR beat sums
         beat = beats.get(t - OFS_SLICER)
         if beat is not None and beat.valid:
             self._inner_bits(beat, cfg)
+        beat = beats.get(t - OFS_SNR_SUMS)
+        if beat is not None and beat.valid:
+            sums = mon.snr_beat_sums(beat.soft, cfg.qam_scale)
+            self._snr_due[beat.t + OFS_SNR_WINDOW] = (beat.t, beat.fmt, sums)
+
+        # timing loop filter
+        beat = beats.get(t - OFS_TED_CFG)
+        if beat is not None and beat.valid:
+            beat.ted_cfg = (cfg.ted_en, cfg.kp_shift, cfg.ki_shift)
+        beat = beats.get(t - OFS_TED_INTEG)
+        if beat is not None and beat.valid:
+            beat.ted_word, self._ted_integ = mon.ted_loop(beat.ted_u, self._ted_integ, *beat.ted_cfg)
 
         # loop shifts and AGC target, read ahead of the loop writes
         beat = beats.get(t - OFS_DC_SHIFT)
@@ -803,6 +899,8 @@ class NnqModel:
         self._update_freq(tap_beat, cfg)
         if action is not None and action[0] == "restart":
             self._clear_carrier()
+        self._snr_window_step(t, cfg)
+        prbs_event = self._prbs_update(t)
 
         # events of this cycle, after any clear written in it
         self._count_events(self._events_now)
@@ -816,6 +914,8 @@ class NnqModel:
             if bits & CMD_RESTART:
                 self._sw_request = ("restart", sup.EVT_RESTART_SW)
         self._resolve(decision)
+        if prbs_event:
+            self._events_now |= 1 << sup.EVT_PRBS_ERR
 
         # arrival
         activate = self._arrive(t, valid, xi, xq, yi, yq)
@@ -828,32 +928,48 @@ class NnqModel:
         if activate is not None:
             self._cfg = Config(activate)
 
+        # output of this cycle, PRBS check of the beat that leaves
+        out = beats.pop(t - LATENCY, None)
+        if out is not None and out.valid and self.en_prbs:
+            self._prbs_check(out, cfg)
+        ted_word, ted_valid = self._ted_out
+        beat = beats.get(t + 1 - OFS_TED_OUT)
+        if beat is not None and beat.valid:
+            self._ted_out = (beat.ted_word, True)
+        else:
+            self._ted_out = (ted_word, False)
+
         # registers as they stand for the next cycle
+        self._snr_regs = self._snr_updates.pop(t, self._snr_regs)
         self._image_now = self._capture()
         self._irq_out = bool(self._irq_raw & self._irq_enable)
 
-        # output
-        out = beats.pop(t - LATENCY, None)
         # keep W(t) long enough for a snapshot read back over APB
         if not self.log_enabled and t % RING == 0:
             for old in [key for key in self._taps_log if key < t - TAPS_HISTORY]:
                 del self._taps_log[old]
         self.cycle += 1
         if out is None or not out.valid:
-            return self._idle_output(irq)
-        return {"valid": True, "soft": out.soft, "bits": out.bits, "ted": 0,
-                "ted_valid": False, "irq": irq}
+            return self._idle_output(irq, ted_word, ted_valid)
+        return {"valid": True, "soft": out.soft, "bits": out.bits, "ted": ted_word,
+                "ted_valid": ted_valid, "irq": irq}
 
     def _capture(self):
         status = int(self._pending) | (self._lock << 1) | (self._state << 4)
+        sync = self._prbs_sync
         return {"status": status, "irq_raw": self._irq_raw,
-                "counters": tuple(self._counters), "sup_err": self._sup_err}
+                "counters": tuple(self._counters), "sup_err": self._sup_err,
+                REG_SNR_X: self._snr_regs[0], REG_SNR_Y: self._snr_regs[1],
+                REG_TED_WORD: self._ted_out[0] & 0xFFFF,
+                REG_TED_INTEG: self._ted_integ & 0xFFFFFFFF,
+                REG_PRBS_STATUS: sync[0][0] | (sync[1][0] << 1),
+                REG_PRBS_ERR_X: self._prbs_err[0], REG_PRBS_ERR_Y: self._prbs_err[1]}
 
-    def _idle_output(self, irq):
+    def _idle_output(self, irq, ted=0, ted_valid=False):
         return {"valid": False,
                 "soft": np.zeros((2, self.P, 2), dtype=np.int64),
                 "bits": np.zeros((2, self.P), dtype=np.int64),
-                "ted": 0, "ted_valid": False, "irq": irq}
+                "ted": ted, "ted_valid": ted_valid, "irq": irq}
 
     # -------------------------------------------------------------------------
     # Supervisor windows
@@ -1008,7 +1124,6 @@ class NnqModel:
     def _make_action(self, action, t):
         kind = action[0]
         entry = {"cycle": t, "kind": kind}
-        self._slip_pending = None
         if kind == "restart":
             self._acc = sup.center_spike(ACC_CENTER)
             self._d = 0
@@ -1097,6 +1212,7 @@ class NnqModel:
         self._c_hist = window[:, -HIST_BF:]
         beat.c = c
         beat.window = window
+        beat.ted_u, self._ted_hist = mon.ted_detector(c, self._ted_hist, self.P)
 
     def _update_dc(self, beat, cfg):
         if not cfg.dc_en:
@@ -1188,13 +1304,29 @@ class NnqModel:
     # Carrier recovery and decision
     # -------------------------------------------------------------------------
 
-    def _carrier(self, beat, cfg):
-        P, B = self.P, self.B
+    def _carrier_setup(self, beat, cfg):
+        beat.cr_cfg = cfg
+        if cfg.freq_en:
+            beat.dphi = _angle_scalar(int(beat.freq_source[0]), int(beat.freq_source[1])) >> 2
+        else:
+            beat.dphi = 0
+
+        # narrow copies keep long runs small; later stages fill in their fields
+        if self.log_enabled:
+            self.log[beat.t] = {
+                "y": beat.y.astype(np.int16), "e": beat.e.astype(np.int16),
+                "c": beat.c.astype(np.int16), "bsamp": beat.bsamp.astype(np.int16),
+                "taps": beat.taps.astype(np.int16), "d": beat.d, "pos": beat.pos,
+                "fmt": beat.fmt, "errpow": beat.errpow, "dphi": beat.dphi, "slip": beat.slip,
+                "ted_u": beat.ted_u,
+            }
+
+    def _carrier_freq_term(self, beat):
         y = beat.y
         yr = y[:, :, 0]
         yi = y[:, :, 1]
 
-        # fourth-power frequency term
+        # fourth-power frequency term against y[-1]
         pr = np.concatenate((self._y_last[:, 0:1], yr[:, :-1]), axis=1)
         pi = np.concatenate((self._y_last[:, 1:2], yi[:, :-1]), axis=1)
         self._y_last = y[:, -1, :].copy()
@@ -1205,24 +1337,38 @@ class NnqModel:
         z2i = sat(rnd(s_i, 7), 10)
         z4r, z4i = cmul(z2r, z2i, z2r, z2i)
         beat.freq_term = np.array([z4r.sum(), z4i.sum()], dtype=np.int64)
+        entry = self.log.get(beat.t) if self.log_enabled else None
+        if entry is not None:
+            entry["freq_term"] = beat.freq_term
 
-        # NCO
-        if cfg.freq_en:
-            dphi = _angle_scalar(int(beat.freq_source[0]), int(beat.freq_source[1])) >> 2
-        else:
-            dphi = 0
-        beat.dphi = dphi
+    def _carrier_nco(self, beat):
+        P, B = self.P, self.B
+        cfg = beat.cr_cfg
+        dphi = beat.dphi
+
+        # NCO from phi0
         m = SLIP_STEP[beat.slip]
         phi0 = self._phi0
-        phi = wrap(self._phi0 + np.arange(m, P + m, dtype=np.int64) * dphi, 16)
-        self._phi0 = int(wrap(self._phi0 + (P + m) * dphi, 16))
-        y1r, y1i = rotate(yr, yi, phi[None, :])
+        phi = wrap(phi0 + np.arange(m, P + m, dtype=np.int64) * dphi, 16)
+        self._phi0 = int(wrap(phi0 + (P + m) * dphi, 16))
+        y1r, y1i = rotate(beat.y[:, :, 0], beat.y[:, :, 1], phi[None, :])
+        beat.y1 = (y1r, y1i, phi0)
 
         # phase per sub-block
         if beat.fmt == 0:
-            theta = viterbi_phase(y1r, y1i, B)
+            beat.theta = viterbi_phase(y1r, y1i, B)
         else:
-            theta = search_phase(y1r, y1i, B, cfg.qam_scale)
+            beat.theta = search_phase(y1r, y1i, B, cfg.qam_scale)
+        entry = self.log.get(beat.t) if self.log_enabled else None
+        if entry is not None:
+            entry["phi0"] = phi0
+            entry["theta"] = beat.theta
+
+    def _carrier_unwrap(self, beat):
+        P, B = self.P, self.B
+        cfg = beat.cr_cfg
+        theta = beat.theta
+        y1r, y1i, _ = beat.y1
 
         # unwrap against the last sub-block of the previous valid beat
         prev = np.concatenate((self._theta_prev[:, None], theta[:, :-1]), axis=1)
@@ -1230,12 +1376,11 @@ class NnqModel:
         psi = wrap(self._psi_prev[:, None] + np.cumsum(steps, axis=1), 16)
         self._theta_prev = theta[:, -1].copy()
         self._psi_prev = psi[:, -1].copy()
-        beat.theta = theta
         beat.psi = psi
 
         # second rotation
         if cfg.cr_bypass:
-            y2r, y2i = yr, yi
+            y2r, y2i = beat.y[:, :, 0], beat.y[:, :, 1]
         else:
             y2r, y2i = rotate(y1r, y1i, np.repeat(psi, B, axis=1))
         soft = np.empty((2, P, 2), dtype=np.int64)
@@ -1252,16 +1397,10 @@ class NnqModel:
         beat.quad = quad
         beat.bits = BITS_OF_QUADRANT[(quad - prev_quad) & 3]
 
-        # narrow copies keep long runs small
-        if self.log_enabled:
-            self.log[beat.t] = {
-                "y": beat.y.astype(np.int16), "e": beat.e.astype(np.int16),
-                "c": beat.c.astype(np.int16), "bsamp": beat.bsamp.astype(np.int16),
-                "taps": beat.taps.astype(np.int16), "d": beat.d, "pos": beat.pos,
-                "fmt": beat.fmt, "errpow": beat.errpow, "freq_term": beat.freq_term,
-                "dphi": dphi, "theta": theta, "psi": psi, "slip": beat.slip, "phi0": phi0,
-                "soft": soft.astype(np.int16), "bits": beat.bits.astype(np.int8),
-            }
+        entry = self.log.get(beat.t) if self.log_enabled else None
+        if entry is not None:
+            entry.update(psi=psi, soft=soft.astype(np.int16), bits=beat.bits.astype(np.int8),
+                         ted_word=beat.ted_word)
 
     def _inner_bits(self, beat, cfg):
         if beat.fmt == 0:
@@ -1285,3 +1424,75 @@ class NnqModel:
             self._freq = np.zeros(2, dtype=np.int64)
         elif beat is not None and beat.valid:
             self._freq = wrap(self._freq + ((16 * beat.freq_term - self._freq) >> beat.freq_shift), 32)
+
+    # -------------------------------------------------------------------------
+    # SNR estimate and PRBS checker
+    # -------------------------------------------------------------------------
+
+    def _snr_window_step(self, t, cfg):
+        due = self._snr_due.pop(t, None)
+        if due is None:
+            return
+        first, fmt, sums = due
+        window = self._snr_window
+        if window is None:
+            window = {"first": first, "win_log2": cfg.snr_log2, "count": 0,
+                      "sums": np.zeros((2, 4), dtype=np.int64)}
+            self._snr_window = window
+        window["sums"] += sums
+        window["count"] += 1
+        if window["count"] < (1 << window["win_log2"]):
+            return
+
+        # window closes with beat bN, in its format
+        qam = bool(fmt) and self.en_16qam
+        components = 2 * window["count"] * self.P
+        record = {"first_beat": window["first"], "last_beat": first,
+                  "win_log2": window["win_log2"], "qam": qam, "sums": window["sums"].copy(),
+                  "update": first + OFS_SNR_UPDATE, "D": [], "E": [], "snr": []}
+        words = []
+        for pol in range(2):
+            d, e = mon.snr_window_power(window["sums"][pol], components, qam)
+            code = mon.snr_code(d, e)
+            record["D"].append(d)
+            record["E"].append(e)
+            record["snr"].append(code)
+            words.append(mon.snr_register(code, True))
+        self._snr_updates[first + OFS_SNR_UPDATE - 1] = words
+        self.snr_windows.append(record)
+        self._snr_window = None
+
+    def _prbs_check(self, beat, cfg):
+        qam = bool(beat.fmt)
+        stream = mon.prbs_stream(beat.bits, qam)
+        flags, self._prbs_hist = mon.prbs_flags(stream, self._prbs_hist, cfg.prbs_poly,
+                                                cfg.prbs_inv)
+        self._prbs_due[beat.t + OFS_PRBS_UPDATE] = (flags.sum(axis=1).tolist(), stream.shape[1])
+
+    def _prbs_update(self, t):
+        due = self._prbs_due.pop(t, None)
+        if due is None:
+            return False
+        counts, bits = due
+        added = False
+        for pol in range(2):
+            sync = self._prbs_sync[pol]
+            if sync[0] == mon.SYNC and counts[pol]:
+                self._prbs_err[pol] = min(self._prbs_err[pol] + counts[pol], mon.PRBS_ERR_MAX)
+                added = True
+            self._prbs_sync[pol] = list(mon.prbs_sync_step(sync[0], sync[1], sync[2],
+                                                           counts[pol], bits))
+        return added
+
+    # -------------------------------------------------------------------------
+    # Monitor state for tests
+    # -------------------------------------------------------------------------
+
+    @property
+    def ted_integrator(self):
+        """TED integrator I after the writes of earlier cycles."""
+        return self._ted_integ
+
+    def prbs_state(self):
+        """Per polarization (sync, run count, loss count) and the error counters."""
+        return [tuple(s) for s in self._prbs_sync], list(self._prbs_err)

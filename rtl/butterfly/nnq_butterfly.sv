@@ -10,15 +10,15 @@ module nnq_butterfly
     localparam int unsigned S   = 2 * P,
     localparam int unsigned WIN = S + NNQ_HIST_BF
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic         [NNQ_LANES-1:0][  S-1:0][NNQ_BFI_W-1:0] samples_i,
-    input  nnq_tag_t                                             tag_i,
-    input  nnq_tap_set_t                                         taps_i,
-    output nnq_y_t       [ NNQ_POLS-1:0][  P-1:0]                y_o,
-    output nnq_tag_t                                             tag_o,
-    output logic         [NNQ_LANES-1:0][WIN-1:0][NNQ_BFI_W-1:0] window_o,
-    output nnq_tag_t                                             window_tag_o
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic          [NNQ_LANES-1:0][  S-1:0][NNQ_BFI_W-1:0] samples_i,
+    input  nnq_tag_t                                              tag_i,
+    input  nnq_tap_dist_t                                         taps_i,
+    output nnq_y_t        [ NNQ_POLS-1:0][  P-1:0]                y_o,
+    output nnq_tag_t                                              tag_o,
+    output logic          [NNQ_LANES-1:0][WIN-1:0][NNQ_BFI_W-1:0] window_o,
+    output nnq_tag_t                                              window_tag_o
 );
 
   // ---------------------------------------------------------------------------
@@ -80,12 +80,28 @@ module nnq_butterfly
   // ---------------------------------------------------------------------------
 
   // taps_i in this cycle belongs to the beat in window_q, so the sample phase
-  // enters the tag here. Re-centering will mark the slip at the same point.
-  nnq_tag_t stamped_tag;
+  // and the slip enter the tag here. A slip that arrives with an invalid beat
+  // waits for the next valid one, and a later slip replaces it.
+  nnq_slip_e slip_pending_q;
+  nnq_slip_e slip_now;
+  nnq_tag_t  stamped_tag;
+
+  assign slip_now = (taps_i.slip != NNQ_SLIP_NONE) ? taps_i.slip : slip_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_pending_q <= NNQ_SLIP_NONE;
+    end else if (window_tag_q.valid) begin
+      slip_pending_q <= NNQ_SLIP_NONE;
+    end else begin
+      slip_pending_q <= slip_now;
+    end
+  end
 
   always_comb begin
     stamped_tag       = window_tag_q;
-    stamped_tag.phase = taps_i.phase;
+    stamped_tag.phase = taps_i.set.phase;
+    stamped_tag.slip  = window_tag_q.valid ? slip_now : NNQ_SLIP_NONE;
   end
 
   assign window_o     = window_q;
@@ -105,10 +121,10 @@ module nnq_butterfly
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NNQ_LANES; lane++) begin
       for (int w = 0; w < WIN - 1; w++) begin
-        aligned_q[lane][w] <= taps_i.phase ? window_q[lane][w+1] : window_q[lane][w];
+        aligned_q[lane][w] <= taps_i.set.phase ? window_q[lane][w+1] : window_q[lane][w];
       end
     end
-    taps_q <= taps_i.taps;
+    taps_q <= taps_i.set.taps;
   end
 
   // ---------------------------------------------------------------------------
@@ -187,15 +203,17 @@ module nnq_butterfly
   assign checks_off = settled_q == '0;
   assign settled    = settled_q == 4'(NNQ_LAT_BF);
 
-  // Tags compared without the phase, which the butterfly writes
+  // Tags compared without the phase and the slip, which the butterfly writes
   nnq_tag_t tag_in_plain;
   nnq_tag_t tag_out_plain;
 
   always_comb begin
     tag_in_plain        = tag_i;
     tag_in_plain.phase  = 1'b0;
+    tag_in_plain.slip   = NNQ_SLIP_NONE;
     tag_out_plain       = tag_o;
     tag_out_plain.phase = 1'b0;
+    tag_out_plain.slip  = NNQ_SLIP_NONE;
   end
 
   a_hist_held_in_gap :
@@ -207,7 +225,17 @@ module nnq_butterfly
   // A beat takes its phase and its taps from taps_i in the same clock, and the
   // phase then travels with the beat, so neither can change inside a beat.
   a_phase_stamp :
-  assert property (@(posedge clk) disable iff (checks_off) window_tag_o.phase == taps_i.phase);
+  assert property (@(posedge clk) disable iff (checks_off) window_tag_o.phase == taps_i.set.phase);
+
+  a_slip_on_valid :
+  assert property (@(posedge clk) disable iff (checks_off)
+      window_tag_o.slip != NNQ_SLIP_NONE |-> window_tag_o.valid);
+
+  a_slip_kept :
+  assert property (@(posedge clk) disable iff (checks_off)
+      taps_i.slip != NNQ_SLIP_NONE && !window_tag_q.valid |=> slip_pending_q == $past(
+      taps_i.slip
+  ));
 
   // The samples at the multipliers were aligned by the phase in their tag
   logic [          1:0][NNQ_BFI_W-1:0] first_pair_q;
@@ -226,7 +254,7 @@ module nnq_butterfly
       first_known |-> aligned_q[NNQ_LANE_XI][0] == first_aligned);
 
   a_phase_carried :
-  assert property (@(posedge clk) settled |-> tag_o.phase == $past(taps_i.phase, TAG_STAGES));
+  assert property (@(posedge clk) settled |-> tag_o.phase == $past(taps_i.set.phase, TAG_STAGES));
 `endif
 
 endmodule

@@ -33,53 +33,79 @@ module nnq_error
   // ---------------------------------------------------------------------------
 
   localparam int unsigned PosIdxW = (P > 1) ? $clog2(P) : 1;
-  localparam int unsigned MagW = 2 * NNQ_Y_W;
-  localparam int unsigned MagExtW = MagW + 1;
   localparam int unsigned DiffW = NNQ_R2_W + 1;
+  localparam int unsigned WideW = DiffW + 1;
   localparam int unsigned ProdW = NNQ_Y_W + DiffW;
+  localparam int unsigned ScaledW = ProdW - NNQ_E_SHIFT;
+  localparam int unsigned HighW = DiffW - NNQ_E_SHIFT;
+  localparam int unsigned PartW = NNQ_Y_W + HighW;
   localparam int unsigned SqW = 2 * NNQ_E_W;
   localparam int unsigned SqExtW = SqW + 1;
   localparam int unsigned NumErr = NNQ_POLS * G;
 
   localparam logic [NNQ_POS_W-1:0] PosLast = NNQ_POS_W'(P - 1);
   localparam logic signed [ProdW-1:0] ErrHalf = ProdW'(2 ** (NNQ_E_SHIFT - 1));
-  localparam logic signed [ProdW-1:0] ErrMax = ProdW'(2 ** (NNQ_E_W - 1) - 1);
-  localparam logic signed [ProdW-1:0] ErrMin = ProdW'(-(2 ** (NNQ_E_W - 1)));
 
-  typedef logic [MagW-1:0] mag_t;
   typedef logic signed [DiffW-1:0] diff_t;
+  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [ScaledW-1:0] scaled_t;
   typedef logic [NNQ_R2_W-1:0] radius_t;
+
+  typedef logic signed [PartW-1:0] part_t;
+
+  // y d split at the rounding point, y d = hi 2^10 + lo, with lo taking the
+  // low ten bits of d as unsigned
+  typedef struct packed {
+    part_t re_hi;
+    part_t re_lo;
+    part_t im_hi;
+    part_t im_lo;
+  } part_set_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers
   // ---------------------------------------------------------------------------
 
-  function automatic mag_t magnitude(input nnq_y_t y);
-    return MagW'(MagExtW'(y.re) * MagExtW'(y.re) + MagExtW'(y.im) * MagExtW'(y.im));
+  // The squares and the radius form one sum, so the stage holds one carry
+  // chain. The result fits DiffW bits because both |y|^2 and R are below 2^20.
+  function automatic logic signed [WideW-1:0] radius_diff(input radius_t radius, input nnq_y_t y);
+    return $signed({2'b00, radius}) - WideW'(y.re) * WideW'(y.re) - WideW'(y.im) * WideW'(y.im);
   endfunction
 
-  function automatic diff_t radius_diff(input radius_t radius, input mag_t mag);
-    return $signed({1'b0, radius}) - $signed({1'b0, mag});
+  function automatic logic signed [WideW-1:0] radius_excess(input radius_t radius, input nnq_y_t y);
+    return WideW'(y.re) * WideW'(y.re) + WideW'(y.im) * WideW'(y.im) - $signed({2'b00, radius});
   endfunction
 
-  function automatic logic signed [NNQ_E_W-1:0] scale_part(input logic signed [NNQ_Y_W-1:0] y,
-                                                           input diff_t diff);
-    logic signed [ProdW-1:0] prod;
-    logic signed [ProdW-1:0] scaled;
-    prod   = ProdW'(y) * ProdW'(diff);
-    scaled = (prod + ErrHalf) >>> NNQ_E_SHIFT;
-    if (scaled > ErrMax) begin
-      scaled = ErrMax;
-    end else if (scaled < ErrMin) begin
-      scaled = ErrMin;
+  // The product is formed in two halves, one multiplier each, and the halves
+  // are added in the next stage with the rounding constant.
+  function automatic part_set_t split_product(input nnq_y_t y, input diff_t diff);
+    logic signed [HighW-1:0] diff_hi;
+    logic signed [NNQ_E_SHIFT:0] diff_lo;
+    part_set_t part;
+    diff_hi    = diff[DiffW-1:NNQ_E_SHIFT];
+    diff_lo    = {1'b0, diff[NNQ_E_SHIFT-1:0]};
+    part.re_hi = y.re * diff_hi;
+    part.re_lo = y.re * diff_lo;
+    part.im_hi = y.im * diff_hi;
+    part.im_lo = y.im * diff_lo;
+    return part;
+  endfunction
+
+  function automatic scaled_t join_product(input part_t hi, input part_t lo);
+    return ScaledW'(((ProdW'(hi) <<< NNQ_E_SHIFT) + ProdW'(lo) + ErrHalf) >>> NNQ_E_SHIFT);
+  endfunction
+
+  function automatic logic signed [NNQ_E_W-1:0] saturate(input scaled_t scaled);
+    if (scaled[ScaledW-1:NNQ_E_W-1] == '0 || scaled[ScaledW-1:NNQ_E_W-1] == '1) begin
+      return scaled[NNQ_E_W-1:0];
     end
-    return scaled[NNQ_E_W-1:0];
+    return scaled[ScaledW-1] ? {1'b1, {(NNQ_E_W - 1) {1'b0}}} : {1'b0, {(NNQ_E_W - 1) {1'b1}}};
   endfunction
 
-  function automatic nnq_e_t scale_error(input nnq_y_t y, input diff_t diff);
+  function automatic nnq_e_t scaled_error(input part_set_t part);
     nnq_e_t e;
-    e.re = scale_part(y.re, diff);
-    e.im = scale_part(y.im, diff);
+    e.re = saturate(join_product(part.re_hi, part.re_lo));
+    e.im = saturate(join_product(part.im_hi, part.im_lo));
     return e;
   endfunction
 
@@ -145,45 +171,107 @@ module nnq_error
   end
 
   // ---------------------------------------------------------------------------
-  // Squared magnitude
+  // Radius difference
   // ---------------------------------------------------------------------------
 
-  nnq_y_t  [NNQ_POLS-1:0][G-1:0] y_s2;
-  mag_t    [NNQ_POLS-1:0][G-1:0] mag_s2;
-  radius_t                       r_cma_s2;
-  logic                          rde_out_s2;
-  logic                          rde_pow_s2;
+  nnq_y_t [NNQ_POLS-1:0][G-1:0] y_s2;
+  diff_t  [NNQ_POLS-1:0][G-1:0] d_cma_s2;
+  logic                         rde_out_s2;
+  logic                         rde_pow_s2;
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
       for (int j = 0; j < G; j++) begin
-        mag_s2[pol][j] <= magnitude(y_s1[pol][j]);
+        d_cma_s2[pol][j] <= DiffW'(radius_diff(r_cma_s1, y_s1[pol][j]));
       end
     end
     y_s2       <= y_s1;
-    r_cma_s2   <= r_cma_s1;
     rde_out_s2 <= rde_out_s1;
     rde_pow_s2 <= rde_pow_s1;
   end
 
   // ---------------------------------------------------------------------------
-  // Radius difference
+  // Error product
   // ---------------------------------------------------------------------------
 
-  nnq_y_t [NNQ_POLS-1:0][G-1:0] y_s3;
-  diff_t  [NNQ_POLS-1:0][G-1:0] d_cma_s3;
-  logic                         rde_out_s3;
-  logic                         rde_pow_s3;
+  part_set_t [NNQ_POLS-1:0][G-1:0] p_cma_s3;
+  part_set_t [NNQ_POLS-1:0][G-1:0] p_rde_s3;
+  logic                            rde_out_s3;
+  logic                            rde_pow_s3;
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
       for (int j = 0; j < G; j++) begin
-        d_cma_s3[pol][j] <= radius_diff(r_cma_s2, mag_s2[pol][j]);
+        p_cma_s3[pol][j] <= split_product(y_s2[pol][j], d_cma_s2[pol][j]);
       end
     end
-    y_s3       <= y_s2;
     rde_out_s3 <= rde_out_s2;
     rde_pow_s3 <= rde_pow_s2;
+  end
+
+  if (CFG.EN_16QAM) begin : g_rde
+    radius_t                       r1_s1;
+    radius_t                       r2_s1;
+    radius_t                       r3_s1;
+    radius_t                       th12_s1;
+    radius_t                       th23_s1;
+    diff_t   [NNQ_POLS-1:0][G-1:0] d_inner_s2;
+    diff_t   [NNQ_POLS-1:0][G-1:0] d_middle_s2;
+    diff_t   [NNQ_POLS-1:0][G-1:0] d_outer_s2;
+    logic    [NNQ_POLS-1:0][G-1:0] below12_s2;
+    logic    [NNQ_POLS-1:0][G-1:0] below23_s2;
+    diff_t   [NNQ_POLS-1:0][G-1:0] d_rde;
+
+    always_ff @(posedge clk) begin
+      r1_s1   <= rcfg_i.rde_r1;
+      r2_s1   <= rcfg_i.rde_r2;
+      r3_s1   <= rcfg_i.rde_r3;
+      th12_s1 <= rcfg_i.rde_th12;
+      th23_s1 <= rcfg_i.rde_th23;
+    end
+
+    // The three differences and both threshold tests are formed side by side
+    // and picked in the next stage, ahead of the multiplier. |y|^2 < TH is
+    // the sign of |y|^2 - TH.
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int j = 0; j < G; j++) begin
+          logic signed [WideW-1:0] over12;
+          logic signed [WideW-1:0] over23;
+          over12 = radius_excess(th12_s1, y_s1[pol][j]);
+          over23 = radius_excess(th23_s1, y_s1[pol][j]);
+          d_inner_s2[pol][j]  <= DiffW'(radius_diff(r1_s1, y_s1[pol][j]));
+          d_middle_s2[pol][j] <= DiffW'(radius_diff(r2_s1, y_s1[pol][j]));
+          d_outer_s2[pol][j]  <= DiffW'(radius_diff(r3_s1, y_s1[pol][j]));
+          below12_s2[pol][j]  <= over12[WideW-1];
+          below23_s2[pol][j]  <= over23[WideW-1];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int j = 0; j < G; j++) begin
+          if (below12_s2[pol][j]) begin
+            d_rde[pol][j] = d_inner_s2[pol][j];
+          end else if (below23_s2[pol][j]) begin
+            d_rde[pol][j] = d_middle_s2[pol][j];
+          end else begin
+            d_rde[pol][j] = d_outer_s2[pol][j];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int j = 0; j < G; j++) begin
+          p_rde_s3[pol][j] <= split_product(y_s2[pol][j], d_rde[pol][j]);
+        end
+      end
+    end
+  end else begin : g_no_rde
+    assign p_rde_s3 = p_cma_s3;
   end
 
   // ---------------------------------------------------------------------------
@@ -197,78 +285,10 @@ module nnq_error
   always_comb begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
       for (int j = 0; j < G; j++) begin
-        e_cma[pol][j] = scale_error(y_s3[pol][j], d_cma_s3[pol][j]);
+        e_cma[pol][j] = scaled_error(p_cma_s3[pol][j]);
+        e_rde[pol][j] = scaled_error(p_rde_s3[pol][j]);
       end
     end
-  end
-
-  if (CFG.EN_16QAM) begin : g_rde
-    radius_t                       r1_s1;
-    radius_t                       r2_s1;
-    radius_t                       r3_s1;
-    radius_t                       th12_s1;
-    radius_t                       th23_s1;
-    radius_t                       r1_s2;
-    radius_t                       r2_s2;
-    radius_t                       r3_s2;
-    radius_t                       th12_s2;
-    radius_t                       th23_s2;
-    diff_t   [NNQ_POLS-1:0][G-1:0] d_rde;
-    diff_t   [NNQ_POLS-1:0][G-1:0] d_rde_s3;
-
-    always_ff @(posedge clk) begin
-      r1_s1   <= rcfg_i.rde_r1;
-      r2_s1   <= rcfg_i.rde_r2;
-      r3_s1   <= rcfg_i.rde_r3;
-      th12_s1 <= rcfg_i.rde_th12;
-      th23_s1 <= rcfg_i.rde_th23;
-      r1_s2   <= r1_s1;
-      r2_s2   <= r2_s1;
-      r3_s2   <= r3_s1;
-      th12_s2 <= th12_s1;
-      th23_s2 <= th23_s1;
-    end
-
-    // The three differences and both comparisons are formed side by side and
-    // the result is picked after them, so the stage holds one carry chain.
-    diff_t [NNQ_POLS-1:0][G-1:0] d_inner;
-    diff_t [NNQ_POLS-1:0][G-1:0] d_middle;
-    diff_t [NNQ_POLS-1:0][G-1:0] d_outer;
-    logic  [NNQ_POLS-1:0][G-1:0] below12;
-    logic  [NNQ_POLS-1:0][G-1:0] below23;
-
-    always_comb begin
-      for (int pol = 0; pol < NNQ_POLS; pol++) begin
-        for (int j = 0; j < G; j++) begin
-          d_inner[pol][j]  = radius_diff(r1_s2, mag_s2[pol][j]);
-          d_middle[pol][j] = radius_diff(r2_s2, mag_s2[pol][j]);
-          d_outer[pol][j]  = radius_diff(r3_s2, mag_s2[pol][j]);
-          below12[pol][j]  = mag_s2[pol][j] < th12_s2;
-          below23[pol][j]  = mag_s2[pol][j] < th23_s2;
-          if (below12[pol][j]) begin
-            d_rde[pol][j] = d_inner[pol][j];
-          end else if (below23[pol][j]) begin
-            d_rde[pol][j] = d_middle[pol][j];
-          end else begin
-            d_rde[pol][j] = d_outer[pol][j];
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      d_rde_s3 <= d_rde;
-    end
-
-    always_comb begin
-      for (int pol = 0; pol < NNQ_POLS; pol++) begin
-        for (int j = 0; j < G; j++) begin
-          e_rde[pol][j] = scale_error(y_s3[pol][j], d_rde_s3[pol][j]);
-        end
-      end
-    end
-  end else begin : g_no_rde
-    assign e_rde = e_cma;
   end
 
   // The power takes the RDE error for 16QAM in every supervisor state, so the

@@ -42,25 +42,27 @@ module nnq_grad_slice
   end
 
   // ---------------------------------------------------------------------------
-  // Products e conj(c)
+  // Real products
   // ---------------------------------------------------------------------------
 
-  prod_t [TAPS-1:0][G-1:0] prod_re;
-  prod_t [TAPS-1:0][G-1:0] prod_im;
+  // The four real products of e conj(c) are registered apart, and their
+  // signs are applied in the sum, so this stage holds one multiplier.
+  typedef struct packed {
+    prod_t rr;
+    prod_t ii;
+    prod_t ir;
+    prod_t ri;
+  } part_t;
+
+  part_t [TAPS-1:0][G-1:0] part_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < TAPS; k++) begin
       for (int j = 0; j < G; j++) begin
-        prod_re[k][j] <= ProdW'(e_q[j].re) * ProdW'($signed(
-            sample_re_q[j][k]
-        )) + ProdW'(e_q[j].im) * ProdW'($signed(
-            sample_im_q[j][k]
-        ));
-        prod_im[k][j] <= ProdW'(e_q[j].im) * ProdW'($signed(
-            sample_re_q[j][k]
-        )) - ProdW'(e_q[j].re) * ProdW'($signed(
-            sample_im_q[j][k]
-        ));
+        part_q[k][j].rr <= ProdW'(e_q[j].re) * ProdW'($signed(sample_re_q[j][k]));
+        part_q[k][j].ii <= ProdW'(e_q[j].im) * ProdW'($signed(sample_im_q[j][k]));
+        part_q[k][j].ir <= ProdW'(e_q[j].im) * ProdW'($signed(sample_re_q[j][k]));
+        part_q[k][j].ri <= ProdW'(e_q[j].re) * ProdW'($signed(sample_im_q[j][k]));
       end
     end
   end
@@ -69,6 +71,7 @@ module nnq_grad_slice
   // Sum over the gradient symbols
   // ---------------------------------------------------------------------------
 
+  // re = sum rr + ii and im = sum ir - ri, each one sum of 2G terms
   grad_t [TAPS-1:0] sum_re;
   grad_t [TAPS-1:0] sum_im;
 
@@ -77,8 +80,8 @@ module nnq_grad_slice
       sum_re[k] = '0;
       sum_im[k] = '0;
       for (int j = 0; j < G; j++) begin
-        sum_re[k] = sum_re[k] + GradW'(prod_re[k][j]);
-        sum_im[k] = sum_im[k] + GradW'(prod_im[k][j]);
+        sum_re[k] = sum_re[k] + GradW'(part_q[k][j].rr) + GradW'(part_q[k][j].ii);
+        sum_im[k] = sum_im[k] + GradW'(part_q[k][j].ir) - GradW'(part_q[k][j].ri);
       end
     end
   end
@@ -108,10 +111,10 @@ module nnq_grad_slice
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  localparam int unsigned ProdMag = 2 ** (NNQ_E_W + NNQ_BFI_W - 1);
+  localparam int unsigned ProdMag = 2 ** (NNQ_E_W + NNQ_BFI_W - 2);
 
   initial begin
-    assert (G * ProdMag < 2 ** (GradW - 1))
+    assert (2 * G * ProdMag < 2 ** (GradW - 1))
     else $fatal(1, "gradient width %0d too small for %0d symbols", GradW, G);
   end
 
@@ -119,7 +122,7 @@ module nnq_grad_slice
   assert property (@(posedge clk) !$isunknown(
       {e_q, sample_re_q, sample_im_q}
   ) |=> !$isunknown(
-      {prod_re, prod_im}
+      part_q
   ));
 `endif
 

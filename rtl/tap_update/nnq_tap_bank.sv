@@ -16,30 +16,67 @@ module nnq_tap_bank
     // verilator lint_on SYNCASYNCNET
 
     // Tap write actions
-    input logic                                                    restart_i,
-    input logic                                                    act_i,
-    input logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_re_i,
-    input logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_im_i,
-    input logic                                                    act_phase_i,
+    input nnq_sup_act_t act_i,
+    input logic         load_i,
+    input nnq_tap_set_t load_set_i,
 
-    // Gradient update
-    input logic                                                grad_we_i,
+    // Gradient and configuration, one cycle ahead of the write
     input logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_i,
     input logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][GradW-1:0] g_im_i,
-    input logic [NNQ_SHIFT_W-1:0]                              step_i,
+    input logic [NNQ_SHIFT_W-1:0]                              step_acq_i,
+    input logic [NNQ_SHIFT_W-1:0]                              step_trk_i,
     input logic                                                leak_en_i,
     input logic [NNQ_SHIFT_W-1:0]                              leak_shift_i,
 
-    output nnq_tap_set_t bank_o,
-    output nnq_tap_set_t dist_o
+    // Gradient write
+    input logic grad_we_i,
+    input logic track_i,
+
+    output nnq_tap_set_t  bank_o,
+    output nnq_tap_dist_t dist_o
 );
+
+  // Reversal points that a rebuild can be given, twice the centroid range
+  localparam int unsigned RevMin = 2 * NNQ_CENTER_TAP - 2;
+  localparam int unsigned RevMax = 2 * NNQ_CENTER_TAP + 2;
+  localparam int unsigned LastTap = NNQ_NUM_TAPS - 1;
+
+  localparam logic signed [NNQ_ACC_W-1:0] AccMax = {1'b0, {(NNQ_ACC_W - 1) {1'b1}}};
+  localparam logic signed [NNQ_ACC_W-1:0] AccMin = {1'b1, {(NNQ_ACC_W - 1) {1'b0}}};
+
+  typedef logic signed [NNQ_ACC_W-1:0] acc_t;
+  typedef acc_t [NNQ_NUM_TAPS-1:0] acc_row_t;
+
+  // Negation clips -2^19 to 2^19 - 1
+  function automatic acc_t negate(input acc_t value);
+    return (value == AccMin) ? AccMax : -value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Action decode
+  // ---------------------------------------------------------------------------
+
+  // Restart, then software load, then rebuild, then re-center. A rebuild
+  // writes only the Y filters, and the X filters hold.
+  logic restart;
+  logic rebuild;
+  logic recenter;
+
+  assign restart  = act_i.restart;
+  assign rebuild  = !act_i.restart && !load_i && act_i.rebuild;
+  assign recenter = !act_i.restart && !load_i && !act_i.rebuild && act_i.recenter;
 
   // ---------------------------------------------------------------------------
   // Filters
   // ---------------------------------------------------------------------------
 
-  nnq_tap_bank_t bank_taps;
-  nnq_tap_bank_t dist_taps;
+  acc_row_t      [NNQ_FILTERS-1:0] acc_re;
+  acc_row_t      [NNQ_FILTERS-1:0] acc_im;
+  acc_row_t      [NNQ_FILTERS-1:0] act_re;
+  acc_row_t      [NNQ_FILTERS-1:0] act_im;
+  logic          [NNQ_FILTERS-1:0] act_we;
+  nnq_tap_bank_t                   bank_taps;
+  nnq_tap_bank_t                   dist_taps;
 
   // wxx and wyy start as the center spike, the cross filters at zero
   for (genvar f = 0; f < NNQ_FILTERS; f++) begin : g_filter
@@ -49,65 +86,174 @@ module nnq_tap_bank
     ) u_filter (
         .clk         (clk),
         .rst_n       (rst_n),
-        .restart_i   (restart_i),
-        .act_i       (act_i),
-        .act_re_i    (act_re_i[f]),
-        .act_im_i    (act_im_i[f]),
-        .grad_we_i   (grad_we_i),
+        .restart_i   (restart),
+        .act_i       (act_we[f]),
+        .act_re_i    (act_re[f]),
+        .act_im_i    (act_im[f]),
         .g_re_i      (g_re_i[f]),
         .g_im_i      (g_im_i[f]),
-        .step_i      (step_i),
+        .step_acq_i  (step_acq_i),
+        .step_trk_i  (step_trk_i),
         .leak_en_i   (leak_en_i),
         .leak_shift_i(leak_shift_i),
+        .grad_we_i   (grad_we_i),
+        .track_i     (track_i),
+        .acc_re_o    (acc_re[f]),
+        .acc_im_o    (acc_im[f]),
         .taps_o      (bank_taps[f]),
         .dist_o      (dist_taps[f])
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Sample phase
+  // Rebuild
   // ---------------------------------------------------------------------------
 
-  logic phase;
-  logic dist_phase;
+  // wyy[k] = conj(wxx[r - k]) and wyx[k] = -conj(wxy[r - k]) on the full
+  // accumulators, with taps outside the filter taken as zero
+  acc_row_t rebuild_yy_re;
+  acc_row_t rebuild_yy_im;
+  acc_row_t rebuild_yx_re;
+  acc_row_t rebuild_yx_im;
+  acc_row_t xx_im_neg;
+  acc_row_t xy_re_neg;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase <= 1'b0;
-    end else if (restart_i) begin
-      phase <= 1'b0;
-    end else if (act_i) begin
-      phase <= act_phase_i;
+  always_comb begin
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      xx_im_neg[k] = negate(acc_im[NNQ_W_XX][k]);
+      xy_re_neg[k] = negate(acc_re[NNQ_W_XY][k]);
     end
   end
 
+  always_comb begin
+    rebuild_yy_re = '0;
+    rebuild_yy_im = '0;
+    rebuild_yx_re = '0;
+    rebuild_yx_im = '0;
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      for (int r = RevMin; r <= RevMax; r++) begin
+        if (r - k >= 0 && r - k <= LastTap && act_i.rebuild_r == NNQ_REV_W'(r)) begin
+          rebuild_yy_re[k] = acc_re[NNQ_W_XX][r-k];
+          rebuild_yy_im[k] = xx_im_neg[r-k];
+          rebuild_yx_re[k] = xy_re_neg[r-k];
+          rebuild_yx_im[k] = acc_im[NNQ_W_XY][r-k];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Re-center
+  // ---------------------------------------------------------------------------
+
+  acc_row_t [NNQ_FILTERS-1:0] shift_re;
+  acc_row_t [NNQ_FILTERS-1:0] shift_im;
+
+  always_comb begin
+    for (int f = 0; f < NNQ_FILTERS; f++) begin
+      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+        if (act_i.recenter_up) begin
+          shift_re[f][k] = (k == 0) ? '0 : acc_re[f][k-1];
+          shift_im[f][k] = (k == 0) ? '0 : acc_im[f][k-1];
+        end else begin
+          shift_re[f][k] = (k == LastTap) ? '0 : acc_re[f][k+1];
+          shift_im[f][k] = (k == LastTap) ? '0 : acc_im[f][k+1];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Action values
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int f = 0; f < NNQ_FILTERS; f++) begin
+      act_we[f] = load_i || recenter || (rebuild && (f == int'(NNQ_W_YX) || f == int'(NNQ_W_YY)));
+      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+        if (load_i) begin
+          act_re[f][k] = {load_set_i.taps[f][k].re, NNQ_ACC_FRAC_W'(0)};
+          act_im[f][k] = {load_set_i.taps[f][k].im, NNQ_ACC_FRAC_W'(0)};
+        end else if (rebuild) begin
+          act_re[f][k] = (f == int'(NNQ_W_YY)) ? rebuild_yy_re[k] : rebuild_yx_re[k];
+          act_im[f][k] = (f == int'(NNQ_W_YY)) ? rebuild_yy_im[k] : rebuild_yx_im[k];
+        end else begin
+          act_re[f][k] = shift_re[f][k];
+          act_im[f][k] = shift_im[f][k];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sample phase and slip
+  // ---------------------------------------------------------------------------
+
+  // Every re-center steps d by one, and d wraps down from 0 or up from 1
+  logic      phase;
+  logic      dist_phase;
+  logic      wraps;
+  nnq_slip_e slip;
+  nnq_slip_e slip_q;
+  nnq_slip_e dist_slip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= 1'b0;
+    end else if (restart) begin
+      phase <= 1'b0;
+    end else if (load_i) begin
+      phase <= load_set_i.phase;
+    end else if (recenter) begin
+      phase <= !phase;
+    end
+  end
+
+  assign wraps = act_i.recenter_up ? phase : !phase;
+
+  always_comb begin
+    slip = NNQ_SLIP_NONE;
+    if (recenter && wraps) begin
+      slip = act_i.recenter_up ? NNQ_SLIP_REPEAT : NNQ_SLIP_SKIP;
+    end
+  end
+
+  // The slip follows the set through the distribution register, so it is
+  // seen with the first distributed copy of the re-centered set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dist_phase <= 1'b0;
+      slip_q     <= NNQ_SLIP_NONE;
+      dist_slip  <= NNQ_SLIP_NONE;
     end else begin
       dist_phase <= phase;
+      slip_q     <= slip;
+      dist_slip  <= slip_q;
     end
   end
 
   assign bank_o = '{taps: bank_taps, phase: phase};
-  assign dist_o = '{taps: dist_taps, phase: dist_phase};
+  assign dist_o = '{set: '{taps: dist_taps, phase: dist_phase}, slip: dist_slip};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic         write_q;
-  nnq_tap_set_t bank_q;
-  logic         bank_q_valid;
+  logic               write_q;
+  nnq_tap_set_t       bank_q;
+  logic               bank_q_valid;
+  logic         [1:0] recenter_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q      <= 1'b0;
       bank_q_valid <= 1'b0;
+      recenter_q   <= '0;
     end else begin
-      write_q      <= grad_we_i || restart_i || act_i;
+      write_q      <= grad_we_i || restart || load_i || rebuild || recenter;
       bank_q_valid <= 1'b1;
+      recenter_q   <= {recenter_q[0], recenter};
     end
   end
 
@@ -116,12 +262,24 @@ module nnq_tap_bank
   end
 
   a_dist_follows_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_q_valid |-> dist_o == bank_q);
+  assert property (@(posedge clk) disable iff (!rst_n) bank_q_valid |-> dist_o.set == bank_q);
 
   a_write_source :
   assert property (
     @(posedge clk) disable iff (!rst_n)
     bank_q_valid && bank_o != bank_q |-> write_q
+  );
+
+  a_rebuild_point :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    act_i.rebuild |-> act_i.rebuild_r >= NNQ_REV_W'(RevMin) && act_i.rebuild_r <= NNQ_REV_W'(RevMax)
+  );
+
+  a_slip_from_recenter :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    dist_o.slip != NNQ_SLIP_NONE |-> recenter_q[1] && dist_o.set.phase == (dist_o.slip == NNQ_SLIP_SKIP)
   );
 `endif
 

@@ -22,20 +22,31 @@ module nnq_tap_filter
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_re_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_im_i,
 
-    // Gradient update
-    input logic                               grad_we_i,
+    // Gradient and configuration, one cycle ahead of the write
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_i,
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_im_i,
-    input logic [ NNQ_SHIFT_W-1:0]            step_i,
+    input logic [ NNQ_SHIFT_W-1:0]            step_acq_i,
+    input logic [ NNQ_SHIFT_W-1:0]            step_trk_i,
     input logic                               leak_en_i,
     input logic [ NNQ_SHIFT_W-1:0]            leak_shift_i,
 
-    output nnq_tap_t [NNQ_NUM_TAPS-1:0] taps_o,
-    output nnq_tap_t [NNQ_NUM_TAPS-1:0] dist_o
+    // Gradient write
+    input logic grad_we_i,
+    input logic track_i,
+
+    output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] acc_re_o,
+    output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] acc_im_o,
+    output nnq_tap_t [NNQ_NUM_TAPS-1:0]                taps_o,
+    output nnq_tap_t [NNQ_NUM_TAPS-1:0]                dist_o
 );
 
-  localparam int unsigned SumW = ((GradW > NNQ_ACC_W) ? GradW : NNQ_ACC_W) + 2;
+  // A scaled gradient is clipped to DeltaW bits before the accumulator
+  // loop. Any value past that range saturates the accumulator anyway, because
+  // acc - leak stays inside the accumulator range.
+  localparam int unsigned DeltaW = NNQ_ACC_W + 1;
+  localparam int unsigned SumW = DeltaW + 1;
   localparam int unsigned RoundW = 2 ** NNQ_SHIFT_W;
+  localparam int unsigned WideW = (GradW > DeltaW) ? GradW : DeltaW;
 
   localparam logic signed [NNQ_ACC_W-1:0] AccOne = NNQ_ACC_W'(NNQ_TAP_ONE) <<< NNQ_ACC_FRAC_W;
   localparam logic signed [SumW-1:0] AccMax = SumW'(2 ** (NNQ_ACC_W - 1) - 1);
@@ -43,6 +54,7 @@ module nnq_tap_filter
 
   typedef logic signed [NNQ_ACC_W-1:0] acc_t;
   typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [DeltaW-1:0] delta_t;
   typedef acc_t [NNQ_NUM_TAPS-1:0] acc_row_t;
   typedef sum_t [NNQ_NUM_TAPS-1:0] sum_row_t;
 
@@ -75,15 +87,27 @@ module nnq_tap_filter
   // Update arithmetic
   // ---------------------------------------------------------------------------
 
-  // rnd(g, step) is (g >>> step) plus bit step-1 of g, so the rounding
-  // constant needs no carry chain of its own.
-  function automatic sum_t scaled_gradient(input logic [GradW-1:0] g,
-                                           input logic [NNQ_SHIFT_W-1:0] step);
+  typedef struct packed {
+    delta_t value;
+    logic   round_up;
+  } delta_part_t;
+
+  // rnd(g, step) is (g >>> step) plus bit step-1 of g. That bit enters the
+  // loop sum as a carry, so this stage holds no carry chain.
+  function automatic delta_part_t scaled_gradient(input logic [GradW-1:0] g,
+                                                  input logic [NNQ_SHIFT_W-1:0] step);
     logic signed [RoundW-1:0] wide;
-    logic                     round_bit;
-    wide      = RoundW'($signed(g));
-    round_bit = (step != '0) && wide[step-1'b1];
-    return SumW'($signed(g) >>> step) + SumW'(round_bit);
+    logic signed [ WideW-1:0] shifted;
+    delta_part_t              part;
+    wide    = RoundW'($signed(g));
+    shifted = WideW'($signed(g) >>> step);
+    if (shifted[WideW-1:DeltaW-1] == '0 || shifted[WideW-1:DeltaW-1] == '1) begin
+      part.value = shifted[DeltaW-1:0];
+    end else begin
+      part.value = shifted[WideW-1] ? {1'b1, {(DeltaW - 1) {1'b0}}} : {1'b0, {(DeltaW - 1) {1'b1}}};
+    end
+    part.round_up = (step != '0) && wide[step-1'b1];
+    return part;
   endfunction
 
   function automatic sum_t leakage(input acc_t acc, input logic enable,
@@ -91,14 +115,49 @@ module nnq_tap_filter
     return enable ? SumW'(acc >>> shift) : '0;
   endfunction
 
-  function automatic acc_t saturate(input sum_t sum);
-    if (sum > AccMax) begin
-      return acc_t'(AccMax);
-    end else if (sum < AccMin) begin
-      return acc_t'(AccMin);
-    end
-    return acc_t'(sum);
+  function automatic sum_t loop_sum(input acc_t acc, input sum_t leak, input delta_part_t delta);
+    return SumW'(acc) - leak + SumW'(delta.value) + SumW'({1'b0, delta.round_up});
   endfunction
+
+  function automatic acc_t saturate(input sum_t sum);
+    if (sum[SumW-1:NNQ_ACC_W-1] == '0 || sum[SumW-1:NNQ_ACC_W-1] == '1) begin
+      return sum[NNQ_ACC_W-1:0];
+    end
+    return sum[SumW-1] ? acc_t'(AccMin) : acc_t'(AccMax);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scaled gradient
+  // ---------------------------------------------------------------------------
+
+  // Both steps are scaled here, and the supervisor state picks one after the
+  // loop sums, so the state is read in the write cycle without a shifter
+  // behind it.
+  delta_part_t [NNQ_NUM_TAPS-1:0] acq_re_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0] acq_im_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0] trk_re_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0] trk_im_q;
+  logic                           leak_en_q;
+  logic        [ NNQ_SHIFT_W-1:0] leak_shift_q;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      acq_re_q[k] <= scaled_gradient(g_re_i[k], step_acq_i);
+      acq_im_q[k] <= scaled_gradient(g_im_i[k], step_acq_i);
+      trk_re_q[k] <= scaled_gradient(g_re_i[k], step_trk_i);
+      trk_im_q[k] <= scaled_gradient(g_im_i[k], step_trk_i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leak_en_q    <= 1'b0;
+      leak_shift_q <= '0;
+    end else begin
+      leak_en_q    <= leak_en_i;
+      leak_shift_q <= leak_shift_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Accumulators
@@ -106,15 +165,25 @@ module nnq_tap_filter
 
   acc_row_t acc_re;
   acc_row_t acc_im;
-  sum_row_t sum_re;
-  sum_row_t sum_im;
+  sum_row_t leak_re;
+  sum_row_t leak_im;
+  sum_row_t sum_acq_re;
+  sum_row_t sum_acq_im;
+  sum_row_t sum_trk_re;
+  sum_row_t sum_trk_im;
+  acc_row_t next_re;
+  acc_row_t next_im;
 
   always_comb begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      sum_re[k] = SumW'(acc_re[k]) - leakage(acc_re[k], leak_en_i, leak_shift_i) +
-          scaled_gradient(g_re_i[k], step_i);
-      sum_im[k] = SumW'(acc_im[k]) - leakage(acc_im[k], leak_en_i, leak_shift_i) +
-          scaled_gradient(g_im_i[k], step_i);
+      leak_re[k]    = leakage(acc_re[k], leak_en_q, leak_shift_q);
+      leak_im[k]    = leakage(acc_im[k], leak_en_q, leak_shift_q);
+      sum_acq_re[k] = loop_sum(acc_re[k], leak_re[k], acq_re_q[k]);
+      sum_acq_im[k] = loop_sum(acc_im[k], leak_im[k], acq_im_q[k]);
+      sum_trk_re[k] = loop_sum(acc_re[k], leak_re[k], trk_re_q[k]);
+      sum_trk_im[k] = loop_sum(acc_im[k], leak_im[k], trk_im_q[k]);
+      next_re[k]    = track_i ? saturate(sum_trk_re[k]) : saturate(sum_acq_re[k]);
+      next_im[k]    = track_i ? saturate(sum_trk_im[k]) : saturate(sum_acq_im[k]);
     end
   end
 
@@ -129,12 +198,13 @@ module nnq_tap_filter
       acc_re <= act_re_i;
       acc_im <= act_im_i;
     end else if (grad_we_i) begin
-      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-        acc_re[k] <= saturate(sum_re[k]);
-        acc_im[k] <= saturate(sum_im[k]);
-      end
+      acc_re <= next_re;
+      acc_im <= next_im;
     end
   end
+
+  assign acc_re_o = acc_re;
+  assign acc_im_o = acc_im;
 
   // ---------------------------------------------------------------------------
   // Tap view and distribution register
@@ -178,8 +248,8 @@ module nnq_tap_filter
   end
 
   always_ff @(posedge clk) begin
-    sum_re_q <= sum_re;
-    sum_im_q <= sum_im;
+    sum_re_q <= track_i ? sum_trk_re : sum_acq_re;
+    sum_im_q <= track_i ? sum_trk_im : sum_acq_im;
   end
 
   initial begin

@@ -26,12 +26,12 @@ module nnq_tap_update
     // verilator lint_on UNUSEDSIGNAL
     input nnq_sup_state_e                                                   sup_state_i,
 
-    input logic         restart_req_i,
+    input nnq_sup_act_t act_i,
     input logic         load_req_i,
     input nnq_tap_set_t load_set_i,
 
-    output nnq_tap_set_t bank_o,
-    output nnq_tap_set_t dist_o
+    output nnq_tap_set_t  bank_o,
+    output nnq_tap_dist_t dist_o
 );
 
   // ---------------------------------------------------------------------------
@@ -43,8 +43,9 @@ module nnq_tap_update
   localparam int unsigned WindowOfs = NNQ_LAT_ING + 1;
   localparam int unsigned ErrorOfs = NNQ_LAT_ING + NNQ_LAT_BF + ErrorLat;
   localparam int unsigned WriteOfs = NNQ_LAT_ING + NNQ_D_UPD - 1;
+  localparam int unsigned ScaleOfs = WriteOfs - 1;
   localparam int unsigned WindowDelay = ErrorOfs - WindowOfs;
-  localparam int unsigned GradPad = WriteOfs - ErrorOfs - 3;
+  localparam int unsigned GradPad = ScaleOfs - ErrorOfs - 3;
   localparam int unsigned ValidDelay = WriteOfs - ErrorOfs;
   localparam int unsigned DiscardW = $clog2(NNQ_D_UPD);
 
@@ -163,26 +164,11 @@ module nnq_tap_update
   // Tap write actions
   // ---------------------------------------------------------------------------
 
-  // Priority is restart, then software load, then gradient. The bank applies
-  // restart itself, so only the lower actions are muxed here.
-  logic      act_any;
-  logic      act_other;
-  acc_bank_t act_re;
-  acc_bank_t act_im;
-  logic      act_phase;
+  // The bank sorts out the priority among the actions. Any of them stops the
+  // gradient write of its own cycle.
+  logic act_any;
 
-  assign act_any   = restart_req_i || load_req_i;
-  assign act_other = load_req_i;
-
-  always_comb begin
-    for (int f = 0; f < NNQ_FILTERS; f++) begin
-      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-        act_re[f][k] = {load_set_i.taps[f][k].re, NNQ_ACC_FRAC_W'(0)};
-        act_im[f][k] = {load_set_i.taps[f][k].im, NNQ_ACC_FRAC_W'(0)};
-      end
-    end
-    act_phase = load_set_i.phase;
-  end
+  assign act_any = act_i.restart || load_req_i || act_i.rebuild || act_i.recenter;
 
   // ---------------------------------------------------------------------------
   // Discard window
@@ -209,28 +195,40 @@ module nnq_tap_update
   // Gradient write
   // ---------------------------------------------------------------------------
 
-  logic                   grad_we;
-  logic [NNQ_SHIFT_W-1:0] step;
+  // FREEZE, the steps and the leak are taken one cycle ahead of the write,
+  // in the cycle the gradient is scaled. The supervisor state is taken in the
+  // write cycle itself.
+  logic freeze_q;
+  logic grad_we;
+  logic track;
 
-  assign grad_we = valid_q[ValidDelay-1] && !rcfg_i.freeze && !discard;
-  assign step    = (sup_state_i == NNQ_SUP_TRACK) ? rcfg_i.step_trk : rcfg_i.step_acq;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freeze_q <= 1'b0;
+    end else begin
+      freeze_q <= rcfg_i.freeze;
+    end
+  end
+
+  assign grad_we = valid_q[ValidDelay-1] && !freeze_q && !discard;
+  assign track   = sup_state_i == NNQ_SUP_TRACK;
 
   nnq_tap_bank #(
       .CFG(CFG)
   ) u_bank (
       .clk         (clk),
       .rst_n       (rst_n),
-      .restart_i   (restart_req_i),
-      .act_i       (act_other),
-      .act_re_i    (act_re),
-      .act_im_i    (act_im),
-      .act_phase_i (act_phase),
-      .grad_we_i   (grad_we),
+      .act_i       (act_i),
+      .load_i      (load_req_i),
+      .load_set_i  (load_set_i),
       .g_re_i      (g_re),
       .g_im_i      (g_im),
-      .step_i      (step),
+      .step_acq_i  (rcfg_i.step_acq),
+      .step_trk_i  (rcfg_i.step_trk),
       .leak_en_i   (rcfg_i.leak_en),
       .leak_shift_i(rcfg_i.leak_shift),
+      .grad_we_i   (grad_we),
+      .track_i     (track),
       .bank_o      (bank_o),
       .dist_o      (dist_o)
   );
@@ -241,15 +239,12 @@ module nnq_tap_update
 
 `ifndef SYNTHESIS
   initial begin
-    assert (WindowDelay >= 1 && ValidDelay >= 2 && WriteOfs >= ErrorOfs + 3)
+    assert (WindowDelay >= 1 && ValidDelay >= 2 && ScaleOfs >= ErrorOfs + 3)
     else $fatal(1, "tap update pipeline does not fit the loop delay %0d", NNQ_D_UPD);
   end
 
   a_load_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) load_req_i |=> !load_req_i);
-
-  a_restart_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_req_i |=> !restart_req_i);
 
   // Beat history for the alignment checks
   localparam int unsigned HistLen = WriteOfs - WindowOfs;
@@ -257,6 +252,19 @@ module nnq_tap_update
   logic [HistLen-1:0] window_valid_hist;
   logic               act_q;
   logic               phase_expect_q;
+  logic               next_phase;
+
+  always_comb begin
+    if (act_i.restart) begin
+      next_phase = 1'b0;
+    end else if (load_req_i) begin
+      next_phase = load_set_i.phase;
+    end else if (act_i.rebuild) begin
+      next_phase = bank_o.phase;
+    end else begin
+      next_phase = !bank_o.phase;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,7 +274,7 @@ module nnq_tap_update
     end else begin
       window_valid_hist <= {window_valid_hist[HistLen-2:0], window_tag_i.valid};
       act_q             <= act_any;
-      phase_expect_q    <= restart_req_i ? 1'b0 : load_set_i.phase;
+      phase_expect_q    <= next_phase;
     end
   end
 

@@ -10,7 +10,7 @@ module nnq_butterfly_tb
     localparam int unsigned S            = 2 * P,
     localparam int unsigned WIN          = S + NNQ_HIST_BF,
     localparam int unsigned TAG_W        = $bits(nnq_tag_t),
-    localparam int unsigned TAPS_W       = $bits(nnq_tap_set_t),
+    localparam int unsigned TAPS_W       = $bits(nnq_tap_dist_t),
     localparam int unsigned Y_W          = NNQ_POLS * P * $bits(nnq_y_t)
 ) (
     input  logic                               clk,
@@ -33,13 +33,13 @@ module nnq_butterfly_tb
       EN_PRBS: 1'b1
   };
 
-  logic         [NNQ_LANES-1:0][  S-1:0][NNQ_BFI_W-1:0] samples;
-  nnq_tag_t                                             tag_in;
-  nnq_tap_set_t                                         taps;
-  nnq_y_t       [ NNQ_POLS-1:0][  P-1:0]                y;
-  nnq_tag_t                                             tag_out;
-  logic         [NNQ_LANES-1:0][WIN-1:0][NNQ_BFI_W-1:0] window;
-  nnq_tag_t                                             window_tag;
+  logic          [NNQ_LANES-1:0][  S-1:0][NNQ_BFI_W-1:0] samples;
+  nnq_tag_t                                              tag_in;
+  nnq_tap_dist_t                                         taps;
+  nnq_y_t        [ NNQ_POLS-1:0][  P-1:0]                y;
+  nnq_tag_t                                              tag_out;
+  logic          [NNQ_LANES-1:0][WIN-1:0][NNQ_BFI_W-1:0] window;
+  nnq_tag_t                                              window_tag;
 
   assign samples      = samples_i;
   assign tag_in       = tag_i;

@@ -24,6 +24,7 @@ TAP_W = 10
 Y_W = 10
 Y_SHIFT = 7
 LATENCY = 6
+SLIP_NONE, SLIP_SKIP, SLIP_REPEAT = 0, 1, 2
 CLOCK_PS = 2000
 
 # Tag fields, most significant first
@@ -47,6 +48,10 @@ def unpack_tag(word):
 
 def pack_samples(samples):
     return int.from_bytes(samples.astype(np.int8).tobytes(), "little")
+
+
+def pack_dist(taps, phase, slip):
+    return (pack_taps(taps, phase) << 2) | slip
 
 
 def pack_taps(taps, phase):
@@ -109,13 +114,35 @@ class Expected:
         self.y = {}
         self.tag = {}
         self.tag_invalid = set()
+        self.slips = {"stamped": 0, "held": 0, "carried": 0, "replaced": 0}
         hist = np.zeros((LANES, HIST), dtype=np.int64)
+        pending = SLIP_NONE
         for c in range(cycles - LATENCY):
             if not stim.rst_n[c]:
                 hist[:] = 0
             window = np.concatenate([hist, stim.samples[c].astype(np.int64)], axis=1)
             phase = stim.phase[c + 1]
-            stamped = dict(stim.tag[c], phase=phase)
+
+            # The slip with the taps of cycle c + 1 goes to beat c if it is
+            # valid, or waits for the next valid beat
+            slip = SLIP_NONE
+            if not stim.rst_n[c + 1]:
+                pending = SLIP_NONE
+            else:
+                arriving = int(stim.slip[c + 1])
+                if arriving != SLIP_NONE and pending != SLIP_NONE:
+                    self.slips["replaced"] += 1
+                now = arriving if arriving != SLIP_NONE else pending
+                if stim.valid[c] and stim.rst_n[c]:
+                    slip = now
+                    if now != SLIP_NONE:
+                        self.slips["stamped"] += 1
+                        self.slips["carried"] += int(arriving == SLIP_NONE)
+                    pending = SLIP_NONE
+                else:
+                    self.slips["held"] += int(arriving != SLIP_NONE)
+                    pending = now
+            stamped = dict(stim.tag[c], phase=phase, slip=slip)
             if stim.rst_n[c] and stim.valid[c]:
                 hist = window[:, -HIST:].copy()
 
@@ -138,7 +165,8 @@ class Expected:
 
 class Stimulus:
 
-    def __init__(self, rng, syms, cycles, valid_prob=0.8, longest_run=11, reset_at=None):
+    def __init__(self, rng, syms, cycles, valid_prob=0.8, longest_run=11, reset_at=None,
+                 slip_prob=0.0):
         samples_per_beat = 2 * syms
         self.rst_n = np.ones(cycles, dtype=bool)
         self.rst_n[:3] = False
@@ -200,6 +228,10 @@ class Stimulus:
             self.phase[c:c + hold] = phase
             c += hold
 
+        # A slip comes with the taps for one cycle
+        self.slip = np.where(rng.random(cycles) < slip_prob,
+                             rng.choice([SLIP_SKIP, SLIP_REPEAT], cycles), SLIP_NONE)
+
     @staticmethod
     def random_taps(rng):
         style = rng.integers(4)
@@ -253,7 +285,7 @@ async def run(dut, stim):
         dut.rst_n.value = int(stim.rst_n[c])
         dut.samples_i.value = pack_samples(stim.samples[c])
         dut.tag_i.value = pack_tag(stim.tag[c])
-        dut.taps_i.value = pack_taps(stim.taps[c], int(stim.phase[c]))
+        dut.taps_i.value = pack_dist(stim.taps[c], int(stim.phase[c]), int(stim.slip[c]))
 
         # Outputs of this cycle, window_tag_o.phase included, settle here
         await ReadOnly()
@@ -297,10 +329,11 @@ async def run(dut, stim):
 
     elapsed = time.perf_counter() - started
     dut._log.info("P = %d: %d cycles in %.1f s, %.1f cycles/s", syms, cycles, elapsed, cycles / elapsed)
-    dut._log.info("checked: %s", seen)
+    dut._log.info("checked: %s, slips %s", seen, expected.slips)
     for line in errors[:20]:
         dut._log.error(line)
     assert not errors, f"{len(errors)} mismatches"
+    seen.update(expected.slips)
     return seen
 
 
@@ -346,3 +379,16 @@ async def test_reset_mid_traffic(dut):
     stim = Stimulus(rng, symbols_per_clock(dut), cycles, reset_at=cycles // 2)
     seen = await run(dut, stim)
     require(seen["tag"] >= LATENCY, "beats lost in reset")
+
+
+@cocotb.test()
+async def test_slip_stamp(dut):
+    """Slips on valid and invalid beats, kept for the next valid beat or replaced."""
+    rng = np.random.default_rng(1204)
+    cycles = cycles_for(dut, 1500, 400)
+    stim = Stimulus(rng, symbols_per_clock(dut), cycles, valid_prob=0.5, longest_run=3,
+                    reset_at=cycles // 2, slip_prob=0.15)
+    seen = await run(dut, stim)
+    require(seen["stamped"] > 20, "slips stamped")
+    require(seen["held"] > 10 and seen["carried"] > 5, "slips kept over invalid beats")
+    require(seen["replaced"] > 2, "pending slips replaced")

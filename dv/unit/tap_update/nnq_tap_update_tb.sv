@@ -35,25 +35,30 @@ module nnq_tap_update_tb
     input logic [      NNQ_SHIFT_W-1:0] step_trk_i,
     input logic [                  2:0] sup_state_i,
 
-    input logic                            restart_req_i,
+    input logic                            act_restart_i,
+    input logic                            act_rebuild_i,
+    input logic [           NNQ_REV_W-1:0] act_rebuild_r_i,
+    input logic                            act_recenter_i,
+    input logic                            act_recenter_up_i,
     input logic                            load_req_i,
     input logic [$bits(nnq_tap_set_t)-1:0] load_set_i,
 
-    output logic [$bits(nnq_tap_set_t)-1:0] bank_o,
-    output logic [$bits(nnq_tap_set_t)-1:0] dist_o,
+    output logic [ $bits(nnq_tap_set_t)-1:0] bank_o,
+    output logic [$bits(nnq_tap_dist_t)-1:0] dist_o,
 
     output logic [7:0] build_p_o,
     output logic [7:0] build_g_o
 );
 
-  nnq_tag_t                                                       window_tag;
-  nnq_tag_t                                                       e_tag;
-  nnq_rcfg_t                                                      rcfg;
-  nnq_tap_set_t                                                   bank;
-  nnq_tap_set_t                                                   dist_set;
+  nnq_tag_t                                                        window_tag;
+  nnq_tag_t                                                        e_tag;
+  nnq_rcfg_t                                                       rcfg;
+  nnq_tap_set_t                                                    bank;
+  nnq_tap_dist_t                                                   dist_set;
+  nnq_sup_act_t                                                    act;
 
-  logic         [NNQ_LANES-1:0][S+NNQ_HIST_BF-1:0][NNQ_BFI_W-1:0] window;
-  nnq_e_t       [ NNQ_POLS-1:0][            G-1:0]                e;
+  logic          [NNQ_LANES-1:0][S+NNQ_HIST_BF-1:0][NNQ_BFI_W-1:0] window;
+  nnq_e_t        [ NNQ_POLS-1:0][            G-1:0]                e;
 
   // Tag fields the unit ignores are driven with noise from tag_rest_i
   always_comb begin
@@ -79,6 +84,12 @@ module nnq_tap_update_tb
     rcfg.leak_shift     = leak_shift_i;
     rcfg.step_acq       = step_acq_i;
     rcfg.step_trk       = step_trk_i;
+
+    act.restart         = act_restart_i;
+    act.rebuild         = act_rebuild_i;
+    act.rebuild_r       = act_rebuild_r_i;
+    act.recenter        = act_recenter_i;
+    act.recenter_up     = act_recenter_up_i;
   end
 
   assign window = window_i;
@@ -87,19 +98,19 @@ module nnq_tap_update_tb
   nnq_tap_update #(
       .CFG(CFG)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .window_i     (window),
-      .window_tag_i (window_tag),
-      .e_i          (e),
-      .e_tag_i      (e_tag),
-      .rcfg_i       (rcfg),
-      .sup_state_i  (nnq_sup_state_e'(sup_state_i)),
-      .restart_req_i(restart_req_i),
-      .load_req_i   (load_req_i),
-      .load_set_i   (nnq_tap_set_t'(load_set_i)),
-      .bank_o       (bank),
-      .dist_o       (dist_set)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .window_i    (window),
+      .window_tag_i(window_tag),
+      .e_i         (e),
+      .e_tag_i     (e_tag),
+      .rcfg_i      (rcfg),
+      .sup_state_i (nnq_sup_state_e'(sup_state_i)),
+      .act_i       (act),
+      .load_req_i  (load_req_i),
+      .load_set_i  (nnq_tap_set_t'(load_set_i)),
+      .bank_o      (bank),
+      .dist_o      (dist_set)
   );
 
   assign bank_o    = bank;

@@ -20,12 +20,18 @@ FILTERS = 4
 CENTER_TAP = 7
 TAP_ONE = 256
 SUP_TRACK = 1
+REV_W = 5
+REV_POINTS = range(12, 17)
+SLIP_NONE, SLIP_SKIP, SLIP_REPEAT = 0, 1, 2
+ACC_MAX = (1 << (ACC_W - 1)) - 1
 
 # Cycle offsets from the window of a beat (t + 9) to its error (t + 18), to the
-# cycle its taps were applied in the butterfly (t + 8) and to its write (t + 23)
+# cycle its taps were applied in the butterfly (t + 8) and to its write (t + 23).
+# FREEZE, the steps and the leak of a write are those of the cycle before it.
 ERROR_AFTER_WINDOW = 9
 FILTERED_AFTER_WINDOW = -1
 WRITE_AFTER_WINDOW = 14
+CONFIG_BEFORE_WRITE = 1
 
 
 # -----------------------------------------------------------------------------
@@ -77,9 +83,9 @@ def gradient(beat, p, g):
     return out
 
 
-def apply_gradient(state, grad, cfg):
+def apply_gradient(state, grad, cfg, sup_state):
     acc_re, acc_im, phase = state
-    step = cfg["step_trk"] if cfg["sup_state"] == SUP_TRACK else cfg["step_acq"]
+    step = cfg["step_trk"] if sup_state == SUP_TRACK else cfg["step_acq"]
 
     def update(acc, value):
         leak = (acc >> cfg["leak_shift"]) if cfg["leak_en"] else 0
@@ -99,35 +105,114 @@ def loaded(load_set):
     return acc_re, acc_im, phase
 
 
+def negate(value):
+    """Negation clipped to the accumulator range."""
+    return min(-value, ACC_MAX)
+
+
+def rebuilt(state, r):
+    """wyy[k] = conj(wxx[r - k]), wyx[k] = -conj(wxy[r - k]), outside taps as 0."""
+    acc_re, acc_im, phase = state
+    new_re = [row[:] for row in acc_re]
+    new_im = [row[:] for row in acc_im]
+    for k in range(NUM_TAPS):
+        src = r - k
+        inside = 0 <= src < NUM_TAPS
+        new_re[3][k] = acc_re[0][src] if inside else 0
+        new_im[3][k] = negate(acc_im[0][src]) if inside else 0
+        new_re[2][k] = negate(acc_re[1][src]) if inside else 0
+        new_im[2][k] = acc_im[1][src] if inside else 0
+    return new_re, new_im, phase
+
+
+def recentered(state, up):
+    """Shift every filter by one tap and step d, with the slip of a wrap."""
+    acc_re, acc_im, phase = state
+    if up:
+        new_re = [[0] + row[:-1] for row in acc_re]
+        new_im = [[0] + row[:-1] for row in acc_im]
+        new_phase = phase + 1
+    else:
+        new_re = [row[1:] + [0] for row in acc_re]
+        new_im = [row[1:] + [0] for row in acc_im]
+        new_phase = phase - 1
+    slip = SLIP_NONE
+    if new_phase > 1:
+        new_phase, slip = 0, SLIP_REPEAT
+    elif new_phase < 0:
+        new_phase, slip = 1, SLIP_SKIP
+    return (new_re, new_im, new_phase), slip
+
+
+def winning_action(cfg):
+    """Restart, then software load, then rebuild, then re-center."""
+    for name in ("restart", "load", "rebuild", "recenter"):
+        if cfg[name]:
+            return name
+    return None
+
+
 class Model:
-    """Tap set as seen on bank_o, advanced once per clock edge."""
+    """Tap set as seen on bank_o and dist_o, advanced once per clock edge."""
 
     def __init__(self, p, g):
         self.p = p
         self.g = g
         self.state = spike()
         self.dist = tap_view(self.state)
+        self.slip_bank = SLIP_NONE
+        self.dist_slip = SLIP_NONE
         self.windows = {}
         self.cfg = {}
         self.actions = set()
         self.resets = set()
         self.landed = 0
         self.discarded = 0
+        self.counts = {}
+
+    def count(self, name):
+        self.counts[name] = self.counts.get(name, 0) + 1
 
     def reset_between(self, first, last):
         return any(first <= c <= last for c in self.resets)
 
+    def act(self, cycle, cfg):
+        name = winning_action(cfg)
+        requests = sum(cfg[n] for n in ("restart", "load", "rebuild", "recenter"))
+        if requests > 1:
+            self.count("meet")
+        if cycle - 1 in self.actions:
+            self.count("back_to_back")
+        self.actions.add(cycle)
+        self.count(name)
+        if name == "restart":
+            self.state = spike()
+        elif name == "load":
+            self.state = loaded(cfg["load_set"])
+        elif name == "rebuild":
+            acc_re, acc_im, _ = self.state
+            if any(v == -(1 << (ACC_W - 1)) for v in acc_im[0] + acc_re[1]):
+                self.count("negate_edge")
+            self.count(f"rebuild_r{cfg['rebuild_r']}")
+            self.state = rebuilt(self.state, cfg["rebuild_r"])
+        else:
+            direction = "up" if cfg["recenter_up"] else "down"
+            self.state, slip = recentered(self.state, cfg["recenter_up"])
+            self.count(f"recenter_{direction}_{'wrap' if slip != SLIP_NONE else 'plain'}")
+            self.slip_bank = slip
+
     def edge(self, cycle):
         """Apply the clock edge that ends this cycle."""
         self.dist = tap_view(self.state)
+        self.dist_slip = self.slip_bank
+        self.slip_bank = SLIP_NONE
         if cycle in self.resets:
             self.state = spike()
             self.dist = tap_view(self.state)
+            self.dist_slip = SLIP_NONE
             return
-        act = self.cfg[cycle]["action"]
-        if act is not None:
-            self.actions.add(cycle)
-            self.state = spike() if act == "restart" else loaded(self.cfg[cycle]["load_set"])
+        if winning_action(self.cfg[cycle]) is not None:
+            self.act(cycle, self.cfg[cycle])
             return
         window_cycle = cycle - WRITE_AFTER_WINDOW
         beat = self.windows.get(window_cycle)
@@ -142,9 +227,11 @@ class Model:
                for a in self.actions):
             self.discarded += 1
             return
-        if self.cfg[cycle]["freeze"]:
+        cfg = self.cfg[cycle - CONFIG_BEFORE_WRITE]
+        if cfg["freeze"]:
             return
-        self.state = apply_gradient(self.state, gradient(beat, self.p, self.g), self.cfg[cycle])
+        self.state = apply_gradient(self.state, gradient(beat, self.p, self.g), cfg,
+                                    self.cfg[cycle]["sup_state"])
         self.landed += 1
 
 
@@ -195,6 +282,11 @@ def pack_tap_set(taps, phase):
     return word
 
 
+def unpack_dist(word):
+    taps, phase = unpack_tap_set(word >> 2)
+    return taps, phase, word & 3
+
+
 def unpack_tap_set(word):
     taps = []
     for f in range(FILTERS):
@@ -214,7 +306,8 @@ BASE = dict(
     valid_rate=0.85, gap_run=0.0, sample_styles=["full", "small"], error_styles=["full", "small"],
     steps=list(range(6, 17)), cfg_change=0.2, state_change=0.2,
     leak_rate=0.0, leak_shifts=list(range(0, 32)), freeze_rate=0.0,
-    load_rate=0.0, restart_rate=0.0, both_rate=0.0,
+    load_rate=0.0, restart_rate=0.0, both_rate=0.0, rebuild_rate=0.0, recenter_rate=0.0,
+    meet_rate=0.0, load_styles=["random"],
 )
 
 
@@ -227,7 +320,7 @@ class Stimulus:
         self.mode = mode
         self.cfg = dict(freeze=0, leak_en=0, leak_shift=16, step_acq=8, step_trk=11, sup_state=0)
         self.in_gap = False
-        self.last_action = -10
+        self.last_load = -10
 
     def sample(self, style):
         return self.rng.randint(-128, 127) if style == "full" else self.rng.randint(-12, 12)
@@ -268,32 +361,50 @@ class Stimulus:
             cfg["freeze"] = int(rng.random() < mode["freeze_rate"])
         if rng.random() < mode["state_change"]:
             cfg["sup_state"] = rng.randrange(5)
-        out = dict(cfg, action=None, restart=0, load=0, load_set=None, rest=rng.getrandbits(self.rest_width))
-        if cycle - self.last_action > 1:
-            restart = rng.random() < mode["restart_rate"]
-            load = rng.random() < mode["load_rate"]
+        out = dict(cfg, restart=0, load=0, load_set=None, rebuild=0, rebuild_r=rng.randrange(12, 17),
+                   recenter=0, recenter_up=rng.randrange(2), rest=rng.getrandbits(self.rest_width))
+        out["restart"] = int(rng.random() < mode["restart_rate"])
+        out["rebuild"] = int(rng.random() < mode["rebuild_rate"])
+        out["recenter"] = int(rng.random() < mode["recenter_rate"])
+        # The register file never loads in two cycles running
+        if cycle - self.last_load > 1:
+            out["load"] = int(rng.random() < mode["load_rate"])
             if rng.random() < mode["both_rate"]:
-                restart = load = True
-            if load:
-                taps = [[(rng.randint(-512, 511), rng.randint(-512, 511)) for _ in range(NUM_TAPS)]
-                        for _ in range(FILTERS)]
-                out["load_set"] = (taps, rng.randrange(2))
-                out["load"] = 1
-                out["action"] = "load"
-            if restart:
-                out["restart"] = 1
-                out["action"] = "restart"
-            if restart or load:
-                self.last_action = cycle
-        if out["load_set"] is None:
+                out["restart"] = out["load"] = 1
+        if rng.random() < mode["meet_rate"]:
+            names = ["restart", "rebuild", "recenter"] + (["load"] if cycle - self.last_load > 1 else [])
+            for name in rng.sample(names, rng.randint(2, len(names))):
+                out[name] = 1
+        if out["load"]:
+            self.last_load = cycle
+            out["load_set"] = (self.load_taps(rng.choice(mode["load_styles"])), rng.randrange(2))
+        else:
             out["load_set"] = ([[(0, 0)] * NUM_TAPS for _ in range(FILTERS)], 0)
         return out
+
+    def load_taps(self, style):
+        """Random taps, or X filters with a spike off the center and edge values."""
+        rng = self.rng
+        taps = [[(rng.randint(-512, 511), rng.randint(-512, 511)) for _ in range(NUM_TAPS)]
+                for _ in range(FILTERS)]
+        if style == "off_center":
+            for f in range(FILTERS):
+                taps[f] = [(rng.randint(-6, 6), rng.randint(-6, 6)) for _ in range(NUM_TAPS)]
+            spike_at = rng.choice([4, 5, 6, 8, 9, 10])
+            taps[0][spike_at] = (rng.choice([-512, 400, 255]), rng.choice([-512, 100, -3]))
+            taps[1][spike_at + rng.choice([-1, 0, 1])] = (rng.choice([-512, -200, 90]),
+                                                          rng.choice([-512, 60, 7]))
+        elif style == "edge":
+            taps = [[(rng.choice([-512, 511, -1, 0]), rng.choice([-512, 511, -1, 0]))
+                     for _ in range(NUM_TAPS)] for _ in range(FILTERS)]
+        return taps
 
 
 def idle_config():
     empty = ([[(0, 0)] * NUM_TAPS for _ in range(FILTERS)], 0)
     return dict(freeze=0, leak_en=0, leak_shift=0, step_acq=8, step_trk=11, sup_state=0,
-                action=None, restart=0, load=0, load_set=empty, rest=0)
+                restart=0, load=0, load_set=empty, rebuild=0, rebuild_r=14, recenter=0,
+                recenter_up=0, rest=0)
 
 
 def idle_beat(p, g):
@@ -325,7 +436,11 @@ def drive_config(dut, cfg):
     dut.step_trk_i.value = cfg["step_trk"]
     dut.sup_state_i.value = cfg["sup_state"]
     dut.rcfg_rest_i.value = cfg["rest"]
-    dut.restart_req_i.value = cfg["restart"]
+    dut.act_restart_i.value = cfg["restart"]
+    dut.act_rebuild_i.value = cfg["rebuild"]
+    dut.act_rebuild_r_i.value = cfg["rebuild_r"]
+    dut.act_recenter_i.value = cfg["recenter"]
+    dut.act_recenter_up_i.value = cfg["recenter_up"]
     dut.load_req_i.value = cfg["load"]
     dut.load_set_i.value = pack_tap_set(*cfg["load_set"])
 
@@ -359,10 +474,14 @@ async def run(dut, seed, cycles, mode, reset_at=None):
     for cycle in range(cycles):
         await FallingEdge(dut.clk)
         bank = unpack_tap_set(uint(dut.bank_o))
-        dist = unpack_tap_set(uint(dut.dist_o))
+        dist_taps, dist_phase, dist_slip = unpack_dist(uint(dut.dist_o))
         expected = tap_view(model.state)
         assert bank == expected, f"cycle {cycle}: bank_o differs from the model"
-        assert dist == model.dist, f"cycle {cycle}: dist_o differs from the model"
+        assert (dist_taps, dist_phase) == model.dist, f"cycle {cycle}: dist_o differs from the model"
+        assert dist_slip == model.dist_slip, \
+            f"cycle {cycle}: dist_o slip {dist_slip}, expected {model.dist_slip}"
+        if dist_slip != SLIP_NONE:
+            model.count(f"dist_slip{dist_slip}")
 
         in_reset = reset_at is not None and reset_at <= cycle < reset_at + 3
         dut.rst_n.value = 0 if in_reset else 1
@@ -374,7 +493,7 @@ async def run(dut, seed, cycles, mode, reset_at=None):
         model.windows[cycle] = beat
         cfg = stim.config(cycle)
         if in_reset:
-            cfg.update(action=None, restart=0, load=0)
+            cfg.update(restart=0, load=0, rebuild=0, recenter=0)
         model.cfg[cycle] = cfg
 
         drive_window(dut, beat)
@@ -385,8 +504,8 @@ async def run(dut, seed, cycles, mode, reset_at=None):
         drive_error(dut, error_beat)
         drive_config(dut, cfg)
         model.edge(cycle)
-    dut._log.info("%d gradients landed, %d discarded, %d actions",
-                  model.landed, model.discarded, len(model.actions))
+    dut._log.info("%d gradients landed, %d discarded, %d actions %s",
+                  model.landed, model.discarded, len(model.actions), sorted(model.counts.items()))
     return model
 
 
@@ -448,7 +567,7 @@ async def tap_load_under_traffic(dut):
 @cocotb.test()
 async def restart_and_load(dut):
     """Restarts, loads, and both in one cycle, where restart wins"""
-    model = await run(dut, 208, 400, dict(load_rate=0.04, restart_rate=0.03, both_rate=0.03,
+    model = await run(dut, 208, 800, dict(load_rate=0.04, restart_rate=0.03, both_rate=0.03,
                                           cfg_change=0.1))
     assert model.discarded > 30 and model.landed > 50
 
@@ -465,3 +584,41 @@ async def reset_mid_traffic(dut):
     """Reset in mid-traffic returns the center spike and drops beats in flight"""
     model = await run(dut, 210, 300, dict(load_rate=0.03, cfg_change=0.1), reset_at=150)
     assert model.landed > 100
+
+
+@cocotb.test()
+async def rebuild_under_traffic(dut):
+    """Rebuilds at every reversal point from off-center and edge X filters"""
+    model = await run(dut, 211, 900, dict(rebuild_rate=0.05, load_rate=0.04, cfg_change=0.1,
+                                          load_styles=["off_center", "edge", "random"]))
+    counts = model.counts
+    assert all(counts.get(f"rebuild_r{r}", 0) >= 2 for r in REV_POINTS), counts
+    assert counts.get("negate_edge", 0) >= 1, counts
+    assert model.discarded > 30 and model.landed > 50
+
+
+@cocotb.test()
+async def recenter_under_traffic(dut):
+    """Re-centers both ways, with and without a wrap of d, and the slip on dist_o"""
+    model = await run(dut, 212, 900, dict(recenter_rate=0.06, load_rate=0.01, cfg_change=0.1))
+    counts = model.counts
+    for name in ("recenter_up_wrap", "recenter_up_plain", "recenter_down_wrap",
+                 "recenter_down_plain"):
+        assert counts.get(name, 0) >= 3, counts
+    assert counts.get(f"dist_slip{SLIP_SKIP}", 0) >= 3, counts
+    assert counts.get(f"dist_slip{SLIP_REPEAT}", 0) >= 3, counts
+    assert model.discarded > 30 and model.landed > 50
+
+
+@cocotb.test()
+async def actions_meet(dut):
+    """Two to four actions in one cycle, and actions in cycles running, under traffic"""
+    model = await run(dut, 213, 900, dict(meet_rate=0.05, restart_rate=0.01, rebuild_rate=0.01,
+                                          recenter_rate=0.02, load_rate=0.01, leak_rate=0.3,
+                                          cfg_change=0.2, load_styles=["off_center", "random"]))
+    counts = model.counts
+    assert counts.get("meet", 0) >= 20, counts
+    assert counts.get("back_to_back", 0) >= 2, counts
+    for name in ("restart", "load", "rebuild"):
+        assert counts.get(name, 0) >= 5, counts
+    assert model.discarded > 30 and model.landed > 50
