@@ -430,3 +430,30 @@ def evm_snr_db(soft, fmt=bits.QPSK):
         ideal = grid(soft.real) + 1j * grid(soft.imag)
     noise = np.mean(np.abs(soft - ideal) ** 2)
     return float(10.0 * np.log10(np.mean(np.abs(ideal) ** 2) / noise))
+
+
+def window_snr_db(soft, fmt=bits.QPSK, qam_scale=57):
+    """SNR estimate of one polarization over a window, in dB.
+
+    This is the block's estimator in floating point: decision power over
+    error-vector power, with the QPSK scale taken as the mean absolute
+    component of the window and the 16QAM levels at QAM_SCALE / 2 and
+    3 QAM_SCALE / 2.
+    """
+    soft = np.asarray(soft)
+    if soft.ndim and soft.shape[-1] == 2 and not np.iscomplexobj(soft):
+        soft = soft[..., 0] + 1j * soft[..., 1]
+    v = np.abs(np.concatenate((soft.real.ravel(), soft.imag.ravel()))).astype(float)
+    if fmt == bits.QPSK:
+        scale = np.mean(v)
+        decision = scale * scale
+        error = np.mean(v * v) - decision
+    else:
+        level = np.where(v >= qam_scale, 3.0 * qam_scale, float(qam_scale))
+        decision = np.mean(level * level)
+        error = np.mean((2.0 * v - level) ** 2)
+    if decision <= 0:
+        return -np.inf
+    if error <= 0:
+        return np.inf
+    return float(10.0 * np.log10(decision / error))

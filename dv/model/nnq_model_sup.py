@@ -146,20 +146,23 @@ def conditions(window, taps, cfg, win_log2):
 
 def beat_sums(y, pos, P):
     """Output powers and lagged X-Y correlations over the gradient positions."""
-    xr = y[0, :, 0]
-    xi = y[0, :, 1]
-    yr = y[1, :, 0]
-    yi = y[1, :, 1]
-    px = int((xr[pos] * xr[pos] + xi[pos] * xi[pos]).sum())
-    py = int((yr[pos] * yr[pos] + yi[pos] * yi[pos]).sum())
+    # plain integers beat numpy on a handful of positions
+    x = y[0].tolist()
+    v = y[1].tolist()
+    pos = [int(n) for n in pos]
+    px = sum(x[n][0] * x[n][0] + x[n][1] * x[n][1] for n in pos)
+    py = sum(v[n][0] * v[n][0] + v[n][1] * v[n][1] for n in pos)
     corr = []
     for lag in LAGS:
-        other = pos + lag
-        keep = (other >= 0) & (other < P)
-        n = pos[keep]
-        m = other[keep]
-        corr.append((int((xr[n] * yr[m] + xi[n] * yi[m]).sum()),
-                     int((xi[n] * yr[m] - xr[n] * yi[m]).sum())))
+        re = im = 0
+        for n in pos:
+            m = n + lag
+            if 0 <= m < P:
+                xr, xi = x[n]
+                yr, yi = v[m]
+                re += xr * yr + xi * yi
+                im += xi * yr - xr * yi
+        corr.append((re, im))
     return px, py, corr
 
 # =============================================================================

@@ -391,8 +391,11 @@ def test_pure_delay_path_and_latency(P, G, B):
     got_y = np.concatenate([outputs[t + 53]["bits"][1] for t, v in arrivals if v])
     assert list(got_x) == quadrant_bits(soft_x)
     assert list(got_y) == quadrant_bits(soft_y)
-    for out in outputs.values():
-        assert out["ted"] == 0 and not out["ted_valid"] and not out["irq"]
+    # open loop at reset: a zero word with every valid beat, 17 cycles after it
+    valid_at = {t: v for t, v in arrivals}
+    for t, out in outputs.items():
+        assert out["ted"] == 0 and not out["irq"]
+        assert out["ted_valid"] == valid_at.get(t - 17, False), t
 
 
 def test_skew_swap_timing_and_fraction():
@@ -1348,6 +1351,23 @@ def test_window_skips_gap_and_uses_beats_counted():
     assert model.apb_read(nm.REG_SUP_ERR)[0] == model.decisions[-1]["E"]
 
 
+def freq_term(y, last):
+    """F_b of one beat from its symbols and y[-1] of both polarizations."""
+    y = np.asarray(y, dtype=np.int64)
+    total = [0, 0]
+    for pol in range(2):
+        prev = (0, 0) if last is None else tuple(int(v) for v in last[pol])
+        for yr, yi in y[pol].tolist():
+            zr = sat(rnd(yr * prev[0] + yi * prev[1], 6), 10)
+            zi = sat(rnd(yi * prev[0] - yr * prev[1], 6), 10)
+            z2r = sat(rnd(zr * zr - zi * zi, 7), 10)
+            z2i = sat(rnd(2 * zr * zi, 7), 10)
+            total[0] += z2r * z2r - z2i * z2i
+            total[1] += 2 * z2r * z2i
+            prev = (yr, yi)
+    return np.array(total)
+
+
 def test_restart_command_timing_and_priority():
     P = 4
     model = NnqModel(P=P, G=4, B=4)
@@ -1385,10 +1405,23 @@ def test_restart_command_timing_and_priority():
         assert np.array_equal(model.taps(t)[0], SPIKE), t
     assert not np.array_equal(model.taps(c + 10)[0], SPIKE)
 
-    # carrier state cleared at the end of c + 1: the beat at c - 12 starts over
-    entry = model.log[c - 12]
-    assert entry["phi0"] == 0 and list(entry["psi"][:, 0]) == list(entry["theta"][:, 0])
-    assert model.log[c - 13]["phi0"] != 0 or model.log[c - 13]["dphi"] == 0
+    # carrier state cleared at the end of a = c + 1, each state in its own cycle:
+    # phi0 from the beat of a - 15, the unwrap state from the beat of a - 41
+    run_beats(model, 30, rng)
+    a = c + 1
+    assert model.log[a - 15]["phi0"] == 0
+    assert model.log[a - 16]["phi0"] != 0 or model.log[a - 16]["dphi"] == 0
+    entry = model.log[a - 41]
+    assert list(entry["psi"][:, 0]) == list(entry["theta"][:, 0])
+    before, entry = model.log[a - 43], model.log[a - 42]
+    for pol in range(2):
+        step = nm.wrap_quarter(int(entry["theta"][pol, 0]) - int(before["theta"][pol, -1]))
+        assert entry["psi"][pol, 0] == wrap16(int(before["psi"][pol, -1]) + step)
+
+    # y[-1] from the beat of a - 14, F from the update of a - 22
+    assert np.array_equal(model.log[a - 14]["freq_term"], freq_term(model.log[a - 14]["y"], None))
+    before, entry = model.log[a - 16], model.log[a - 15]
+    assert np.array_equal(entry["freq_term"], freq_term(entry["y"], before["y"][:, -1]))
 
     # event pulse in c + 1, IRQ_RAW and counter from c + 2, irq_o with them
     assert not outputs[c + 1]["irq"] and outputs[c + 2]["irq"]
@@ -1502,3 +1535,273 @@ def test_divergence_and_timeout_restarts():
     assert [d["acq_count"] for d in model.decisions[:2]] == [1, 2]
     assert model.actions[0] == {"cycle": t0 + 192, "kind": "restart", "event": sup.EVT_RESTART_TMO, "d": 0}
     assert model.decisions[2]["acq_count"] == 1
+
+# =============================================================================
+# Timing-error word
+# =============================================================================
+
+import nnq_model_monitor as mon  # noqa: E402
+
+
+def test_gardner_sum_and_loop_filter_by_hand():
+    # XI carries 10, 20, .., 80 after a zero history, the other lanes are 0
+    c = np.zeros((4, 8), dtype=np.int64)
+    c[0] = 10 * np.arange(1, 9)
+    history = np.array([[-5, 7], [0, 0], [0, 0], [0, 0]])
+
+    # n = 0 .. 3: (10 + 5) * 7 + (30 - 10) * 20 + (50 - 30) * 40 + (70 - 50) * 60
+    assert mon.gardner_sum(c, history) == 105 + 400 + 800 + 1200
+    u, history = mon.ted_detector(c, history, 4)
+    assert mon.ted_sum_shift(4) == 4 and mon.ted_sum_shift(48) == 8
+    assert u == (2505 + 8) >> 4 and list(history[0]) == [70, 80]
+
+    # KP_SHIFT 0, KI_SHIFT 2: I = 157 * 2^14, w = (I + 157 * 2^16 + 2^15) >> 16
+    word, integ = mon.ted_loop(157, 0, 1, 0, 2)
+    assert integ == 157 << 14 and word == ((157 << 14) + (157 << 16) + 32768) >> 16 == 196
+    assert mon.ted_loop(157, integ, 0, 0, 2) == (0, integ)
+    assert mon.ted_loop(-32768, -(1 << 31) + 5, 1, 0, 0) == (-32768, -(1 << 31))
+
+
+def test_ted_word_timing_and_registers():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    commit(model, [(nm.REG_CTRL, CTRL_FREEZE | CTRL_CR_BYPASS),
+                   (nm.REG_TED_CTRL, (2 << 16) | (0 << 8) | 1)])
+    lanes = [10 * np.arange(1, 9), np.zeros(8), np.zeros(8), np.zeros(8)]
+    t = model.cycle
+    outputs = {t: model.step(True, *lanes)}
+    for _ in range(20):
+        cycle = model.cycle
+        outputs[cycle] = idle(model)
+
+    # c = (0, 0, 10, .., 60) after the skew delay of two samples: g = 400 + 800
+    u = (1200 + 8) >> 4
+    word = ((u << 14) + (u << 16) + 32768) >> 16
+    for cycle, out in outputs.items():
+        assert out["ted_valid"] == (cycle == t + 17), cycle
+        assert out["ted"] == (word if cycle >= t + 17 else 0), cycle
+    assert model.ted_integrator == u << 14
+    assert model.apb_read(nm.REG_TED_WORD) == (word, False)
+    assert model.apb_read(nm.REG_TED_INTEG) == (u << 14, False)
+
+# =============================================================================
+# SNR estimate
+# =============================================================================
+
+
+def test_log_table_and_lg_by_hand():
+    assert len(mon.LOG_TABLE) == 256
+    assert mon.LOG_TABLE[0] == 555 and mon.LOG_TABLE[128] == 115774 and mon.LOG_TABLE[255] == 197005
+    assert mon.LG_STEP == round(65536 * 10 * math.log10(2))
+
+    # lg reads eight bits below the leading one, zeros below the last bit
+    assert mon.lg(1) == 555
+    assert mon.lg(3) == 197283 + mon.LOG_TABLE[128]
+    assert mon.lg(384) == 8 * 197283 + mon.LOG_TABLE[128]
+    assert mon.lg(385) == 8 * 197283 + mon.LOG_TABLE[129]
+    assert mon.lg(771) == mon.lg(770) == 9 * 197283 + mon.LOG_TABLE[129]
+    assert mon.lg((1 << 40) + (1 << 39) + 1) == 40 * 197283 + mon.LOG_TABLE[128]
+    rng = np.random.default_rng(40)
+    for x in list(range(1, 3000)) + [int(v) for v in rng.integers(1, 1 << 62, 2000)]:
+        assert abs(mon.lg(x) / 65536 - 10 * math.log10(x)) <= 0.0085
+
+    # limits of the code
+    assert mon.snr_code(0, 0) == -32768 and mon.snr_code(0, 5) == -32768
+    assert mon.snr_code(5, 0) == 32767
+    assert mon.snr_code(1 << 60, 1) == 32767 and mon.snr_code(1, 1 << 60) == -32768
+    assert mon.snr_code(77, 77) == 0
+
+
+def run_snr_window(fmt, x, y, beats=128):
+    """Pure-delay beats of constant (x, y) symbol halves; returns the model and arrivals."""
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    ctrl = CTRL_FREEZE | CTRL_CR_BYPASS | (CTRL_FMT if fmt else 0)
+    commit(model, [(nm.REG_CTRL, ctrl), (nm.REG_SNR_CTRL, 3)])
+    arrivals = [send_symbols(model, [[x] * P, [y] * P]) for _ in range(beats)]
+    return model, arrivals
+
+
+def test_snr_of_hand_made_qpsk_window():
+    # soft X = (40, -44), Y = (30, 36) in every symbol of the second window
+    model, arrivals = run_snr_window(0, (20, -22), (15, 18))
+    assert model.apb_read(nm.REG_SNR_X) == (0, False)
+    last = arrivals[-1]
+    while model.cycle < last + 96:
+        idle(model)
+
+    # D / E = 84^2 / (2 (40^2 + 44^2) - 84^2) = 441 for X, 66^2 / 36 = 121 for Y
+    window = model.snr_windows[1]
+    assert window["win_log2"] == 6 and window["first_beat"] == arrivals[64]
+    npx = 64 * 4
+    assert window["D"][0] == (npx * 84) ** 2 and window["E"][0] == 16 * npx * npx
+    assert window["D"][0] == 441 * window["E"][0] and window["D"][1] == 121 * window["E"][1]
+
+    # D = 441 * 2^20 and E = 2^20: the table entries of 441 and 1
+    code_x = rnd(8 * 197283 + mon.LOG_TABLE[441 - 256] - mon.LOG_TABLE[0], 8)
+    assert window["snr"][0] == code_x and abs(code_x / 256 - 10 * math.log10(441)) < 0.02
+    assert abs(window["snr"][1] / 256 - 10 * math.log10(121)) < 0.02
+
+    # written in t_bN + 96, read one cycle later, with SNR_VALID
+    assert model.apb_read(nm.REG_SNR_X)[0] == (1 << 16) | model.snr_windows[0]["snr"][0]
+    idle(model)
+    assert model.apb_read(nm.REG_SNR_X) == ((1 << 16) | code_x, False)
+    assert model.apb_read(nm.REG_SNR_Y) == ((1 << 16) | window["snr"][1], False)
+
+
+def test_snr_of_hand_made_16qam_window():
+    # |v| = 40 and 44 sit below QS = 57: l = 57, E per component (80 - 57)^2 and (88 - 57)^2
+    model, arrivals = run_snr_window(1, (20, -22), (15, 18))
+    for _ in range(100):
+        idle(model)
+    window = model.snr_windows[1]
+    assert window["qam"]
+    npx = 64 * 4
+    assert window["D"][0] == npx * 2 * 57 ** 2 and window["E"][0] == npx * (23 ** 2 + 31 ** 2)
+    assert abs(window["snr"][0] / 256 - 10 * math.log10(2 * 57 ** 2 / (23 ** 2 + 31 ** 2))) < 0.02
+
+# =============================================================================
+# PRBS checker
+# =============================================================================
+
+import bits as bitlib  # noqa: E402
+
+
+def prbs_symbols(stream, offset):
+    """Soft symbol halves whose decoded bits are the stream, after a pure delay."""
+    values = bitlib.pack_symbols(stream, bitlib.QPSK)
+    quads = (np.cumsum(bitlib.BITS_TO_QUAD[values]) + offset) % 4
+    points = [(20, 20), (-20, 20), (-20, -20), (20, -20)]
+    return [points[q] for q in quads]
+
+
+def send_prbs(model, stream_x, stream_y):
+    P = model.P
+    sx = prbs_symbols(stream_x, 0)
+    sy = prbs_symbols(stream_y, 0)
+    arrivals = []
+    for start in range(0, len(sx) - P + 1, P):
+        arrivals.append(send_symbols(model, [sx[start:start + P], sy[start:start + P]]))
+    return arrivals
+
+
+def test_prbs_flags_of_one_error_is_three():
+    clean = bitlib.prbs(31, 4000, 12345)
+    flags, _ = mon.prbs_flags(clean[None, :], np.zeros((1, 31), dtype=np.int64), 3, 0)
+    assert not flags[0, 31:].any()
+    broken = clean.copy()
+    broken[2000] ^= 1
+    flags, _ = mon.prbs_flags(broken[None, :], np.zeros((1, 31), dtype=np.int64), 3, 0)
+    assert flags[0, 31:].sum() == 3 and list(np.flatnonzero(flags[0])[-3:]) == [2000, 2028, 2031]
+
+    # inverted pattern, and the bit order of a 16QAM beat
+    flags, _ = mon.prbs_flags(1 - clean[None, :], np.zeros((1, 31), dtype=np.int64), 3, 1)
+    assert not flags[0, 31:].any()
+    assert list(mon.prbs_stream(np.array([[0b1011, 0b0100]]), True)[0]) == [1, 0, 1, 1, 0, 1, 0, 0]
+    assert list(mon.prbs_stream(np.array([[0b10, 0b01]]), False)[0]) == [1, 0, 0, 1]
+
+
+def test_prbs_sync_error_count_and_event():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    commit(model, [(nm.REG_CTRL, CTRL_FREEZE | CTRL_CR_BYPASS)])
+    write(model, nm.REG_IRQ_ENABLE, 1 << 7)
+    stream_x = bitlib.prbs(31, 8 * 400, 777)
+    stream_y = bitlib.prbs(31, 8 * 400, 999)
+    stream_x[8 * 300 + 3] ^= 1
+    arrivals = send_prbs(model, stream_x, stream_y)
+    for _ in range(60):
+        idle(model)
+
+    # one bit error, flagged three times, in X only
+    assert model.apb_read(nm.REG_PRBS_STATUS) == (3, False)
+    assert model.apb_read(nm.REG_PRBS_ERR_X) == (3, False)
+    assert model.apb_read(nm.REG_PRBS_ERR_Y) == (0, False)
+    assert model.apb_read(nm.REG_IRQ_RAW)[0] & 0x80
+    assert len(arrivals) == 400
+
+    # a write of any value clears
+    write(model, nm.REG_PRBS_ERR_X, 0)
+    idle(model)
+    assert model.apb_read(nm.REG_PRBS_ERR_X) == (0, False)
+
+
+def test_prbs_event_timing_and_clear_meeting_an_addition():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    commit(model, [(nm.REG_CTRL, CTRL_FREEZE | CTRL_CR_BYPASS)])
+    write(model, nm.REG_IRQ_ENABLE, 1 << 7)
+    stream = bitlib.prbs(31, 8 * 220, 4242)
+    for index in (8 * 100 + 1, 8 * 150 + 5, 8 * 150 + 6):
+        stream[index] ^= 1
+    sx = prbs_symbols(stream, 0)
+    outputs = {}
+    arrivals = []
+    for start in range(0, len(sx) - P + 1, P):
+        t = model.cycle
+        arrivals.append(t)
+        outputs[t] = model.step(True, *send_lanes(model, sx[start:start + P]))
+    for _ in range(60):
+        t = model.cycle
+        outputs[t] = idle(model)
+
+    # symbols leave five behind, so bit 801 is bit 811 of the output stream, in beat 101;
+    # its event pulses in t_b + 57 and irq_o follows IRQ_RAW one cycle later
+    rise = [t for t in arrivals if outputs[t + 58]["irq"] and not outputs[t + 57]["irq"]]
+    assert rise == [arrivals[101]]
+    assert model.prbs_state()[1][0] == 9
+
+    # a clear in t_b + 56 of beat 151 keeps that beat's addition and all later ones
+    model.reset()
+    commit(model, [(nm.REG_CTRL, CTRL_FREEZE | CTRL_CR_BYPASS)])
+    for start in range(0, len(sx) - P + 1, P):
+        if start // P == 151 + 56:
+            assert not model.apb_write(nm.REG_PRBS_ERR_X, 0)
+        model.step(True, *send_lanes(model, sx[start:start + P]))
+    for _ in range(60):
+        idle(model)
+    assert model.prbs_state()[1][0] == 6
+
+
+def send_lanes(model, symbols):
+    S = model.S
+    lanes = np.zeros((4, S), dtype=np.int64)
+    lanes[0] = np.repeat([s[0] for s in symbols], 2)
+    lanes[1] = np.repeat([s[1] for s in symbols], 2)
+    return lanes
+
+
+def test_prbs_absent_without_en_prbs():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4, en_prbs=False)
+    commit(model, [(nm.REG_CTRL, CTRL_FREEZE | CTRL_CR_BYPASS)])
+    assert model.apb_read(nm.REG_PRBS_CTRL) == (0, False)
+    write(model, nm.REG_PRBS_CTRL, 0x12)
+    assert model.apb_read(nm.REG_PRBS_CTRL) == (0, False)
+    write(model, nm.REG_IRQ_ENABLE, 0xFF)
+    stream = bitlib.prbs(31, 8 * 120, 31)
+    stream[8 * 100] ^= 1
+    send_prbs(model, stream, stream)
+    for _ in range(60):
+        idle(model)
+    for reg in nm.PRBS_REGS:
+        assert model.apb_read(reg) == (0, False)
+    assert model.apb_read(nm.REG_IRQ_RAW) == (0, False)
+
+
+def test_float_snr_estimate_matches_integer_window():
+    import nnq_float
+    rng = np.random.default_rng(41)
+    for fmt, qam in ((bitlib.QPSK, False), (bitlib.QAM16, True)):
+        for noise in (2.0, 6.0, 15.0):
+            levels = np.array([28, 85]) if qam else np.array([40])
+            centers = rng.choice(levels, (2, 64, 4, 2)) * rng.choice([-1, 1], (2, 64, 4, 2))
+            soft = np.clip(np.round(centers + rng.normal(0, noise, centers.shape)), -128, 127)
+            soft = soft.astype(np.int64)
+            total = np.zeros((2, 4), dtype=np.int64)
+            for beat in range(64):
+                total += mon.snr_beat_sums(soft[:, beat], 57)
+            for pol in range(2):
+                d, e = mon.snr_window_power(total[pol], 2 * 64 * 4, qam)
+                code = mon.snr_code(d, e)
+                assert abs(code / 256 - nnq_float.window_snr_db(soft[pol], fmt, 57)) < 0.02
