@@ -15,6 +15,7 @@ from cocotb.triggers import Event, FallingEdge, ReadOnly, Timer
 import nnq_expect as ex
 
 CLK_PERIOD_PS = 1875
+TED_LATENCY = 17
 RESET_SYNC_EDGES = 2
 MAX_REPORTED = 12
 
@@ -496,6 +497,7 @@ class NnqEnv:
         self.release_cycle = None
         self.first_cycle = 1 << 62
         self.valid_history = collections.deque([0] * ex.LATENCY, maxlen=ex.LATENCY)
+        self.ted_history = collections.deque([0] * TED_LATENCY, maxlen=TED_LATENCY)
         self.scoreboards = []
         self.monitors = []
         self.apb = ApbDriver(self)
@@ -649,10 +651,12 @@ class NnqEnv:
             if out.valid != expect_valid:
                 self.error(f"cycle {cycle}: out_valid_o {out.valid}, input valid 53 cycles "
                            f"earlier {expect_valid}")
-            if self.model_sb is None or not self.model_sb.active:
-                if out.irq or out.ted or out.ted_valid:
-                    self.error(f"cycle {cycle}: irq_o {out.irq} ted_o {out.ted} ted_valid_o "
-                               f"{out.ted_valid}, all must be 0 in this release")
+            # one timing-error word per valid beat, 17 cycles after it
+            expect_ted = self.ted_history[0]
+            self.ted_history.append(valid_in)
+            if out.ted_valid != expect_ted:
+                self.error(f"cycle {cycle}: ted_valid_o {out.ted_valid}, input valid "
+                           f"{TED_LATENCY} cycles earlier {expect_ted}")
 
             for sb in self.scoreboards:
                 sb.cycle(cycle, txn, lanes, out)
@@ -671,6 +675,7 @@ class NnqEnv:
     def _reset_asserted(self):
         self.first_cycle = 1 << 62
         self.valid_history.extend([0] * ex.LATENCY)
+        self.ted_history.extend([0] * TED_LATENCY)
         for sb in self.scoreboards:
             sb.on_reset_asserted()
 
