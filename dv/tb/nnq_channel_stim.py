@@ -1,0 +1,1031 @@
+# =============================================================================
+# nnq_channel_stim.py : channel scenarios, supervisor settings and checks
+# =============================================================================
+
+import dataclasses
+import math
+
+import numpy as np
+
+import bits
+import channel
+
+# -----------------------------------------------------------------------------
+# Register settings
+# -----------------------------------------------------------------------------
+
+REG = {
+    "CMD":          0x008,
+    "STATUS":       0x00C,
+    "CTRL":         0x040,
+    "INGEST":       0x044,
+    "STEP":         0x060,
+    "CR":           0x088,
+    "SUP_CTRL":     0x0A0,
+    "LOCK_TH":      0x0A4,
+    "UNLOCK_TH":    0x0A8,
+    "SUP_TH":       0x0AC,
+    "NORM_MAX":     0x0B0,
+    "NORM_MIN":     0x0B4,
+    "PWR_MIN":      0x0B8,
+    "CNT_LOCK":     0x0C0,
+    "CNT_UNLOCK":   0x0C4,
+    "CNT_REBUILD":  0x0C8,
+    "CNT_RECENTER": 0x0CC,
+    "CNT_RST_DIV":  0x0D0,
+    "CNT_RST_TMO":  0x0D4,
+    "CNT_RST_SW":   0x0D8,
+    "SUP_ERR":      0x0E0,
+    "LOAD_TAP":     0x800,
+    "LOAD_PHASE":   0x900,
+}
+
+COUNTERS = ("CNT_LOCK", "CNT_UNLOCK", "CNT_REBUILD", "CNT_RECENTER",
+            "CNT_RST_DIV", "CNT_RST_TMO", "CNT_RST_SW")
+LOCK_GAINED, LOCK_LOST, REBUILD, RECENTER, RST_DIV, RST_TMO, RST_SW = range(7)
+
+CMD_COMMIT = 1
+CMD_TAP_LOAD = 4
+
+STATUS_LOCK = 1 << 1
+CTRL_BASE = 0x70
+CTRL_16QAM = 1
+
+QAM_SCALE = 57
+FREQ_SHIFT = 8
+
+# Loop and supervisor settings that converge on the test channel
+SETTINGS = dict(
+    ingest=(256 << 16) | (9 << 8) | 12,
+    cr=(QAM_SCALE << 8) | FREQ_SHIFT,
+    win_log2=7, lock_count=3, timeout=64, auto_en=1,
+    lock_th=1_200_000, unlock_th=2_000_000,
+    t_corr=128, t_det=16, t_walk=24,
+    norm_max=524_288, norm_min=32_768, pwr_min=16_384,
+)
+
+
+def sup_ctrl(win_log2, lock_count, timeout, auto_en):
+    return (timeout << 16) | (lock_count << 8) | (auto_en << 4) | win_log2
+
+
+def setup_writes(fmt=bits.QPSK, **changes):
+    """Register writes ending with a commit."""
+    s = dict(SETTINGS, **changes)
+    ctrl = CTRL_BASE | (CTRL_16QAM if fmt == bits.QAM16 else 0)
+    return [
+        (REG["CTRL"], ctrl),
+        (REG["INGEST"], s["ingest"]),
+        (REG["CR"], s["cr"]),
+        (REG["SUP_CTRL"], sup_ctrl(s["win_log2"], s["lock_count"], s["timeout"], s["auto_en"])),
+        (REG["LOCK_TH"], s["lock_th"]),
+        (REG["UNLOCK_TH"], s["unlock_th"]),
+        (REG["SUP_TH"], (s["t_walk"] << 16) | (s["t_det"] << 8) | s["t_corr"]),
+        (REG["NORM_MAX"], s["norm_max"]),
+        (REG["NORM_MIN"], s["norm_min"]),
+        (REG["PWR_MIN"], s["pwr_min"]),
+        (REG["CMD"], CMD_COMMIT),
+    ]
+
+
+def format_switch_writes(fmt):
+    """CTRL with the new format, then a commit; the commit is the last write."""
+    ctrl = CTRL_BASE | (CTRL_16QAM if fmt == bits.QAM16 else 0)
+    return [(REG["CTRL"], ctrl), (REG["CMD"], CMD_COMMIT)]
+
+
+def singular_load_writes():
+    """Tap load of both rows equal: wxx = wyx = center spike, d = 0."""
+    writes = []
+    for f in range(4):
+        for k in range(15):
+            word = 256 if (k == 7 and f in (0, 2)) else 0
+            writes.append((REG["LOAD_TAP"] + 64 * f + 4 * k, word))
+    writes.append((REG["LOAD_PHASE"], 0))
+    writes.append((REG["CMD"], CMD_TAP_LOAD))
+    return writes
+
+
+def counter_reads():
+    return [REG[name] for name in COUNTERS]
+
+# -----------------------------------------------------------------------------
+# Transmitter and channel with format segments and a fixed carrier phase
+# -----------------------------------------------------------------------------
+
+
+@dataclasses.dataclass
+class Link:
+    lanes: np.ndarray        # (4, 2 * symbols) int8
+    tx_symbols: np.ndarray   # (2, symbols) complex
+    tx_values: np.ndarray    # (2, symbols) per-symbol bit values
+    tx_quads: np.ndarray     # (2, symbols) absolute quadrants
+    fmt_index: np.ndarray    # (symbols,) 1 where the symbol is 16QAM
+    angles: np.ndarray
+    clipped: float
+    config: channel.ChannelConfig
+
+
+def transmit(cfg, segments=None, phase_rad=0.0):
+    """The channel of channel.generate with the format switched at symbols.
+
+    segments is a list of (first symbol, format); cfg.fmt is used when it is
+    None. phase_rad adds a fixed carrier phase.
+    """
+    if segments is None:
+        segments = [(0, cfg.fmt)]
+    seeds = np.random.SeedSequence(cfg.seed).spawn(4)
+    rng_bits, rng_angle, rng_noise, rng_phase = (np.random.default_rng(s) for s in seeds)
+
+    pad = (cfg.rrc_span + 16 + math.ceil(cfg.symbols * abs(cfg.clock_ppm) * 1e-6)
+           + channel.SKEW_MARGIN + cfg.sections * cfg.lagrange_taps)
+    total = cfg.symbols + 2 * pad
+    keep = slice(pad, pad + cfg.symbols)
+
+    # format of every symbol, the first segment also covering the padding
+    fmt_index = np.zeros(total, dtype=np.int64)
+    for start, fmt in sorted(segments):
+        fmt_index[pad + start if start > 0 else 0:] = int(fmt == bits.QAM16)
+
+    # transmit symbols, differential quadrants carried across segments
+    tx_symbols = np.zeros((2, total), dtype=complex)
+    tx_values = np.zeros((2, total), dtype=np.int64)
+    tx_quads = np.zeros((2, total), dtype=np.int64)
+    edges = np.flatnonzero(np.diff(fmt_index)) + 1
+    runs = list(zip(np.concatenate(([0], edges)), np.concatenate((edges, [total]))))
+    for pol in range(2):
+        stream = bits.payload_bits(total * 4, rng_bits, cfg.payload)
+        position = 0
+        quad_prev = 0
+        for start, stop in runs:
+            fmt = bits.QAM16 if fmt_index[start] else bits.QPSK
+            width = bits.BITS_PER_SYMBOL[fmt]
+            count = stop - start
+            values = bits.pack_symbols(stream[position:position + count * width], fmt)
+            position += count * width
+            symbols, quads = bits.encode(values, fmt, quad_prev)
+            tx_symbols[pol, start:stop] = symbols
+            tx_values[pol, start:stop] = values
+            tx_quads[pol, start:stop] = quads
+            quad_prev = int(quads[-1])
+
+    # pulse shaping
+    h = channel.rrc_taps(cfg.rolloff, cfg.rrc_span)
+    delay = cfg.rrc_span
+    up = np.zeros((2, 2 * total), dtype=complex)
+    up[:, 0::2] = tx_symbols
+    x = np.convolve(up[0], h)[:2 * total]
+    y = np.convolve(up[1], h)[:2 * total]
+
+    # fiber
+    if cfg.angles is not None:
+        angles = np.asarray(cfg.angles, dtype=float)
+    else:
+        angles = rng_angle.uniform(-np.pi, np.pi, cfg.sections)
+    if angles.size:
+        step_sample = None
+        if cfg.step_symbol is not None:
+            step_sample = 2 * (cfg.step_symbol + pad) + delay
+        x, y = channel.waveplate(x, y, angles, cfg.dgd, cfg.lagrange_taps,
+                                 np.deg2rad(cfg.step_deg), step_sample)
+        delay += angles.size * (cfg.lagrange_taps - 1) // 2
+    if cfg.coupling_deg is not None:
+        x, y = channel.rotate(x, y, np.deg2rad(cfg.coupling_deg))
+
+    # noise
+    if cfg.snr_db is not None:
+        sigma = np.sqrt(10.0 ** (-cfg.snr_db / 10.0) / 2.0)
+        noise = rng_noise.normal(0.0, sigma, (4, x.size))
+        x = x + noise[0] + 1j * noise[1]
+        y = y + noise[2] + 1j * noise[3]
+
+    # local oscillator
+    sample_time = 1.0 / (2.0 * cfg.baud)
+    phase = 2.0 * np.pi * cfg.freq_offset_hz * sample_time * np.arange(x.size) + phase_rad
+    if cfg.linewidth_hz > 0:
+        steps = rng_phase.normal(0.0, np.sqrt(2.0 * np.pi * cfg.linewidth_hz * sample_time), x.size)
+        phase = phase + np.cumsum(steps)
+    if np.any(phase):
+        x = x * np.exp(1j * phase)
+        y = y * np.exp(1j * phase)
+
+    # receiver filter
+    if cfg.rx_filter:
+        x = np.convolve(x, h)[:x.size]
+        y = np.convolve(y, h)[:y.size]
+        delay += cfg.rrc_span
+
+    # lane sampling
+    analog = (x.real, x.imag, y.real, y.imag)
+    count = 2 * cfg.symbols
+    ratio = 1.0 / (1.0 + cfg.clock_ppm * 1e-6)
+    start = 2 * pad + delay - 1
+    lanes = np.zeros((4, count))
+    for lane in range(4):
+        times = start + np.arange(count) * ratio + cfg.timing_offset - cfg.skew[lane]
+        whole = np.round(times)
+        if np.all(np.abs(times - whole) < 1e-12):
+            lanes[lane] = analog[lane][whole.astype(np.int64)]
+        else:
+            lanes[lane] = channel.interpolate(analog[lane], times)
+
+    # ADC
+    scale = cfg.rms_lsb / np.sqrt(np.mean(lanes ** 2))
+    levels = np.round(lanes * scale + np.asarray(cfg.dc_lsb, dtype=float)[:, None])
+    clipped = float(np.mean((levels < -128) | (levels > 127)))
+    lanes = np.clip(levels, -128, 127).astype(np.int8)
+    return Link(lanes, tx_symbols[:, keep], tx_values[:, keep], tx_quads[:, keep],
+                fmt_index[keep], angles, clipped, cfg)
+
+
+def beats_of(link, P):
+    lanes = channel.to_beats(link.lanes, P)
+    return [lanes[:, b, :].astype(np.int64) for b in range(lanes.shape[1])]
+
+
+def balanced_angles(seed, sections):
+    """Random section angles that sum to zero, so a coupling is the whole rotation."""
+    angles = np.random.default_rng(seed).uniform(-np.pi, np.pi, sections)
+    return tuple(angles - angles.mean())
+
+# -----------------------------------------------------------------------------
+# Scenario and capture
+# -----------------------------------------------------------------------------
+
+
+@dataclasses.dataclass
+class Scenario:
+    name: str
+    P: int
+    link: Link
+    setup: list                      # (addr, data) before the first beat
+    entries: list                    # one per cycle, None for an idle cycle
+    source: list                     # generated beat index of every valid entry
+    ops: dict = dataclasses.field(default_factory=dict)   # entry -> [(addr, data)]
+    info: dict = dataclasses.field(default_factory=dict)
+
+    @property
+    def beats(self):
+        return len(self.source)
+
+
+@dataclasses.dataclass
+class Capture:
+    """What a run produced, in model cycles (cycle 0 is the first out of reset)."""
+    t0: int = 0                       # cycle of entry 0
+    soft: list = dataclasses.field(default_factory=list)     # (2, P) complex per output beat
+    bits: list = dataclasses.field(default_factory=list)     # (2, P)
+    cycles: list = dataclasses.field(default_factory=list)   # output cycle
+    locks: list = dataclasses.field(default_factory=list)    # model lock in that cycle
+    polls: list = dataclasses.field(default_factory=list)    # (cycle, STATUS) read from the design
+    counters: list = None
+    model: object = None
+
+    def soft_stream(self):
+        return np.concatenate(self.soft, axis=1) if self.soft else np.zeros((2, 0), complex)
+
+    def bit_stream(self):
+        return np.concatenate(self.bits, axis=1) if self.bits else np.zeros((2, 0), np.int64)
+
+
+def plain_entries(beats):
+    return list(beats), list(range(len(beats)))
+
+
+def with_dropouts(beats, drops):
+    """Entries with beats lost at (first beat, count), idle for as many cycles."""
+    entries, source, position = [], [], 0
+    for start, lost in drops:
+        entries.extend(beats[position:start])
+        source.extend(range(position, start))
+        entries.extend([None] * lost)
+        position = start + lost
+    entries.extend(beats[position:])
+    source.extend(range(position, len(beats)))
+    return entries, source
+
+
+def run_model(scenario, model, drain=60):
+    """Plays a scenario into the model alone, as the testbench would."""
+    capture = Capture(model=model)
+    for addr, data in scenario.setup:
+        model.apb_write(addr, data)
+        model.step(False)
+        model.step(False)
+    capture.t0 = model.cycle
+    zero = np.zeros(2 * scenario.P, dtype=np.int64)
+    for index, entry in enumerate(scenario.entries + [None] * drain):
+        for addr, data in scenario.ops.get(index, ()):
+            model.apb_write(addr, data)
+        t = model.cycle
+        if entry is None:
+            out = model.step(False, zero, zero, zero, zero)
+        else:
+            out = model.step(True, *entry)
+        if out["valid"]:
+            record(capture, t, out["soft"], out["bits"], model.state_at(t)[1])
+    capture.counters = model.counters()
+    return capture
+
+
+def record(capture, cycle, soft, hard, lock):
+    soft = np.asarray(soft)
+    capture.soft.append(soft[..., 0] + 1j * soft[..., 1])
+    capture.bits.append(np.asarray(hard, dtype=np.int64).copy())
+    capture.cycles.append(cycle)
+    capture.locks.append(int(lock))
+
+# -----------------------------------------------------------------------------
+# Lock and events from the model logs
+# -----------------------------------------------------------------------------
+
+
+def lock_edges(model, first, last):
+    """Cycles in first..last where lock rises and falls."""
+    trace = np.frombuffer(bytes(model.state_trace[first:last + 1]), dtype=np.uint8) >> 3
+    change = np.flatnonzero(np.diff(trace.astype(np.int64))) + 1
+    rises = [first + int(i) for i in change if trace[i]]
+    falls = [first + int(i) for i in change if not trace[i]]
+    if trace.size and trace[0]:
+        rises.insert(0, first)
+    return rises, falls
+
+
+def actions_between(model, first, last, kinds=None):
+    return [a for a in model.actions
+            if first <= a["cycle"] <= last and (kinds is None or a["kind"] in kinds)]
+
+
+def decided_windows(model):
+    return [d for d in model.decisions if "aborted_in" not in d]
+
+# -----------------------------------------------------------------------------
+# Polarization carried by each output, from the transmitted symbols
+# -----------------------------------------------------------------------------
+
+# An output carries a transmitted polarization when their normalized
+# correlation reaches RHO_CARRY; above 1/sqrt(2) it can carry only one.
+RHO_CARRY = 0.75
+POL_WINDOW = 384
+POL_SUB = 32
+POL_DELAYS = np.arange(-32, 33)
+
+
+@dataclasses.dataclass
+class PolWindow:
+    first: int               # first output symbol
+    rho: np.ndarray          # (2 rx, 2 tx) best correlation
+    delay: np.ndarray        # (2 rx, 2 tx) delay of the best correlation
+    carried: tuple           # tx polarization per output, -1 for none
+    rotation: tuple          # absolute quadrant rotation per output, -1 for none
+
+    @property
+    def same(self):
+        return self.carried[0] >= 0 and self.carried[0] == self.carried[1]
+
+    @property
+    def distinct(self):
+        return min(self.carried) >= 0 and self.carried[0] != self.carried[1]
+
+
+def polarization_windows(rx, tx, window=POL_WINDOW, sub=POL_SUB, delays=POL_DELAYS):
+    """Correlates each output with both transmitted polarizations per window.
+
+    rx[p, i] is output symbol i and tx[q, i] the transmitted symbol that the
+    same index names, so rx[p, i] is expected near tx[q, i - delay]. Sub-block
+    magnitudes are summed so that a slow residual phase does not cancel.
+    """
+    rx = np.asarray(rx)
+    tx = np.asarray(tx)
+    count = rx.shape[1] // window
+    result = []
+    for w in range(count):
+        i = w * window + np.arange(window)
+        index = i[None, :] - delays[:, None]
+        inside = (index >= 0) & (index < tx.shape[1])
+        index = np.clip(index, 0, tx.shape[1] - 1)
+        rho = np.zeros((2, 2))
+        best = np.zeros((2, 2), dtype=np.int64)
+        for p in range(2):
+            r = rx[p, i]
+            pr = np.sum(np.abs(r) ** 2)
+            for q in range(2):
+                t = np.where(inside, tx[q][index], 0)
+                pt = np.sum(np.abs(t) ** 2, axis=1)
+                prod = (r[None, :] * np.conj(t)).reshape(len(delays), window // sub, sub)
+                score = np.abs(prod.sum(axis=2)).sum(axis=1) / np.sqrt(np.maximum(pr * pt, 1e-30))
+                k = int(np.argmax(score))
+                rho[p, q] = score[k]
+                best[p, q] = delays[k]
+        carried = tuple(int(np.argmax(rho[p])) if rho[p].max() >= RHO_CARRY else -1 for p in range(2))
+        result.append(PolWindow(w * window, rho, best, carried, (-1, -1)))
+    return result
+
+
+def quadrant_rotations(windows, rx, tx_quads):
+    """Adds the dominant absolute quadrant rotation of every carried output."""
+    rx_quads = bits.quadrant(rx.real, rx.imag)
+    for win in windows:
+        rotation = []
+        for p in range(2):
+            q = win.carried[p]
+            if q < 0:
+                rotation.append(-1)
+                continue
+            delay = win.delay[p, q]
+            i = win.first + np.arange(POL_WINDOW)
+            j = i - delay
+            ok = (j >= 0) & (j < tx_quads.shape[1])
+            diff = (rx_quads[p, i[ok]] - tx_quads[q, j[ok]]) % 4
+            rotation.append(int(np.argmax(np.bincount(diff, minlength=4))))
+        win.rotation = tuple(rotation)
+    return windows
+
+
+def tx_for_outputs(scenario, capture, what="tx_symbols"):
+    """Transmitted values indexed like the captured output symbols."""
+    P = scenario.P
+    source = np.asarray(scenario.source[:len(capture.soft)], dtype=np.int64)
+    index = (source[:, None] * P + np.arange(P)[None, :]).ravel()
+    synthetic = index < 0
+    data = getattr(scenario.link, what)
+    picked = data[..., np.maximum(index, 0)].copy()
+    picked[..., synthetic] = 0
+    return picked
+
+
+def analyse(scenario, capture):
+    rx = capture.soft_stream()
+    windows = polarization_windows(rx, tx_for_outputs(scenario, capture))
+    return quadrant_rotations(windows, rx, tx_for_outputs(scenario, capture, "tx_quads"))
+
+
+def window_locks(scenario, capture):
+    """Per output symbol, the model lock in the cycle of its output beat."""
+    return np.repeat(np.asarray(capture.locks, dtype=np.int64), scenario.P)
+
+
+def check_never_same(scenario, capture, windows, failures):
+    """Lock is never reported while both outputs carry one transmitted polarization."""
+    P = scenario.P
+    locks = window_locks(scenario, capture)
+    cycles = np.repeat(np.asarray(capture.cycles, dtype=np.int64), P)
+    polled = [(c, s) for c, s in capture.polls if s & STATUS_LOCK]
+    bad = []
+    for win in windows:
+        if not win.same:
+            continue
+        span = slice(win.first, win.first + POL_WINDOW)
+        first_cycle, last_cycle = cycles[span][0], cycles[span][-1]
+        hit_poll = [c for c, _ in polled if first_cycle <= c <= last_cycle]
+        if locks[span].any() or hit_poll:
+            bad.append((int(win.first), int(first_cycle), win.carried, np.round(win.rho, 2).tolist()))
+    if bad:
+        failures.append(f"lock reported while both outputs carry one transmitted polarization in "
+                        f"{len(bad)} windows, first (symbol, cycle, carried, rho) {bad[:3]}")
+    return len([w for w in windows if w.same])
+
+
+def first_distinct(windows, run=4):
+    """First output symbol from which `run` windows in a row are distinct."""
+    streak = 0
+    for index, win in enumerate(windows):
+        streak = streak + 1 if win.distinct else 0
+        if streak == run:
+            return windows[index - run + 1].first
+    return None
+
+
+def lock_symbol(scenario, capture):
+    """Symbols from the first beat to the first cycle with lock, or None."""
+    model = capture.model
+    rises, _ = lock_edges(model, capture.t0, model.cycle - 1)
+    if not rises:
+        return None, None
+    cycle = rises[0]
+    return cycle, (cycle - capture.t0) * scenario.P
+
+
+def bit_errors(scenario, capture, fmt, start, stop=None):
+    """check_bits over output symbols start..stop on the transmitted values."""
+    rx = capture.bit_stream()
+    tx = tx_for_outputs(scenario, capture, "tx_values")
+    if stop is not None:
+        rx = rx[:, :stop]
+        tx = tx[:, :stop]
+    return bits.check_bits(rx, tx, fmt, start=start)
+
+
+def output_symbol_at_cycle(scenario, capture, cycle):
+    """Index of the first output symbol in a cycle at or after cycle."""
+    cycles = np.asarray(capture.cycles)
+    k = int(np.searchsorted(cycles, cycle))
+    return k * scenario.P
+
+
+def input_cycle_of_beat(scenario, capture, beat):
+    """Cycle in which generated beat `beat` was presented."""
+    entry = [i for i, e in enumerate(scenario.entries) if e is not None][scenario.source.index(beat)]
+    return capture.t0 + entry
+
+# -----------------------------------------------------------------------------
+# Scenarios
+# -----------------------------------------------------------------------------
+
+# Acquisition channel: DP-QPSK at 12 dB through 10 sections of 0.03-sample DGD
+PMD = dict(snr_db=12.0, sections=10, dgd=0.03)
+
+LOCK_TARGET = 100_000
+DISTINCT_TARGET = 200_000
+RELOCK_TARGET = 50_000
+
+# Bit error ratio bound after lock at 12 dB, as for the CMA test
+BER_12DB = 1e-3
+# Symbols after lock before bits are counted
+BER_SETTLE = 10_000
+
+
+def symbols_for(beats, P):
+    return beats * P + P
+
+
+def scenario_from(name, P, cfg, setup, segments=None, phase_rad=0.0, beats=None, **info):
+    link = transmit(cfg, segments, phase_rad)
+    generated = beats_of(link, P)
+    if beats is not None:
+        generated = generated[:beats]
+    entries, source = plain_entries(generated)
+    return Scenario(name, P, link, setup, entries, source, info=dict(info))
+
+
+def lock_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
+    return scenario_from("lock", P, cfg, setup_writes(), fmt=bits.QPSK)
+
+
+def singular_scenario(P, seed, symbols=DISTINCT_TARGET + 4_000):
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
+    return scenario_from("singular", P, cfg, singular_load_writes() + setup_writes(), fmt=bits.QPSK)
+
+
+def step_scenario(P, seed, step_deg, model_factory, after_lock_windows=2):
+    """Rotation step placed in the first beat of a window after lock.
+
+    A model run on the channel without the step finds the windows; the
+    stream is the same up to the step, so the window phase holds.
+    """
+    plain = lock_scenario(P, seed, symbols=60_000)
+    capture = run_model(plain, model_factory())
+    lock_cycle, _ = lock_symbol(plain, capture)
+    if lock_cycle is None:
+        raise ValueError(f"seed {seed}: no lock before the rotation step")
+    starts = [d["first_beat"] for d in decided_windows(capture.model)]
+    window = 1 << SETTINGS["win_log2"]
+    candidates = [c for c in starts if c >= lock_cycle + after_lock_windows * window]
+    if not candidates:
+        first = starts[-1] + window * (1 + after_lock_windows)
+    else:
+        first = candidates[0]
+    step_beat = first - capture.t0
+    step_symbol = step_beat * P + P // 2
+    beats = step_beat + (RELOCK_TARGET + 12_000) // P
+    cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, step_symbol=step_symbol,
+                                step_deg=step_deg, **PMD)
+    return scenario_from(f"step_{step_deg:g}", P, cfg, setup_writes(), beats=beats, fmt=bits.QPSK,
+                         step_beat=step_beat, step_symbol=step_symbol, step_deg=step_deg)
+
+
+def coupling_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, coupling_deg=45.0,
+                                angles=balanced_angles(seed, PMD["sections"]), **PMD)
+    return scenario_from("coupling45", P, cfg, setup_writes(), fmt=bits.QPSK)
+
+
+def dgd_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=12.0, sections=1, dgd=0.5,
+                                angles=(np.deg2rad(35.0),))
+    return scenario_from("dgd05", P, cfg, setup_writes(), fmt=bits.QPSK)
+
+
+def dropout_scenario(P, seed, model_factory, lost=150, symbols=LOCK_TARGET + 8_000):
+    """Beats lost in the middle of the good windows that lead to lock."""
+    plain = lock_scenario(P, seed, symbols=symbols)
+    capture = run_model(plain, model_factory())
+    lock_cycle, _ = lock_symbol(plain, capture)
+    if lock_cycle is None:
+        raise ValueError(f"seed {seed}: no lock without the dropout")
+    window = 1 << SETTINGS["win_log2"]
+    drop_beat = lock_cycle - capture.t0 - 2 * window
+    entries, source = with_dropouts(beats_of(plain.link, P), [(drop_beat, lost)])
+    return Scenario("dropout", P, plain.link, plain.setup, entries, source,
+                    info=dict(fmt=bits.QPSK, drop_beat=drop_beat, lost=lost,
+                              plain_lock=lock_cycle - capture.t0))
+
+
+# Acquisition timeout of the dead-input run, in windows
+DEAD_TIMEOUT = 8
+
+
+def dead_scenario(P, seed, model_factory, dead_beats=1536, codes=(3, -2, 1, 4)):
+    """Constant ADC codes after lock, then the signal returns.
+
+    A constant input leaves the taps where they are, so the tap norm stays
+    inside NORM_MIN and NORM_MAX and only the acquisition timeout can
+    restart. The timeout is shortened so that it fires inside the dead time.
+    """
+    cfg = channel.ChannelConfig(symbols=60_000 + LOCK_TARGET, seed=seed, **PMD)
+    link = transmit(cfg)
+    generated = beats_of(link, P)
+    window = 1 << SETTINGS["win_log2"]
+    dead_at = 1000 + (seed % 4) * 37
+    constant = np.repeat(np.asarray(codes, dtype=np.int64)[:, None], 2 * P, axis=1)
+    entries = generated[:dead_at] + [constant.copy() for _ in range(dead_beats)] + generated[dead_at:]
+    source = list(range(dead_at)) + [-1] * dead_beats + list(range(dead_at, len(generated)))
+    return Scenario("dead", P, link, setup_writes(timeout=DEAD_TIMEOUT), entries, source,
+                    info=dict(fmt=bits.QPSK, dead_at=dead_at, dead_beats=dead_beats, window=window))
+
+
+SWITCH_SNR = 22.0
+
+
+def switch_scenario(P, seed, first=700, second=1500, beats=2300):
+    """QPSK locked, 16QAM from beat `first`, QPSK again from beat `second`.
+
+    The commit is completed in the cycle before the switching beat, so that
+    beat is the first one tagged with the new format.
+    """
+    cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, snr_db=SWITCH_SNR,
+                                sections=10, dgd=0.03)
+    segments = [(0, bits.QPSK), (first * P, bits.QAM16), (second * P, bits.QPSK)]
+    scenario = scenario_from("switch", P, cfg, setup_writes(), segments=segments, beats=beats,
+                             fmt=None, first=first, second=second)
+    for beat, fmt in ((first, bits.QAM16), (second, bits.QPSK)):
+        writes = format_switch_writes(fmt)
+        for offset, write in enumerate(writes):
+            scenario.ops.setdefault(beat - 1 - 4 * (len(writes) - 1 - offset), []).append(write)
+    return scenario
+
+
+WALK_SNR = 20.0
+
+
+def walk_scenario(P, seed, ppm=10.0, beats=6000):
+    """A sampling-clock offset walks the taps until re-centering fires."""
+    cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, clock_ppm=ppm,
+                                freq_offset_hz=200e6, snr_db=WALK_SNR, sections=PMD["sections"],
+                                dgd=PMD["dgd"])
+    return scenario_from("walk", P, cfg, setup_writes(), beats=beats, fmt=bits.QPSK, ppm=ppm)
+
+
+QAM_SNR = 22.0
+BER_QAM = 1e-3
+
+
+def qam_scenario(P, seed, symbols=120_000):
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=QAM_SNR, sections=10, dgd=0.03,
+                                fmt=bits.QAM16)
+    return scenario_from("qam", P, cfg, setup_writes(fmt=bits.QAM16), fmt=bits.QAM16)
+
+
+PHASES_RAD = (0.10, 0.30, -0.55, 0.75)
+
+
+# Blind 16QAM convergence takes longer than QPSK without noise
+PHASE_SYMBOLS = {bits.QPSK: 24_000, bits.QAM16: 48_000}
+PHASE_SETTLE = {bits.QPSK: 8_000, bits.QAM16: 30_000}
+
+
+def phase_scenario(P, seed, fmt, phase_rad, symbols=None):
+    symbols = symbols or PHASE_SYMBOLS[fmt]
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, fmt=fmt, sections=2, dgd=0.03)
+    return scenario_from(f"phase_{fmt}_{phase_rad:g}", P, cfg, setup_writes(fmt=fmt),
+                         phase_rad=phase_rad, fmt=fmt, phase=phase_rad)
+
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+
+
+class Verdict:
+    def __init__(self, scenario, capture):
+        self.scenario = scenario
+        self.capture = capture
+        self.failures = []
+        self.notes = []
+        self.windows = analyse(scenario, capture)
+
+    def fail(self, text):
+        self.failures.append(text)
+
+    def note(self, text):
+        self.notes.append(text)
+
+    @property
+    def model(self):
+        return self.capture.model
+
+    def cycle_of_entry(self, entry):
+        return self.capture.t0 + entry
+
+    def symbols_since(self, entry, cycle):
+        return (cycle - self.cycle_of_entry(entry)) * self.scenario.P
+
+
+def events_after(model, cycle, kinds):
+    return actions_between(model, cycle, model.cycle, kinds)
+
+
+def check_common(v):
+    s, c = v.scenario, v.capture
+    same = check_never_same(s, c, v.windows, v.failures)
+    v.note(f"{len(v.windows)} polarization windows, {same} with both outputs on one polarization")
+    if len(c.soft) != s.beats:
+        v.fail(f"{len(c.soft)} output beats for {s.beats} valid input beats")
+
+
+def check_lock_within(v, limit, entry=0, what="lock"):
+    """Lock reported within `limit` symbols of entry; returns its cycle."""
+    rises, _ = lock_edges(v.model, v.cycle_of_entry(entry), v.model.cycle - 1)
+    if not rises:
+        v.fail(f"{what}: no lock within the run")
+        return None
+    symbols = v.symbols_since(entry, rises[0])
+    v.note(f"{what}: lock after {symbols} symbols (cycle {rises[0]})")
+    if symbols > limit:
+        v.fail(f"{what}: lock after {symbols} symbols, target {limit}")
+    return rises[0]
+
+
+def check_no_restart(v, since):
+    restarts = events_after(v.model, since, ("restart",))
+    if restarts:
+        v.fail(f"restart at cycles {[a['cycle'] for a in restarts]}")
+
+
+def check_ber(v, fmt, start, bound, stop=None):
+    found = bit_errors(v.scenario, v.capture, fmt, start, stop)
+    errors = sum(a.errors for a in found)
+    count = sum(a.bits for a in found)
+    v.note(f"bits from symbol {start}: {errors} errors in {count}, "
+           f"tx polarizations {[a.tx_pol for a in found]}, delays {[a.delay for a in found]}")
+    if not bits.distinct(found):
+        v.fail("bit alignment puts both outputs on one transmitted polarization")
+    if count == 0 or errors > bound * count:
+        v.fail(f"{errors} bit errors in {count} bits from symbol {start}, bound {bound:g}")
+    return found
+
+
+def evaluate_lock(v):
+    lock = check_lock_within(v, LOCK_TARGET)
+    check_no_restart(v, v.capture.t0)
+    if lock is not None:
+        start = output_symbol_at_cycle(v.scenario, v.capture, lock) + BER_SETTLE
+        if start < len(v.capture.soft) * v.scenario.P - 4096:
+            check_ber(v, bits.QPSK, start, BER_12DB)
+
+
+def evaluate_singular(v):
+    s, c = v.scenario, v.capture
+    distinct = first_distinct(v.windows)
+    if distinct is None or distinct > DISTINCT_TARGET:
+        v.fail(f"outputs not distinct within {DISTINCT_TARGET} symbols (first distinct {distinct})")
+    else:
+        v.note(f"outputs distinct from symbol {distinct}")
+    rises, _ = lock_edges(v.model, c.t0, v.model.cycle - 1)
+    if rises and distinct is not None:
+        lock_symbol_index = output_symbol_at_cycle(s, c, rises[0])
+        v.note(f"lock at output symbol {lock_symbol_index} (cycle {rises[0]})")
+        if lock_symbol_index < distinct:
+            v.fail(f"lock at output symbol {lock_symbol_index}, before the outputs were distinct "
+                   f"at {distinct}")
+    elif rises:
+        v.fail("lock reported although the outputs never became distinct")
+    else:
+        v.note("no lock in the run")
+    v.note(f"actions {[(a['kind'], a['cycle']) for a in v.model.actions]}")
+
+
+def evaluate_step(v):
+    s, c = v.scenario, v.capture
+    step_cycle = v.cycle_of_entry(s.info["step_beat"])
+    rises, falls = lock_edges(v.model, c.t0, v.model.cycle - 1)
+    if not rises or rises[0] >= step_cycle:
+        v.fail("not locked before the rotation step")
+        return
+    windows = decided_windows(v.model)
+    boundary = [d for d in windows if d["first_beat"] == step_cycle]
+    if not boundary:
+        v.fail(f"the step beat (cycle {step_cycle}) does not start a window")
+    lost = [f for f in falls if f > step_cycle]
+    if lost:
+        back = [r for r in rises if r > lost[0]]
+        if not back:
+            v.fail(f"lock lost at cycle {lost[0]} after the step and not regained")
+        else:
+            symbols = (back[0] - step_cycle) * s.P
+            v.note(f"{s.info['step_deg']} degrees: lock lost at +{(lost[0] - step_cycle) * s.P}, "
+                   f"back after {symbols} symbols")
+            if symbols > RELOCK_TARGET:
+                v.fail(f"relock after {symbols} symbols, target {RELOCK_TARGET}")
+    else:
+        v.note(f"{s.info['step_deg']} degrees: lock held through the step")
+    if not v.model.lock:
+        v.fail("not locked at the end of the run")
+    check_no_restart(v, c.t0)
+
+
+def evaluate_plain(v):
+    lock = check_lock_within(v, LOCK_TARGET)
+    check_no_restart(v, v.capture.t0)
+    if lock is not None:
+        start = output_symbol_at_cycle(v.scenario, v.capture, lock) + BER_SETTLE
+        check_ber(v, v.scenario.info["fmt"], start, BER_12DB)
+
+
+def evaluate_dropout(v):
+    s, c = v.scenario, v.capture
+    drop_entry = s.info["drop_beat"]
+    resume_entry = drop_entry + s.info["lost"]
+    check_no_restart(v, c.t0)
+    lock = check_lock_within(v, LOCK_TARGET)
+    if lock is not None and lock < v.cycle_of_entry(resume_entry):
+        v.fail("lock came before the dropout, so the dropout was not mid-acquisition")
+    # same mapping on both sides of the dropout
+    boundary = drop_entry * s.P
+    before = [w for w in v.windows if w.first + POL_WINDOW <= boundary][-1:]
+    after = [w for w in v.windows if w.first >= boundary][:1]
+    if not before or not after:
+        v.fail("no polarization windows around the dropout")
+    else:
+        sides = [(w.carried, w.rotation, [int(w.delay[p, q]) for p, q in enumerate(w.carried)])
+                 for w in before + after]
+        v.note(f"last window before and first after the dropout: {sides}")
+        if sides[0] != sides[1] or min(before[0].carried) < 0:
+            v.fail(f"outputs change polarization, quadrant or delay across the dropout: {sides}")
+    resets = [d for d in v.model.decisions if "aborted_in" in d]
+    if resets:
+        v.fail(f"windows aborted at cycles {[d['aborted_in'] for d in resets]}")
+
+
+def evaluate_dead(v):
+    s, c = v.scenario, v.capture
+    dead = v.cycle_of_entry(s.info["dead_at"])
+    back = v.cycle_of_entry(s.info["dead_at"] + s.info["dead_beats"])
+    rises, falls = lock_edges(v.model, c.t0, v.model.cycle - 1)
+    if not rises or rises[0] >= dead:
+        v.fail("not locked before the input went dead")
+        return
+    lost = [f for f in falls if dead <= f < back]
+    if not lost:
+        v.fail("lock not lost while the input was dead")
+    else:
+        v.note(f"lock lost {(lost[0] - dead) * s.P} symbols after the input went dead")
+    restarts = actions_between(v.model, dead, back + 64, ("restart",))
+    if not restarts:
+        v.fail("no restart while the input was dead")
+    else:
+        events = [a.get("event") for a in restarts]
+        v.note(f"restarts at +{[(a['cycle'] - dead) * s.P for a in restarts]} symbols, events {events}")
+        if restarts[0]["cycle"] < (lost[0] if lost else dead):
+            v.fail("restart before the loss of lock")
+    again = [r for r in rises if r > back]
+    if not again:
+        v.fail("lock did not return with the signal")
+    else:
+        v.note(f"lock back {(again[0] - back) * s.P} symbols after the signal returned")
+        if (again[0] - back) * s.P > LOCK_TARGET:
+            v.fail(f"lock back after {(again[0] - back) * s.P} symbols, target {LOCK_TARGET}")
+    for w in v.windows:
+        if w.first >= output_symbol_at_cycle(s, c, again[0] if again else back) and w.same:
+            v.fail("outputs on one polarization after the signal returned")
+            break
+
+
+# Symbols after a format switch before the bits are checked
+SWITCH_SETTLE = 2_000
+
+
+def evaluate_switch(v):
+    s, c = v.scenario, v.capture
+    first, second = s.info["first"], s.info["second"]
+    switch_cycles = [v.cycle_of_entry(first), v.cycle_of_entry(second)]
+    rises, falls = lock_edges(v.model, c.t0, v.model.cycle - 1)
+    if not rises or rises[0] >= switch_cycles[0]:
+        v.fail("not locked before the switch to 16QAM")
+        return
+    lost = [f for f in falls if f > rises[0]]
+    if lost:
+        v.fail(f"lock lost at cycles {lost} across the format switches")
+    check_no_restart(v, c.t0)
+    others = actions_between(v.model, rises[0], v.model.cycle, ("rebuild", "load"))
+    if others:
+        v.fail(f"recovery actions under lock: {[(a['kind'], a['cycle']) for a in others]}")
+
+    # quadrant rotation and polarization stay put across both switches
+    P = s.P
+    spans = [(rises[0], first), (first, second), (second, s.beats)]
+    seen = set()
+    for start_cycle, stop_entry in spans:
+        start = output_symbol_at_cycle(s, c, start_cycle) if start_cycle > c.t0 + first else \
+            max(output_symbol_at_cycle(s, c, rises[0]), 0)
+        stop = stop_entry * P
+        part = [w for w in v.windows if w.first >= start and w.first + POL_WINDOW <= stop]
+        seen |= {(w.carried, w.rotation) for w in part}
+    if len(seen) != 1:
+        v.fail(f"polarization or absolute quadrant changed across the switches: {sorted(seen)}")
+    else:
+        v.note(f"outputs (polarization, quadrant rotation) {seen.pop()} throughout")
+
+    # bits per segment after the settling time
+    rx = c.bit_stream()
+    tx = tx_for_outputs(s, c, "tx_values")
+    for (a, b), fmt in (((first, second), bits.QAM16), ((second, s.beats), bits.QPSK)):
+        start = a * P + SWITCH_SETTLE
+        stop = b * P
+        found = bits.check_bits(rx[:, :stop], tx[:, :stop], fmt, start=start)
+        errors = sum(x.errors for x in found)
+        count = sum(x.bits for x in found)
+        v.note(f"{fmt} from symbol {start} to {stop}: {errors} errors in {count} bits")
+        if errors > BER_QAM * count:
+            v.fail(f"{fmt} after the switch: {errors} errors in {count} bits, bound {BER_QAM:g}")
+
+
+def slip_jumps(windows):
+    """Delay changes of each carried output between consecutive windows."""
+    jumps = []
+    for a, b in zip(windows, windows[1:]):
+        for p in range(2):
+            q = a.carried[p]
+            if q < 0 or b.carried[p] != q:
+                continue
+            step = int(b.delay[p, q] - a.delay[p, q])
+            if step:
+                jumps.append((b.first, p, step))
+    return jumps
+
+
+def evaluate_walk(v):
+    s, c = v.scenario, v.capture
+    lock = check_lock_within(v, LOCK_TARGET)
+    check_no_restart(v, c.t0)
+    recenters = actions_between(v.model, c.t0, v.model.cycle, ("recenter",))
+    slips = [a for a in recenters if a["slip"]]
+    v.note(f"re-centers at cycles {[a['cycle'] for a in recenters]}, slips {[a['slip'] for a in slips]}")
+    if not recenters:
+        v.fail("re-centering never fired")
+        return
+    if lock is None:
+        return
+    falls = lock_edges(v.model, lock, v.model.cycle - 1)[1]
+    v.note(f"lock lost at cycles {falls} during the walk")
+
+    # after lock the output delay moves only by the slips the model flags
+    start = output_symbol_at_cycle(s, c, lock)
+    tracked = [w for w in v.windows if w.first >= start]
+    jumps = slip_jumps(tracked)
+    per_output = [sum(1 for j in jumps if j[1] == p) for p in range(2)]
+    flagged = len([a for a in slips if a["cycle"] > lock])
+    v.note(f"delay jumps after lock {jumps}, flagged slips {flagged}")
+    if any(n != flagged for n in per_output):
+        v.fail(f"{per_output} output delay jumps for {flagged} flagged slips")
+    rotations = {w.rotation for w in tracked if min(w.carried) >= 0}
+    if len(rotations) != 1:
+        v.fail(f"absolute quadrant rotation changed during the walk: {sorted(rotations)}")
+    check_ber(v, bits.QPSK, start + BER_SETTLE, BER_12DB)
+
+
+def evaluate_qam(v):
+    lock = check_lock_within(v, LOCK_TARGET)
+    check_no_restart(v, v.capture.t0)
+    P = v.scenario.P
+    start = (len(v.capture.soft) * P) // 2
+    check_ber(v, bits.QAM16, start, BER_QAM)
+    if lock is None:
+        return
+
+
+def evaluate_phase(v):
+    fmt = v.scenario.info["fmt"]
+    found = bit_errors(v.scenario, v.capture, fmt, PHASE_SETTLE[fmt])
+    errors = sum(a.errors for a in found)
+    count = sum(a.bits for a in found)
+    v.note(f"phase {v.scenario.info['phase']} rad: {errors} errors in {count} bits")
+    if errors:
+        v.fail(f"{errors} bit errors with a fixed phase of {v.scenario.info['phase']} rad and no noise")
+    if not bits.distinct(found):
+        v.fail("both outputs on one polarization")
+
+
+EVALUATORS = {
+    "lock": evaluate_lock, "singular": evaluate_singular, "step": evaluate_step,
+    "coupling45": evaluate_plain, "dgd05": evaluate_plain, "dropout": evaluate_dropout,
+    "dead": evaluate_dead, "switch": evaluate_switch, "walk": evaluate_walk,
+    "qam": evaluate_qam, "phase": evaluate_phase,
+}
+
+
+def evaluate(scenario, capture):
+    v = Verdict(scenario, capture)
+    check_common(v)
+    EVALUATORS[scenario.name.split("_")[0]](v)
+    return v
