@@ -848,8 +848,9 @@ Each polarization has a 32-bit error counter, reset to 0. Every valid beat
 whose state is SYNC before its own update adds its F_b to the counter, which
 saturates at 2^32 - 1. Beats in HUNT add nothing, and the beat that completes
 the sync has no flags. The counter is written at the end of cycle t_b + 56.
-A clear of PRBS_ERR_X or PRBS_ERR_Y (type RC) in the same clock as an addition
-leaves that addition alone in the counter.
+PRBS_ERR_X and PRBS_ERR_Y (type RC) clear as a whole on a write with all
+four strobes set, and any other write leaves them unchanged. A clear in the
+same clock as an addition leaves that addition alone in the counter.
 
 The PRBS event (interrupt bit 7) pulses in cycle t_b + 57 when beat b added a
 non-zero count to either counter.

@@ -254,10 +254,7 @@ module nnq_top
 
   nnq_e_t [NNQ_POLS-1:0][CFG.GRAD_SYMS-1:0] err;
   nnq_tag_t                                 err_tag;
-  // verilator lint_off UNUSEDSIGNAL
-  // The error power feeds the supervisor's lock detector, not yet present
   logic [NNQ_ERRPOW_W-1:0]                  err_pow;
-  // verilator lint_on UNUSEDSIGNAL
 
   nnq_error #(
     .CFG (CFG)
@@ -371,14 +368,28 @@ module nnq_top
   end
 
   // ---------------------------------------------------------------------------
-  // Supervisor, not yet present
+  // Supervisor
   // ---------------------------------------------------------------------------
 
-  assign sup_state   = NNQ_SUP_ACQUIRE;
-  assign sup_act     = '{restart: sw_restart, default: '0};
-  assign sup_err     = '0;
-  assign lock        = 1'b0;
-  assign sup_events  = '0;
+  nnq_supervisor #(
+    .CFG (CFG)
+  ) u_supervisor (
+    .clk          (clk),
+    .rst_n        (rst_sync_n),
+    .rcfg_i       (rcfg),
+    .y_i          (bf_y),
+    .y_tag_i      (bf_y_tag),
+    .e_tag_i      (err_tag),
+    .err_pow_i    (err_pow),
+    .tap_bank_i   (tap_bank),
+    .load_req_i   (load_req),
+    .sw_restart_i (sw_restart),
+    .act_o        (sup_act),
+    .sup_state_o  (sup_state),
+    .lock_o       (lock),
+    .events_o     (sup_events),
+    .sup_err_o    (sup_err)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions

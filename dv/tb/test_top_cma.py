@@ -44,9 +44,17 @@ def channel_beats(P, symbols, snr_db, seed):
     return out, [beats[:, b, :].astype(np.int64) for b in range(beats.shape[1])]
 
 
+# Lock thresholds of the supervisor study at G = 8, scaled by G because the
+# error power of a beat sums 2 G symbols
+LOCK_TH_G8 = 1200000
+UNLOCK_TH_G8 = 2000000
+
+
 async def program(env):
     await env.write("INGEST", INGEST)
-    await env.write("CR", FREQ_SHIFT)
+    await env.write("CR", (57 << 8) | FREQ_SHIFT)
+    await env.write("LOCK_TH", LOCK_TH_G8 * env.G // 8)
+    await env.write("UNLOCK_TH", UNLOCK_TH_G8 * env.G // 8)
     await env.commit()
 
 

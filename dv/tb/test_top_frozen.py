@@ -13,9 +13,15 @@ from nnq_env import NnqEnv, compare_taps, length
 FROZEN_CTRL = ex.CTRL_FREEZE | ex.CTRL_CR_BYPASS
 
 
+# Window 2^7, LOCK_COUNT 3, timeout 64, AUTO_EN off, so no recovery
+# replaces the loaded taps
+SUP_CTRL_QUIET = (64 << 16) | (3 << 8) | 0x07
+
+
 async def frozen_setup(env):
     await env.write("CTRL", FROZEN_CTRL)
     await env.write("INGEST", (256 << 16) | (12 << 8) | 10)
+    await env.write("SUP_CTRL", SUP_CTRL_QUIET)
     await env.commit()
 
 

@@ -19,6 +19,10 @@ def grad_pos_words(pos):
             sum(pos[4 + j] << (8 * j) for j in range(4)))
 
 
+# Window 2^7, LOCK_COUNT 3, timeout 64, AUTO_EN off
+SUP_CTRL_QUIET = (64 << 16) | (3 << 8) | 0x07
+
+
 async def program(env, ref, rng, leak_shift=None):
     """CMA with the ingest reduced to a 2-sample delay and the carrier
     recovery bypassed, with a random step and random gradient positions."""
@@ -31,6 +35,9 @@ async def program(env, ref, rng, leak_shift=None):
     word0, word1 = grad_pos_words(pos)
     await env.write("GRAD_POS0", word0)
     await env.write("GRAD_POS1", word1)
+    # supervisor quiet: no recovery and no lock, so the step stays STEP_ACQ
+    await env.write("SUP_CTRL", SUP_CTRL_QUIET)
+    await env.write("LOCK_TH", 0)
     await env.commit()
     ref.configure(adapt=True, r2=8192, step=step, pos=pos, leak_shift=leak_shift)
     return step, pos

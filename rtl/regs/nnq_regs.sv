@@ -5,32 +5,42 @@
 module nnq_regs
   import nnq_pkg::*;
 #(
-    parameter nnq_cfg_t CFG = NNQ_CFG_DEFAULT,
-    parameter type apb_req_t = nnq_apb_req_t,
-    parameter type apb_rsp_t = nnq_apb_rsp_t
+    parameter  nnq_cfg_t    CFG          = NNQ_CFG_DEFAULT,
+    parameter  type         apb_req_t    = nnq_apb_req_t,
+    parameter  type         apb_rsp_t    = nnq_apb_rsp_t,
+    localparam int unsigned SNR_W        = 16,
+    localparam int unsigned INTEG_W      = 32,
+    localparam int unsigned PRBS_COUNT_W = 32
 ) (
-    input  logic                           clk,
+    input  logic                                             clk,
     // verilator lint_off SYNCASYNCNET
     // Assertions sample the reset on the clock
-    input  logic                           rst_n,
+    input  logic                                             rst_n,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
     // PPROT is ignored
-    input  apb_req_t                       apb_i,
+    input  apb_req_t                                         apb_i,
     // verilator lint_on UNUSEDSIGNAL
-    output apb_rsp_t                       apb_o,
-    input  logic                           adc_valid_i,
-    output nnq_rcfg_t                      rcfg_o,
-    output logic                           cfg_activated_o,
-    input  nnq_tap_set_t                   tap_bank_i,
-    output nnq_tap_set_t                   load_set_o,
-    output logic                           load_req_o,
-    output logic                           sw_restart_o,
-    input  nnq_sup_state_e                 sup_state_i,
-    input  logic                           lock_i,
-    input  logic           [NNQ_EVT_W-1:0] events_i,
-    input  logic           [         31:0] sup_err_i,
-    output logic                           irq_o
+    output apb_rsp_t                                         apb_o,
+    input  logic                                             adc_valid_i,
+    output nnq_rcfg_t                                        rcfg_o,
+    output logic                                             cfg_activated_o,
+    input  nnq_tap_set_t                                     tap_bank_i,
+    output nnq_tap_set_t                                     load_set_o,
+    output logic                                             load_req_o,
+    output logic                                             sw_restart_o,
+    input  nnq_sup_state_e                                   sup_state_i,
+    input  logic                                             lock_i,
+    input  logic           [NNQ_EVT_W-1:0]                   events_i,
+    input  logic           [         31:0]                   sup_err_i,
+    output logic                                             irq_o,
+    input  logic           [ NNQ_POLS-1:0][       SNR_W-1:0] snr_i,
+    input  logic                                             snr_valid_i,
+    input  logic           [NNQ_TED_W-1:0]                   ted_word_i,
+    input  logic           [  INTEG_W-1:0]                   ted_integ_i,
+    input  logic           [ NNQ_POLS-1:0]                   prbs_sync_i,
+    input  logic           [ NNQ_POLS-1:0][PRBS_COUNT_W-1:0] prbs_count_i,
+    output logic           [ NNQ_POLS-1:0]                   prbs_clear_o
 );
 
   // ---------------------------------------------------------------------------
@@ -87,6 +97,16 @@ module nnq_regs
     REG_CNT_RST_TMO,
     REG_CNT_RST_SW,
     REG_SUP_ERR,
+    REG_SNR_CTRL,
+    REG_SNR_X,
+    REG_SNR_Y,
+    REG_TED_CTRL,
+    REG_TED_WORD,
+    REG_TED_INTEG,
+    REG_PRBS_CTRL,
+    REG_PRBS_STATUS,
+    REG_PRBS_ERR_X,
+    REG_PRBS_ERR_Y,
     REG_SNAP_PHASE,
     REG_LOAD_PHASE,
     REG_COUNT
@@ -125,6 +145,11 @@ module nnq_regs
 
   localparam word_t GradPos0Reset = grad_pos_reset(0);
   localparam word_t GradPos1Reset = grad_pos_reset(1);
+
+  // A build without the checker keeps its registers mapped but empty
+  localparam word_t PrbsCtrlFields = CFG.EN_PRBS ? 32'h0000_0013 : '0;
+  localparam word_t PrbsStatusFields = CFG.EN_PRBS ? 32'h0000_0003 : '0;
+  localparam word_t PrbsErrFields = CFG.EN_PRBS ? 32'hFFFF_FFFF : '0;
 
   // verilog_format: off
   localparam reg_desc_t RegMap[NumRegs] = '{
@@ -169,10 +194,24 @@ module nnq_regs
     REG_CNT_RST_TMO:  '{12'h0D4, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_CNT_RST_SW:   '{12'h0D8, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_SUP_ERR:      '{12'h0E0, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
+    REG_SNR_CTRL:     '{12'h100, ACC_RW,  32'h0000_000F, 32'h0000_000A},
+    REG_SNR_X:        '{12'h104, ACC_RO,  32'h0001_FFFF, 32'h0000_0000},
+    REG_SNR_Y:        '{12'h108, ACC_RO,  32'h0001_FFFF, 32'h0000_0000},
+    REG_TED_CTRL:     '{12'h110, ACC_RW,  32'h001F_1F01, 32'h000E_0600},
+    REG_TED_WORD:     '{12'h114, ACC_RO,  32'h0000_FFFF, 32'h0000_0000},
+    REG_TED_INTEG:    '{12'h118, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
+    REG_PRBS_CTRL:    '{12'h120, ACC_RW,  PrbsCtrlFields,   32'h0000_0003},
+    REG_PRBS_STATUS:  '{12'h124, ACC_RO,  PrbsStatusFields, 32'h0000_0000},
+    REG_PRBS_ERR_X:   '{12'h128, ACC_RC,  PrbsErrFields,    32'h0000_0000},
+    REG_PRBS_ERR_Y:   '{12'h12C, ACC_RC,  PrbsErrFields,    32'h0000_0000},
     REG_SNAP_PHASE:   '{12'h500, ACC_RO,  32'h0000_0001, 32'h0000_0000},
     REG_LOAD_PHASE:   '{12'h900, ACC_RW,  32'h0000_0001, 32'h0000_0000}
   };
   // verilog_format: on
+
+  // Monitor registers of each polarization
+  localparam reg_e SnrReg[NNQ_POLS] = '{REG_SNR_X, REG_SNR_Y};
+  localparam reg_e PrbsErrReg[NNQ_POLS] = '{REG_PRBS_ERR_X, REG_PRBS_ERR_Y};
 
   // Tap windows: 64 words per filter, words 15 and up unmapped
   // verilog_format: off
@@ -225,6 +264,14 @@ module nnq_regs
   localparam int unsigned CorrThLsb        = 0;
   localparam int unsigned DetThLsb         = 8;
   localparam int unsigned WalkThLsb        = 16;
+
+  localparam int unsigned SnrLog2Lsb       = 0;
+  localparam int unsigned SnrValidBit      = 16;
+  localparam int unsigned TedEnBit         = 0;
+  localparam int unsigned KpShiftLsb       = 8;
+  localparam int unsigned KiShiftLsb       = 16;
+  localparam int unsigned PrbsPolyLsb      = 0;
+  localparam int unsigned PrbsInvBit       = 4;
 
   localparam int unsigned BuildPLsb        = 0;
   localparam int unsigned BuildGLsb        = 8;
@@ -293,6 +340,12 @@ module nnq_regs
     cfg.norm_max    = words[REG_NORM_MAX][$bits(cfg.norm_max)-1:0];
     cfg.norm_min    = words[REG_NORM_MIN][$bits(cfg.norm_min)-1:0];
     cfg.pwr_min     = words[REG_PWR_MIN];
+    cfg.snr_log2    = words[REG_SNR_CTRL][SnrLog2Lsb+:$bits(cfg.snr_log2)];
+    cfg.ted_en      = words[REG_TED_CTRL][TedEnBit];
+    cfg.kp_shift    = words[REG_TED_CTRL][KpShiftLsb+:NNQ_SHIFT_W];
+    cfg.ki_shift    = words[REG_TED_CTRL][KiShiftLsb+:NNQ_SHIFT_W];
+    cfg.prbs_poly   = words[REG_PRBS_CTRL][PrbsPolyLsb+:$bits(cfg.prbs_poly)];
+    cfg.prbs_inv    = words[REG_PRBS_CTRL][PrbsInvBit];
     return cfg;
   endfunction
 
@@ -550,22 +603,31 @@ module nnq_regs
 
   count_t [NumCounters-1:0] counter_q;
   count_t [NumCounters-1:0] counter_clear;
-  count_t [NumCounters-1:0] counter_kept;
 
-  // Strobes mask the clear byte by byte, and an increment lands on what is kept
   for (genvar i = 0; i < NumCounters; i++) begin : g_counter
     assign counter_clear[i] = (write_ok && decode_q.hit[CounterReg[i]]) ? byte_mask[CountW-1:0] : '0;
-    assign counter_kept[i] = counter_q[i] & ~counter_clear[i];
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        counter_q[i] <= '0;
-      end else if (events_i[i] && counter_kept[i] != '1) begin
-        counter_q[i] <= counter_kept[i] + 1'b1;
-      end else begin
-        counter_q[i] <= counter_kept[i];
-      end
-    end
+  nnq_regs_counters #(
+      .NUM_COUNTERS(NumCounters)
+  ) u_counters (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .events_i(events_i[NumCounters-1:0]),
+      .clear_i (counter_clear),
+      .count_o (counter_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PRBS error counter clears
+  // ---------------------------------------------------------------------------
+
+  // The checker clears a whole count, so only a write with every strobe set
+  // clears it. A partial write leaves the count alone to avoid losing bytes
+  // it did not select.
+  for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_prbs_clear
+    assign prbs_clear_o[pol] = CFG.EN_PRBS && complete && write_ok
+        && decode_q.hit[PrbsErrReg[pol]] && &apb_i.pstrb;
   end
 
   // ---------------------------------------------------------------------------
@@ -598,6 +660,15 @@ module nnq_regs
     reg_value[REG_IRQ_RAW]                                      = word_t'(irq_raw_q);
     reg_value[REG_SUP_ERR]                                      = sup_err_i;
     reg_value[REG_SNAP_PHASE]                                   = word_t'(snap_phase_q);
+    reg_value[REG_TED_WORD]                                     = word_t'(ted_word_i);
+    reg_value[REG_TED_INTEG]                                    = word_t'(ted_integ_i);
+    reg_value[REG_PRBS_STATUS]                                  = word_t'(prbs_sync_i);
+    for (int unsigned pol = 0; pol < NNQ_POLS; pol++) begin
+      reg_value[SnrReg[pol]]              = '0;
+      reg_value[SnrReg[pol]][SNR_W-1:0]   = snr_i[pol];
+      reg_value[SnrReg[pol]][SnrValidBit] = snr_valid_i;
+      reg_value[PrbsErrReg[pol]]          = word_t'(prbs_count_i[pol]);
+    end
     for (int unsigned i = 0; i < NumCounters; i++) begin
       reg_value[CounterReg[i]] = word_t'(counter_q[i]);
     end
@@ -606,7 +677,7 @@ module nnq_regs
   always_comb begin
     read_data = '0;
     for (int unsigned r = 0; r < NumRegs; r++) begin
-      read_data |= decode.hit[r] ? reg_value[r] : '0;
+      read_data |= decode.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
     end
     for (int unsigned f = 0; f < NNQ_FILTERS; f++) begin
       for (int unsigned k = 0; k < NNQ_NUM_TAPS; k++) begin
@@ -714,16 +785,10 @@ module nnq_regs
     @(posedge clk) !rst_n ##1 !rst_n |-> !irq_o
   );
 
-  for (genvar i = 0; i < NumCounters; i++) begin : g_counter_check
-    a_counter_moves_on_event_or_clear : assert property (
+  for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_prbs_clear_check
+    a_prbs_clear_on_full_write : assert property (
       @(posedge clk) disable iff (!rst_n)
-      rst_n && $past(rst_n) && counter_q[i] != $past(counter_q[i])
-      |-> $past(events_i[i]) || $past(counter_clear[i] != '0)
-    );
-
-    a_counter_saturates : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      counter_q[i] == '1 && counter_clear[i] == '0 |=> counter_q[i] == '1
+      prbs_clear_o[pol] |-> write_ok && decode_q.hit[PrbsErrReg[pol]] && apb_i.pstrb == '1
     );
   end
 

@@ -1,1 +1,2 @@
+rtl/regs/nnq_regs_counters.sv
 rtl/regs/nnq_regs.sv

@@ -70,6 +70,12 @@ module nnq_regs_tb
     output logic [            27:0]                cfg_norm_max,
     output logic [            27:0]                cfg_norm_min,
     output logic [            31:0]                cfg_pwr_min,
+    output logic [             3:0]                cfg_snr_log2,
+    output logic                                   cfg_ted_en,
+    output logic [ NNQ_SHIFT_W-1:0]                cfg_kp_shift,
+    output logic [ NNQ_SHIFT_W-1:0]                cfg_ki_shift,
+    output logic [             1:0]                cfg_prbs_poly,
+    output logic                                   cfg_prbs_inv,
 
     // Tap bank, tap k of filter f at index 15 f + k
     input  logic [NNQ_FILTERS*NNQ_NUM_TAPS-1:0][NNQ_TAP_W-1:0] bank_re,
@@ -85,7 +91,18 @@ module nnq_regs_tb
     input  logic                 lock,
     input  logic [NNQ_EVT_W-1:0] events,
     input  logic [         31:0] sup_err,
-    output logic                 irq
+    output logic                 irq,
+
+    // Monitors and timing loop
+    input  logic [         15:0] snr_x,
+    input  logic [         15:0] snr_y,
+    input  logic                 snr_valid,
+    input  logic [NNQ_TED_W-1:0] ted_word,
+    input  logic [         31:0] ted_integ,
+    input  logic [ NNQ_POLS-1:0] prbs_sync,
+    input  logic [         31:0] prbs_count_x,
+    input  logic [         31:0] prbs_count_y,
+    output logic [ NNQ_POLS-1:0] prbs_clear
 );
 
   localparam nnq_cfg_t CFG = '{
@@ -145,7 +162,14 @@ module nnq_regs_tb
       .lock_i         (lock),
       .events_i       (events),
       .sup_err_i      (sup_err),
-      .irq_o          (irq)
+      .irq_o          (irq),
+      .snr_i          ({snr_y, snr_x}),
+      .snr_valid_i    (snr_valid),
+      .ted_word_i     (ted_word),
+      .ted_integ_i    (ted_integ),
+      .prbs_sync_i    (prbs_sync),
+      .prbs_count_i   ({prbs_count_y, prbs_count_x}),
+      .prbs_clear_o   (prbs_clear)
   );
 
   assign cfg_fmt         = rcfg.fmt;
@@ -188,5 +212,11 @@ module nnq_regs_tb
   assign cfg_norm_max    = rcfg.norm_max;
   assign cfg_norm_min    = rcfg.norm_min;
   assign cfg_pwr_min     = rcfg.pwr_min;
+  assign cfg_snr_log2    = rcfg.snr_log2;
+  assign cfg_ted_en      = rcfg.ted_en;
+  assign cfg_kp_shift    = rcfg.kp_shift;
+  assign cfg_ki_shift    = rcfg.ki_shift;
+  assign cfg_prbs_poly   = rcfg.prbs_poly;
+  assign cfg_prbs_inv    = rcfg.prbs_inv;
 
 endmodule

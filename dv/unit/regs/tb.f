@@ -1,3 +1,3 @@
 rtl/nnq_pkg.sv
-rtl/regs/nnq_regs.sv
+-f rtl/regs/regs.f
 dv/unit/regs/nnq_regs_tb.sv

@@ -68,11 +68,27 @@ REGS = {
     "CNT_RST_TMO":  (0x0D4, "RC", 0x0000FFFF, None),
     "CNT_RST_SW":   (0x0D8, "RC", 0x0000FFFF, None),
     "SUP_ERR":    (0x0E0, "RO",  0xFFFFFFFF, None),
+    "SNR_CTRL":    (0x100, "RW", 0x0000000F, 10),
+    "SNR_X":       (0x104, "RO", 0x0001FFFF, None),
+    "SNR_Y":       (0x108, "RO", 0x0001FFFF, None),
+    "TED_CTRL":    (0x110, "RW", 0x001F1F01, (14 << 16) | (6 << 8)),
+    "TED_WORD":    (0x114, "RO", 0x0000FFFF, None),
+    "TED_INTEG":   (0x118, "RO", 0xFFFFFFFF, None),
+    "PRBS_CTRL":   (0x120, "RW", 0x00000013, 3),
+    "PRBS_STATUS": (0x124, "RO", 0x00000003, None),
+    "PRBS_ERR_X":  (0x128, "RC", 0xFFFFFFFF, None),
+    "PRBS_ERR_Y":  (0x12C, "RC", 0xFFFFFFFF, None),
     "SNAP_PHASE": (0x500, "RO",  0x00000001, None),
     "LOAD_PHASE": (0x900, "RW",  0x00000001, 0),
 }
 
-SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x0B8]
+SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x0B8] + [
+    "SNR_CTRL", "TED_CTRL", "PRBS_CTRL"]
+
+# Registers that a build without the PRBS checker leaves empty
+PRBS_REGS = ["PRBS_CTRL", "PRBS_STATUS", "PRBS_ERR_X", "PRBS_ERR_Y"]
+PRBS_ERR = ["PRBS_ERR_X", "PRBS_ERR_Y"]
+PRBS_MAX = 0xFFFFFFFF
 
 # Counter of event bit i
 COUNTERS = ["CNT_LOCK", "CNT_UNLOCK", "CNT_REBUILD", "CNT_RECENTER",
@@ -123,6 +139,12 @@ CFG_FIELDS = {
     "cfg_norm_max":   ("NORM_MAX", 0, 28),
     "cfg_norm_min":   ("NORM_MIN", 0, 28),
     "cfg_pwr_min":    ("PWR_MIN", 0, 32),
+    "cfg_snr_log2":   ("SNR_CTRL", 0, 4),
+    "cfg_ted_en":     ("TED_CTRL", 0, 1),
+    "cfg_kp_shift":   ("TED_CTRL", 8, 5),
+    "cfg_ki_shift":   ("TED_CTRL", 16, 5),
+    "cfg_prbs_poly":  ("PRBS_CTRL", 0, 2),
+    "cfg_prbs_inv":   ("PRBS_CTRL", 4, 1),
 }
 
 POS_W = 6
@@ -167,12 +189,17 @@ class Build:
                 value |= (j * (self.p // self.g)) << (8 * slot)
         return value
 
+    def impl(self, name):
+        if name in PRBS_REGS and not self.en_prbs:
+            return 0
+        return REGS[name][2]
+
     def reset_value(self, name):
         if name == "GRAD_POS0":
             return self.grad_pos_reset(0)
         if name == "GRAD_POS1":
             return self.grad_pos_reset(1)
-        return REGS[name][3]
+        return REGS[name][3] & self.impl(name)
 
 
 # -----------------------------------------------------------------------------
@@ -221,7 +248,7 @@ class RegModel:
                 return kind, f * NUM_TAPS + k, 0
         return None, None, 1
 
-    def read(self, addr, lock, sup, sup_err):
+    def read(self, addr, inp):
         kind, key, err = self.decode(addr, 0, 0, 0)
         if err:
             return 0
@@ -236,7 +263,7 @@ class RegModel:
         if key == "CMD":
             return 0
         if key == "STATUS":
-            return self.pending | lock << 1 | sup << 4
+            return self.pending | inp["lock"] << 1 | inp["sup_state"] << 4
         if key == "IRQ_STATUS":
             return self.raw & self.words["IRQ_ENABLE"]
         if key == "IRQ_RAW":
@@ -244,7 +271,17 @@ class RegModel:
         if key == "SNAP_PHASE":
             return self.snap_phase
         if key == "SUP_ERR":
-            return sup_err
+            return inp["sup_err"]
+        if key in ("SNR_X", "SNR_Y"):
+            return inp["snr_x" if key == "SNR_X" else "snr_y"] | inp["snr_valid"] << 16
+        if key == "TED_WORD":
+            return inp["ted_word"]
+        if key == "TED_INTEG":
+            return inp["ted_integ"]
+        if key == "PRBS_STATUS":
+            return inp["prbs_sync"] & self.build.impl(key)
+        if key in PRBS_ERR:
+            return inp["prbs_count"][PRBS_ERR.index(key)] & self.build.impl(key)
         if key in COUNTERS:
             return self.counts[COUNTERS.index(key)]
         return self.words[key]
@@ -272,14 +309,17 @@ class RegModel:
         access = inp["rst_n"] and inp["psel"] and inp["penable"]
         _, _, err = self.decode(inp["paddr"], inp["pwrite"], inp["pwdata"], inp["pstrb"])
         out["pslverr"] = int(bool(access and err))
+        out["prbs_clear"] = 0
+        if (access and inp["pwrite"] and not err and BY_OFFSET.get(inp["paddr"]) in PRBS_ERR
+                and inp["pstrb"] == 0xF and self.build.en_prbs):
+            out["prbs_clear"] = 1 << PRBS_ERR.index(BY_OFFSET[inp["paddr"]])
         if access and not inp["pwrite"]:
             out["prdata"] = self.read_hold
         return out
 
     def clock(self, inp):
         if inp["psel"]:
-            self.read_hold = self.read(inp["paddr"], inp["lock"], inp["sup_state"],
-                                       inp["sup_err"])
+            self.read_hold = self.read(inp["paddr"], inp)
         if not inp["rst_n"]:
             self.reset()
             return
@@ -298,7 +338,7 @@ class RegModel:
             elif not err and kind == "reg":
                 access = REGS[key][1]
                 if access == "RW":
-                    impl = REGS[key][2]
+                    impl = self.build.impl(key)
                     self.words[key] = (self.words[key] & ~(mask & impl)) | (data & mask & impl)
                 elif key == "IRQ_STATUS":
                     clear = data & mask & 0xFF
@@ -336,8 +376,10 @@ class RegModel:
 
 IDLE = {"psel": 0, "penable": 0, "pwrite": 0, "paddr": 0, "pwdata": 0, "pstrb": 0}
 
-OUTPUTS = ["pready", "pslverr", "prdata", "irq", "cfg_activated",
-           "load_req", "sw_restart", "load_phase", "load_re", "load_im", "cfg_grad_pos"] + list(CFG_FIELDS)
+OUTPUTS = ["pready", "pslverr", "prdata", "irq", "cfg_activated", "load_req", "sw_restart",
+           "load_phase", "load_re", "load_im", "cfg_grad_pos", "prbs_clear"] + list(CFG_FIELDS)
+
+MONITOR_PORTS = ["snr_x", "snr_y", "snr_valid", "ted_word", "ted_integ", "prbs_sync"]
 
 
 def pack_taps(taps, part):
@@ -364,6 +406,41 @@ class Bench:
         self.random_bank = True
         self.sup_err = 0
         self.random_sup_err = False
+        self.monitors = dict.fromkeys(MONITOR_PORTS, 0)
+        self.random_monitors = False
+        # Error counters as the checker keeps them, and the flags it adds each cycle
+        self.prbs_counts = [0, 0]
+        self.prbs_add = lambda cycle: (0, 0)
+
+    def randomize_monitors(self):
+        rng = self.rng
+        self.monitors = {
+            "snr_x": rng.getrandbits(16), "snr_y": rng.getrandbits(16),
+            "snr_valid": rng.getrandbits(1), "ted_word": rng.getrandbits(16),
+            "ted_integ": rng.getrandbits(32), "prbs_sync": rng.getrandbits(2),
+        }
+
+    def monitor_inputs(self):
+        return dict(self.monitors, prbs_count=list(self.prbs_counts))
+
+    def drive_monitors(self):
+        dut = self.dut
+        for name in MONITOR_PORTS:
+            getattr(dut, name).value = self.monitors[name]
+        dut.prbs_count_x.value = self.prbs_counts[0]
+        dut.prbs_count_y.value = self.prbs_counts[1]
+
+    def advance_counts(self, clear, cycle, rst_n):
+        """One clock of the checker's counters: a clear keeps only the addition of its clock."""
+        if not rst_n:
+            self.prbs_counts = [0, 0]
+            return
+        add = self.prbs_add(cycle)
+        for pol in range(2):
+            if clear >> pol & 1:
+                self.prbs_counts[pol] = add[pol]
+            else:
+                self.prbs_counts[pol] = min(self.prbs_counts[pol] + add[pol], PRBS_MAX)
 
     async def start(self):
         dut = self.dut
@@ -379,6 +456,7 @@ class Bench:
         dut.bank_re.value = 0
         dut.bank_im.value = 0
         dut.bank_phase.value = 0
+        self.drive_monitors()
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         for _ in range(3):
@@ -406,9 +484,12 @@ class Bench:
             events |= 1 << self.rng.randrange(8)
         if self.random_sup_err:
             self.sup_err = self.rng.getrandbits(32)
+        if self.random_monitors:
+            self.randomize_monitors()
         inp = dict(apb, rst_n=rst_n, adc_valid=int(self.valid_fn(self.cycle)) & rst_n,
                    events=events, lock=self.lock, sup_state=self.sup_state,
-                   sup_err=self.sup_err, bank=self.bank, bank_phase=self.bank_phase)
+                   sup_err=self.sup_err, bank=self.bank, bank_phase=self.bank_phase,
+                   **self.monitor_inputs())
         for name in IDLE:
             getattr(dut, name).value = apb[name]
         dut.pprot.value = self.rng.getrandbits(3)
@@ -420,6 +501,7 @@ class Bench:
         dut.bank_re.value = pack_taps(self.bank, 0)
         dut.bank_im.value = pack_taps(self.bank, 1)
         dut.bank_phase.value = self.bank_phase
+        self.drive_monitors()
 
         await FallingEdge(dut.clk)
         expected = self.model.outputs(inp)
@@ -430,6 +512,7 @@ class Bench:
             assert sample[name] == value, (
                 f"cycle {self.cycle}: {name} is {sample[name]:#x}, expected {value:#x}")
         self.model.clock(inp)
+        self.advance_counts(sample["prbs_clear"], self.cycle, rst_n)
         self.history.append(sample)
         self.cycle += 1
         return sample
@@ -456,7 +539,7 @@ class Bench:
             inp = dict(IDLE, rst_n=1, adc_valid=int(dut.adc_valid.value),
                        events=events if held < cycles else 0, lock=self.lock,
                        sup_state=self.sup_state, sup_err=self.sup_err, bank=self.bank,
-                       bank_phase=self.bank_phase)
+                       bank_phase=self.bank_phase, **self.monitor_inputs())
             self.model.clock(inp)
             self.history.append({"cycle": self.cycle, "inp": inp})
             self.cycle += 1
@@ -547,6 +630,14 @@ async def test_reset_values(dut):
         assert sample[port] == value, f"{port} resets to {sample[port]}"
     assert sample["sw_restart"] == 0
 
+    # Monitor and timing loop fields, PRBS31 only where the checker is built
+    assert build.reset_value("TED_CTRL") == 0x000E0600
+    monitors = {"cfg_snr_log2": 10, "cfg_ted_en": 0, "cfg_kp_shift": 6, "cfg_ki_shift": 14,
+                "cfg_prbs_poly": 3 if build.en_prbs else 0, "cfg_prbs_inv": 0}
+    for port, value in monitors.items():
+        assert sample[port] == value, f"{port} resets to {sample[port]}"
+    assert sample["prbs_clear"] == 0
+
 
 @cocotb.test()
 async def test_read_write_strobes(dut):
@@ -555,7 +646,8 @@ async def test_read_write_strobes(dut):
     rw_regs = [n for n in REGS if REGS[n][1] == "RW"]
     for _ in range(6):
         for name in rw_regs:
-            addr, _, impl, _ = REGS[name]
+            addr = REGS[name][0]
+            impl = bench.build.impl(name)
             before, _ = await bench.read(addr)
             data = rng.getrandbits(32)
             if name == "CTRL" and not bench.build.en_16qam:
@@ -578,7 +670,8 @@ async def test_read_only_and_unmapped(dut):
     bench.sup_err = 0x89ABCDEF
     data, err = await bench.read(offset("SUP_ERR"))
     assert (data, err) == (0x89ABCDEF, 0)
-    for name in ("ID", "BUILD", "STATUS", "IRQ_RAW", "SNAP_PHASE", "SUP_ERR"):
+    for name in ("ID", "BUILD", "STATUS", "IRQ_RAW", "SNAP_PHASE", "SUP_ERR", "SNR_X",
+                 "SNR_Y", "TED_WORD", "TED_INTEG", "PRBS_STATUS"):
         before, _ = await bench.read(offset(name))
         assert await bench.write(offset(name), rng.getrandbits(32)) == 0
         after, err = await bench.read(offset(name))
@@ -594,7 +687,7 @@ async def test_read_only_and_unmapped(dut):
     assert (data, err) == (0, 0)
 
     unmapped = [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x090, 0x09C, 0x0BC, 0x0DC, 0x0E4,
-                0x0FC, 0x100, 0x3FC, 0x504, 0x5FC, 0x7FC, 0x904, 0xA00, 0xFFC, 0x041,
+                0x0FC, 0x10C, 0x11C, 0x130, 0x13C, 0x140, 0x101, 0x12E, 0x3FC, 0x504, 0x5FC, 0x7FC, 0x904, 0xA00, 0xFFC, 0x041,
                 0x042, 0x043, 0x0A2, 0x0C1, 0x0E3, 0x402, 0x801]
     for f in range(NUM_FILTERS):
         unmapped += [tap_offset(SNAP_TAP_BASE, f, 15), tap_offset(LOAD_TAP_BASE, f, 15)]
@@ -953,6 +1046,8 @@ async def test_random_traffic(dut):
     rng = bench.rng
     bench.random_events = 0.05
     bench.random_sup_err = True
+    bench.random_monitors = True
+    bench.prbs_add = lambda cycle: (rng.choice([0, 0, 1, 40]), rng.choice([0, 0, 3]))
     pattern = [rng.random() < 0.6 for _ in range(97)]
     bench.valid_fn = lambda t: pattern[t % 97] and not 1200 <= t < 1700
     for _ in range(900):
@@ -1108,6 +1203,136 @@ async def test_counter_saturation(dut):
 
 
 # -----------------------------------------------------------------------------
+# Monitor and timing loop registers
+# -----------------------------------------------------------------------------
+
+@cocotb.test()
+async def test_monitor_registers(dut):
+    bench = await make_bench(dut, 14)
+    build = bench.build
+    hist = bench.history
+
+    # Field layout: SNR in 1/256 dB with its valid flag above, words as they come
+    bench.monitors = {"snr_x": 0xFF80, "snr_y": 0x0C4D, "snr_valid": 1, "ted_word": 0x8001,
+                      "ted_integ": 0x80000001, "prbs_sync": 2}
+    expected = {"SNR_X": 0x1FF80, "SNR_Y": 0x10C4D, "TED_WORD": 0x8001,
+                "TED_INTEG": 0x80000001, "PRBS_STATUS": 2 if build.en_prbs else 0}
+    for name, value in expected.items():
+        data, err = await bench.read(offset(name))
+        assert (data, err) == (value, 0), f"{name} reads {data:#x}"
+    bench.monitors["snr_valid"] = 0
+    data, _ = await bench.read(offset("SNR_Y"))
+    assert data == 0x0C4D
+
+    # A read returns the inputs of its setup phase, whatever they are in the access phase
+    bench.random_monitors = True
+    for name in ("SNR_X", "SNR_Y", "TED_WORD", "TED_INTEG", "PRBS_STATUS") * 20:
+        data, err = await bench.read(offset(name))
+        setup = hist[-2]["inp"]
+        assert err == 0
+        if name == "TED_INTEG":
+            assert data == setup["ted_integ"]
+        elif name == "TED_WORD":
+            assert data == setup["ted_word"]
+        elif name == "PRBS_STATUS":
+            assert data == (setup["prbs_sync"] if build.en_prbs else 0)
+
+    # Shadowed fields act only after a commit and a valid beat
+    bench.random_monitors = False
+    prbs_ctrl = 0x12 if build.en_prbs else 0
+    assert await bench.write(offset("SNR_CTRL"), 0xFFFFFFF7) == 0
+    assert await bench.write(offset("TED_CTRL"), 0xFFFFFFFF) == 0
+    assert await bench.write(offset("PRBS_CTRL"), 0xFFFFFFF2) == 0
+    for name, value in (("SNR_CTRL", 7), ("TED_CTRL", 0x001F1F01), ("PRBS_CTRL", prbs_ctrl)):
+        data, _ = await bench.read(offset(name))
+        assert data == value, f"{name} reads {data:#x}"
+    assert hist[-1]["cfg_snr_log2"] == 10 and hist[-1]["cfg_ted_en"] == 0
+    assert await bench.write(offset("CMD"), 1) == 0
+    await bench.idle(3)
+    active = {"cfg_snr_log2": 7, "cfg_ted_en": 1, "cfg_kp_shift": 31, "cfg_ki_shift": 31,
+              "cfg_prbs_poly": 2 if build.en_prbs else 0, "cfg_prbs_inv": 1 if build.en_prbs else 0}
+    for port, value in active.items():
+        assert hist[-1][port] == value, f"{port} is {hist[-1][port]}"
+
+
+async def read_prbs(bench):
+    values = []
+    for name in PRBS_ERR:
+        data, err = await bench.read(offset(name))
+        assert err == 0
+        values.append(data)
+    return values
+
+
+@cocotb.test()
+async def test_prbs_error_clear(dut):
+    bench = await make_bench(dut, 15)
+    rng = bench.rng
+    hist = bench.history
+    en = bench.build.en_prbs
+
+    def clear_pulses(since):
+        return [(h["cycle"], h["prbs_clear"]) for h in hist[since:] if h["prbs_clear"]]
+
+    # Counts build up and read back, or read 0 without the checker
+    bench.prbs_add = lambda cycle: (3, 5)
+    await bench.idle(20)
+    bench.prbs_add = lambda cycle: (0, 0)
+    counts = list(bench.prbs_counts)
+    assert counts[0] > 0 and counts[1] > 0
+    assert await read_prbs(bench) == (counts if en else [0, 0])
+
+    # One pulse in the access phase of a full write, for that polarization only
+    mark = bench.cycle
+    assert await bench.write(offset("PRBS_ERR_X"), rng.getrandbits(32)) == 0
+    access = bench.cycle - 1
+    await bench.idle(2)
+    assert clear_pulses(mark) == ([(access, 1)] if en else [])
+    assert await read_prbs(bench) == ([0, counts[1]] if en else [0, 0])
+
+    # The addition of the clock of the clear stays in the counter
+    t = bench.next_access_cycle()
+    bench.prbs_add = lambda cycle: (7, 9) if cycle == t else (0, 0)
+    mark = bench.cycle
+    assert await bench.write(offset("PRBS_ERR_Y"), 0) == 0
+    await bench.idle(2)
+    assert clear_pulses(mark) == ([(t, 2)] if en else [])
+    assert await read_prbs(bench) == ([7, 9] if en else [0, 0])
+
+    # Reads, partial strobes, other registers and a bad address give no pulse
+    mark = bench.cycle
+    await read_prbs(bench)
+    for strb in (0x0, 0x1, 0x7, 0xE, 0x8):
+        assert await bench.write(offset("PRBS_ERR_X"), 0xFFFFFFFF, strb) == 0
+        assert await bench.write(offset("PRBS_ERR_Y"), 0, strb) == 0
+    assert await bench.write(offset("PRBS_STATUS"), 0xFFFFFFFF) == 0
+    assert await bench.write(offset("PRBS_ERR_X") + 1, 0) == 1
+    assert await bench.write(offset("CNT_LOCK"), 0) == 0
+    await bench.idle(2)
+    assert clear_pulses(mark) == []
+    assert await read_prbs(bench) == ([7, 9] if en else [0, 0])
+
+    # Back-to-back clears of both counters
+    bench.prbs_add = lambda cycle: (1, 1)
+    mark = bench.cycle
+    assert await bench.write(offset("PRBS_ERR_X"), 0) == 0
+    first = bench.cycle - 1
+    assert await bench.write(offset("PRBS_ERR_Y"), 0) == 0
+    second = bench.cycle - 1
+    await bench.idle(2)
+    assert clear_pulses(mark) == ([(first, 1), (second, 2)] if en else [])
+
+    # Random clears, reads and additions, checked by the model
+    bench.prbs_add = lambda cycle: (rng.choice([0, 1, 2, 100]), rng.choice([0, 4]))
+    for _ in range(150):
+        name = rng.choice(PRBS_REGS)
+        if rng.random() < 0.4:
+            await bench.write(offset(name), rng.getrandbits(32), rng.choice([0xF, 0xF, 0x3, 0x0]))
+        else:
+            await bench.read(offset(name))
+
+
+# -----------------------------------------------------------------------------
 # Register header
 # -----------------------------------------------------------------------------
 
@@ -1142,6 +1367,11 @@ HEADER_VALUES = {
     "NNQ_SUP_STATE_RECENTER": 3,
     "NNQ_SUP_STATE_RESTART": 4,
     "NNQ_CNT_MAX": COUNT_MAX,
+    "NNQ_PRBS_POLY_PRBS7": 0,
+    "NNQ_PRBS_POLY_PRBS15": 1,
+    "NNQ_PRBS_POLY_PRBS23": 2,
+    "NNQ_PRBS_POLY_PRBS31": 3,
+    "NNQ_PRBS_ERR_MAX": PRBS_MAX,
 }
 
 # (macro stem, lsb, width)
@@ -1166,6 +1396,11 @@ HEADER_FIELDS = [
     ("NORM_VALUE", 0, 28), ("CNT_VALUE", 0, 16),
     ("TAP_RE", 0, 16), ("TAP_IM", 16, 16),
     ("SNAP_PHASE_D", 0, 1), ("LOAD_PHASE_D", 0, 1),
+    ("SNR_CTRL_SNR_LOG2", 0, 4), ("SNR_VALUE", 0, 16), ("SNR_VALID", 16, 1),
+    ("TED_CTRL_TED_EN", 0, 1), ("TED_CTRL_KP_SHIFT", 8, 5), ("TED_CTRL_KI_SHIFT", 16, 5),
+    ("TED_WORD_VALUE", 0, 16),
+    ("PRBS_CTRL_PRBS_POLY", 0, 2), ("PRBS_CTRL_PRBS_INV", 4, 1),
+    ("PRBS_STATUS_SYNC_X", 0, 1), ("PRBS_STATUS_SYNC_Y", 1, 1),
 ]
 
 HEADER_REGS = {
@@ -1182,6 +1417,9 @@ HEADER_REGS = {
     "CNT_RECENTER": "CNT_RECENTER", "CNT_RST_DIV": "CNT_RST_DIV",
     "CNT_RST_TMO": "CNT_RST_TMO", "CNT_RST_SW": "CNT_RST_SW", "SUP_ERR": "SUP_ERR",
     "SNAP_PHASE": "SNAP_PHASE", "LOAD_PHASE": "LOAD_PHASE",
+    "SNR_CTRL": "SNR_CTRL", "SNR_X": "SNR_X", "SNR_Y": "SNR_Y", "TED_CTRL": "TED_CTRL",
+    "TED_WORD": "TED_WORD", "TED_INTEG": "TED_INTEG", "PRBS_CTRL": "PRBS_CTRL",
+    "PRBS_STATUS": "PRBS_STATUS", "PRBS_ERR_X": "PRBS_ERR_X", "PRBS_ERR_Y": "PRBS_ERR_Y",
 }
 
 

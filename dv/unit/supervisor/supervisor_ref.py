@@ -1,0 +1,261 @@
+# =============================================================================
+# supervisor_ref.py : cycle model of the supervisor
+# =============================================================================
+
+Y_W = 10
+TAP_W = 10
+NUM_TAPS = 15
+FILTERS = 4
+CENTER_TAP = 7
+LAGS = range(-2, 3)
+KEEP_BITS = 15
+MIN_WIN_LOG2 = 6
+SEEN = 20
+DECIDE = 64
+WRITE_LEAD = 7
+ACQ_MAX = 0xFFFF
+SUP_ERR_MAX = 0xFFFFFFFF
+
+ACQUIRE, TRACK, REBUILD, RECENTER, RESTART = range(5)
+EVT_LOCK_GAINED, EVT_LOCK_LOST, EVT_REBUILD, EVT_RECENTER = 0, 1, 2, 3
+EVT_RESTART_DIV, EVT_RESTART_TMO, EVT_RESTART_SW = 4, 5, 6
+
+XX, XY, YX, YY = range(4)
+
+
+# -----------------------------------------------------------------------------
+# Metrics
+# -----------------------------------------------------------------------------
+
+def normalize(values):
+    """Shift every value right by max(0, L - 15), L the bit length of the largest magnitude."""
+    length = max(abs(v) for v in values).bit_length()
+    shift = max(0, length - KEEP_BITS)
+    return [v >> shift for v in values]
+
+
+def beat_sums(yx, yy, positions, p):
+    """PX, PY and C_l of one beat over its gradient positions."""
+    px = py = 0
+    corr = {lag: 0 for lag in LAGS}
+    for pos in positions:
+        n = min(pos, p - 1)
+        xr, xi = yx[n]
+        yr, yi = yy[n]
+        px += xr * xr + xi * xi
+        py += yr * yr + yi * yi
+        for lag in LAGS:
+            if 0 <= n + lag < p:
+                vr, vi = yy[n + lag]
+                corr[lag] += complex(xr * vr + xi * vi, xi * vr - xr * vi)
+    return px, py, corr
+
+
+def cmul(a, b):
+    return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+
+def tap_metrics(taps):
+    """Tap metrics of a bank given as taps[f][k] = (re, im)."""
+    gain = [(sum(t[0] for t in taps[f]), sum(t[1] for t in taps[f])) for f in range(FILTERS)]
+    a = cmul(gain[XX], gain[YY])
+    b = cmul(gain[XY], gain[YX])
+    det = (a[0] - b[0], a[1] - b[1])
+    energy = [[taps[f][k][0] ** 2 + taps[f][k][1] ** 2 for k in range(NUM_TAPS)]
+              for f in range(FILTERS)]
+    e_k = [sum(energy[f][k] for f in range(FILTERS)) for k in range(NUM_TAPS)]
+    sx_k = [energy[XX][k] + energy[XY][k] for k in range(NUM_TAPS)]
+    nrm = sum(e_k)
+    return {
+        "det": det,
+        "nrm": nrm,
+        "s0": nrm,
+        "s1": sum((k - CENTER_TAP) * e_k[k] for k in range(NUM_TAPS)),
+        "sx0": sum(sx_k),
+        "sx1": sum(k * sx_k[k] for k in range(NUM_TAPS)),
+    }
+
+
+def reversal_point(sx0, sx1):
+    if sx0 == 0:
+        return 14
+    return 12 + sum(1 for r in range(12, 16) if 4 * sx1 >= (2 * r + 1) * sx0)
+
+
+def window_metrics(e_sum, px, py, corr, win_log2, taps):
+    """Everything a decision needs that does not depend on the thresholds."""
+    tm = tap_metrics(taps)
+    corr_vals = []
+    for lag in LAGS:
+        corr_vals += [int(corr[lag].real), int(corr[lag].imag)]
+    shifted = normalize(corr_vals + [px, py])
+    px_s, py_s = shifted[-2], shifted[-1]
+    corr_mag = max(shifted[2 * i] ** 2 + shifted[2 * i + 1] ** 2 for i in range(len(LAGS)))
+    det_s = normalize([tm["det"][0], tm["det"][1], tm["nrm"]])
+    return {
+        "e": e_sum >> win_log2,
+        "px_mean": px >> win_log2,
+        "py_mean": py >> win_log2,
+        "corr_mag": corr_mag,
+        "corr_pow": px_s * py_s,
+        "det_mag": det_s[0] ** 2 + det_s[1] ** 2,
+        "nrm_sq": det_s[2] ** 2,
+        "nrm": tm["nrm"],
+        "s0": tm["s0"],
+        "s1": tm["s1"],
+        "r": reversal_point(tm["sx0"], tm["sx1"]),
+    }
+
+
+def conditions(m, cfg):
+    singular = (256 * m["corr_mag"] > cfg["t_corr"] * m["corr_pow"]
+                or 256 * m["det_mag"] < cfg["t_det"] * m["nrm_sq"])
+    quiet = m["px_mean"] < cfg["pwr_min"] or m["py_mean"] < cfg["pwr_min"]
+    return {
+        "diverged": m["nrm"] > cfg["norm_max"] or m["nrm"] < cfg["norm_min"],
+        "singular": singular,
+        "walked": 16 * abs(m["s1"]) > cfg["t_walk"] * m["s0"],
+        "quiet": quiet,
+        "good": m["e"] < cfg["lock_th"] and not quiet and not singular,
+        "bad": m["e"] >= cfg["unlock_th"] or quiet,
+    }
+
+
+# -----------------------------------------------------------------------------
+# Cycle model
+# -----------------------------------------------------------------------------
+
+class Supervisor:
+    """Outputs of cycle t from the inputs of cycle t and the beats seen up to t."""
+
+    def __init__(self, p, g):
+        self.p = p
+        self.g = g
+        self.reset()
+
+    def reset(self):
+        self.lock = False
+        self.lock_shown = False
+        self.pending = None
+        self.good = 0
+        self.acq = 0
+        self.sup_err = 0
+        self.count = 0
+        self.skip_until = None
+        self.sums = None
+        self.evaluation = None
+        self.decisions = 0
+        self.last_conditions = None
+
+    def outputs(self, load, sw_restart):
+        pend = self.pending or {}
+        kind = pend.get("kind")
+        act = {
+            "restart": sw_restart or kind == "restart",
+            "rebuild": kind == "rebuild" and not sw_restart and not load,
+            "recenter": kind == "recenter" and not sw_restart and not load,
+        }
+        act["rebuild_r"] = pend["r"] if act["rebuild"] else 0
+        act["recenter_up"] = act["recenter"] and pend["up"]
+        if act["restart"]:
+            state = RESTART
+        elif act["rebuild"]:
+            state = REBUILD
+        elif act["recenter"]:
+            state = RECENTER
+        else:
+            state = TRACK if self.lock else ACQUIRE
+        events = 0
+        if self.lock and not self.lock_shown:
+            events |= 1 << EVT_LOCK_GAINED
+        if self.lock_shown and not self.lock:
+            events |= 1 << EVT_LOCK_LOST
+        if act["rebuild"]:
+            events |= 1 << EVT_REBUILD
+        if act["recenter"]:
+            events |= 1 << EVT_RECENTER
+        if kind == "restart" and not sw_restart:
+            events |= 1 << (EVT_RESTART_DIV if pend["div"] else EVT_RESTART_TMO)
+        if sw_restart:
+            events |= 1 << EVT_RESTART_SW
+        return {"act": act, "state": state, "lock": self.lock, "events": events,
+                "sup_err": self.sup_err}
+
+    def step(self, t, seen, bank, load, sw_restart, cfg):
+        """Advance over cycle t. seen is the beat at the error power in cycle t or None."""
+        out = self.outputs(load, sw_restart)
+        action = sw_restart or load or self.pending is not None
+        self.lock_shown = self.lock
+
+        if action:
+            self.lock = out["act"]["recenter"] and self.lock
+            self.good = 0
+            if out["act"]["restart"]:
+                self.acq = 0
+            self.pending = None
+            self.evaluation = None
+            self.count = 0
+            # Beats that arrived before t - 7 were filtered with the old taps
+            self.skip_until = t + SEEN - WRITE_LEAD
+            return out
+
+        if self.evaluation is not None and t == self.evaluation["close"] + DECIDE - SEEN:
+            self.decide(self.evaluation["metrics"], cfg)
+            self.evaluation = None
+
+        if seen is not None and (self.skip_until is None or t >= self.skip_until):
+            self.count_beat(t, seen, bank, cfg)
+        return out
+
+    def count_beat(self, t, beat, bank, cfg):
+        px, py, corr = beat_sums(beat["yx"], beat["yy"], beat["pos"][:self.g], self.p)
+        if self.count == 0:
+            self.sums = [0, 0, 0, {lag: 0 for lag in LAGS}]
+        s = self.sums
+        s[0] += beat["err_pow"]
+        s[1] += px
+        s[2] += py
+        for lag in LAGS:
+            s[3][lag] += corr[lag]
+        self.count += 1
+        win_log2 = max(MIN_WIN_LOG2, cfg["win_log2"])
+        if self.count >= 1 << win_log2:
+            self.count = 0
+            assert self.evaluation is None
+            self.evaluation = {
+                "close": t,
+                "metrics": window_metrics(s[0], s[1], s[2], s[3], win_log2, bank),
+            }
+
+    def decide(self, m, cfg):
+        c = conditions(m, cfg)
+        self.last_conditions = c
+        self.decisions += 1
+        self.sup_err = min(m["e"], SUP_ERR_MAX)
+        auto = cfg["auto_en"]
+        action = None
+        if auto and c["diverged"]:
+            action = {"kind": "restart", "div": True}
+        elif auto and c["singular"]:
+            action = {"kind": "rebuild", "r": m["r"]}
+        elif auto and c["walked"]:
+            action = {"kind": "recenter", "up": m["s1"] < 0}
+
+        if not self.lock:
+            need = max(1, cfg["lock_count"])
+            gain = action is None and c["good"] and self.good + 1 >= need
+            if gain:
+                self.lock = True
+                self.good = 0
+                self.acq = 0
+            else:
+                self.good = self.good + 1 if (c["good"] and action is None) else 0
+                self.acq = min(ACQ_MAX, self.acq + 1)
+                if (action is None and auto and cfg["acq_timeout"] != 0
+                        and self.acq >= cfg["acq_timeout"]):
+                    action = {"kind": "restart", "div": False}
+        elif action is None and c["bad"]:
+            self.lock = False
+        elif action is not None and action["kind"] != "recenter":
+            self.lock = False
+        self.pending = action

@@ -1,0 +1,462 @@
+# =============================================================================
+# test_supervisor.py : supervisor tests against an independent cycle model
+# =============================================================================
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from supervisor_ref import (CENTER_TAP, FILTERS, NUM_TAPS, XX, XY, YX, YY,
+                            Supervisor)
+
+Y_W = 10
+TAP_W = 10
+POS_W = 6
+GRAD_MAX = 8
+ERRPOW_W = 28
+Y_AT = 14
+E_TAG_AT = 18
+SEEN = 20
+TAP_ONE = 256
+
+CFG_RESET = {
+    "win_log2": 7, "auto_en": 1, "lock_count": 3, "acq_timeout": 64,
+    "lock_th": 2000000, "unlock_th": 4000000, "t_corr": 128, "t_det": 16,
+    "t_walk": 24, "norm_max": 1048576, "norm_min": 8192, "pwr_min": 4096,
+}
+
+
+# -----------------------------------------------------------------------------
+# Packing
+# -----------------------------------------------------------------------------
+
+def pack_complex(values, width):
+    mask = (1 << width) - 1
+    word = 0
+    for i, (re, im) in enumerate(values):
+        word |= (((re & mask) << width) | (im & mask)) << (2 * width * i)
+    return word
+
+
+def pack_bank(taps, phase=0):
+    flat = [taps[f][k] for f in range(FILTERS) for k in range(NUM_TAPS)]
+    return (pack_complex(flat, TAP_W) << 1) | phase
+
+
+def pack_positions(positions):
+    word = 0
+    for j, pos in enumerate(positions):
+        word |= pos << (POS_W * j)
+    return word
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+
+def clip_tap(v):
+    return max(-512, min(511, v))
+
+
+def make_bank(rng, kind):
+    taps = [[(0, 0)] * NUM_TAPS for _ in range(FILTERS)]
+
+    def noise(scale):
+        return (rng.randint(-scale, scale), rng.randint(-scale, scale))
+
+    if kind == "spike":
+        taps[XX][CENTER_TAP] = (TAP_ONE, 0)
+        taps[YY][CENTER_TAP] = (TAP_ONE, 0)
+    elif kind == "random":
+        for f in range(FILTERS):
+            taps[f] = [noise(24) for _ in range(NUM_TAPS)]
+        taps[XX][CENTER_TAP] = (rng.randint(120, 300), rng.randint(-60, 60))
+        taps[YY][CENTER_TAP] = (rng.randint(120, 300), rng.randint(-60, 60))
+        taps[XY][CENTER_TAP] = noise(120)
+        taps[YX][CENTER_TAP] = noise(120)
+    elif kind == "singular":
+        # Both rows equal, so both outputs carry the same polarization
+        row_x = [noise(20) for _ in range(NUM_TAPS)]
+        row_y = [noise(20) for _ in range(NUM_TAPS)]
+        row_x[CENTER_TAP] = (rng.randint(100, 300), rng.randint(-50, 50))
+        row_y[CENTER_TAP] = noise(150)
+        taps = [row_x, row_y, list(row_x), list(row_y)]
+    elif kind in ("walk_down", "walk_up"):
+        center = CENTER_TAP + rng.choice([1, 2, 3]) * (1 if kind == "walk_down" else -1)
+        for f in range(FILTERS):
+            taps[f] = [noise(8) for _ in range(NUM_TAPS)]
+        taps[XX][center] = (rng.randint(150, 300), rng.randint(-40, 40))
+        taps[YY][center] = (rng.randint(150, 300), rng.randint(-40, 40))
+    elif kind in ("edge", "shift"):
+        # Energy 3:1 on taps k and k + 1 puts 4 SX1 exactly on (2 r' + 1) SX0.
+        # A clean spike two taps off center puts 16 |S1| on 32 S0.
+        k = rng.choice([CENTER_TAP - 1, CENTER_TAP])
+        heavy, light = ((100, 0), (100, 100)), ((100, 0), (0, 0))
+        first, second = (heavy, light) if rng.random() < 0.5 else (light, heavy)
+        if kind == "edge":
+            taps[XX][k], taps[XY][k] = first
+            taps[XX][k + 1], taps[XY][k + 1] = second
+            taps[YX], taps[YY] = list(taps[XX]), list(taps[XY])
+        else:
+            center = CENTER_TAP + rng.choice([-2, 2])
+            taps[XX][center] = (TAP_ONE, 0)
+            taps[YY][center] = (TAP_ONE, 0)
+    elif kind == "large":
+        for f in range(FILTERS):
+            taps[f] = [(rng.randint(-512, 511), rng.randint(-512, 511)) for _ in range(NUM_TAPS)]
+    elif kind == "tiny":
+        for f in range(FILTERS):
+            taps[f] = [noise(6) for _ in range(NUM_TAPS)]
+    elif kind == "extreme":
+        for f in range(FILTERS):
+            taps[f] = [(rng.choice([-512, 511]), rng.choice([-512, 511])) for _ in range(NUM_TAPS)]
+    else:
+        raise ValueError(kind)
+    return [[(clip_tap(re), clip_tap(im)) for re, im in row] for row in taps]
+
+
+class Stimulus:
+    """Beats, banks and configuration over time, changed in random regimes."""
+
+    BANKS = ["spike"] * 4 + ["random"] * 2 + ["singular", "walk_down", "walk_up", "walk_down",
+                                             "walk_up", "large", "tiny", "extreme"]
+    Y_KINDS = ["random"] * 5 + ["same", "lagged", "quiet", "full"]
+    ERR_KINDS = ["low"] * 4 + ["high", "mid", "max"]
+
+    def __init__(self, rng, p, g):
+        self.rng = rng
+        self.p = p
+        self.g = g
+        self.cfg = dict(CFG_RESET, win_log2=6)
+        self.bank_kind = "spike"
+        self.bank = make_bank(rng, "spike")
+        self.y_kind = "random"
+        self.err_kind = "low"
+        self.valid_rate = 0.9
+        self.positions = [rng.randrange(64) for _ in range(GRAD_MAX)]
+
+    def regime(self):
+        rng = self.rng
+        self.y_kind = rng.choice(self.Y_KINDS)
+        self.err_kind = rng.choice(self.ERR_KINDS)
+        self.valid_rate = rng.choice([1.0, 0.9, 0.7, 0.4])
+        if rng.random() < 0.3:
+            self.positions = [rng.randrange(64) for _ in range(GRAD_MAX)]
+
+    def change_bank(self):
+        self.bank_kind = self.rng.choice(self.BANKS)
+        self.bank = make_bank(self.rng, self.bank_kind)
+
+    def change_config(self):
+        rng = self.rng
+        cfg = self.cfg
+        cfg["win_log2"] = rng.choice([0, 3, 5, 6, 6, 6, 7])
+        cfg["auto_en"] = int(rng.random() < 0.85)
+        cfg["lock_count"] = rng.choice([0, 1, 2, 3])
+        cfg["acq_timeout"] = rng.choice([0, 1, 3, 5, 8, 64])
+        cfg["lock_th"] = rng.choice([2000000, 1000000, 6000000])
+        cfg["unlock_th"] = rng.choice([4000000, 3000000, 8000000])
+        cfg["t_corr"] = rng.choice([128, 64, 200, 255, 0])
+        cfg["t_det"] = rng.choice([16, 4, 64, 255, 0])
+        cfg["t_walk"] = rng.choice([24, 16, 48, 0])
+        cfg["norm_max"] = rng.choice([1048576, 300000, (1 << 28) - 1])
+        cfg["norm_min"] = rng.choice([8192, 50000, 0])
+        cfg["pwr_min"] = rng.choice([4096, 100, 1 << 20])
+
+    def beat(self):
+        rng = self.rng
+        p = self.p
+        valid = rng.random() < self.valid_rate
+
+        def sym(scale):
+            return (rng.randint(-scale, scale - 1), rng.randint(-scale, scale - 1))
+
+        kind = self.y_kind
+        if kind == "quiet":
+            yx = [sym(2) for _ in range(p)]
+            yy = [sym(2) for _ in range(p)]
+        elif kind == "full":
+            yx = [sym(512) for _ in range(p)]
+            yy = [sym(512) for _ in range(p)]
+        else:
+            yx = [sym(300) for _ in range(p)]
+            if kind == "same":
+                yy = list(yx)
+            elif kind == "lagged":
+                yy = [yx[max(0, n - 1)] for n in range(p)]
+            else:
+                yy = [sym(300) for _ in range(p)]
+
+        err = {"low": (0, 3000000), "high": (5000000, 9000000), "mid": (1000000, 6000000),
+               "max": ((1 << ERRPOW_W) - 4096, (1 << ERRPOW_W) - 1)}[self.err_kind]
+        return {
+            "valid": valid,
+            "yx": yx,
+            "yy": yy,
+            "pos": list(self.positions),
+            "err_pow": rng.randint(*err),
+        }
+
+
+# -----------------------------------------------------------------------------
+# Testbench
+# -----------------------------------------------------------------------------
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.p = int(dut.build_p_o.value)
+        self.g = int(dut.build_g_o.value)
+        self.rng = random.Random(seed)
+        self.stim = Stimulus(self.rng, self.p, self.g)
+        self.model = Supervisor(self.p, self.g)
+        self.beats = {}
+        self.t = 0
+        self.counts = {}
+        self.last_sw = -10
+        self.last_load = -10
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.load_req_i.value = 0
+        dut.sw_restart_i.value = 0
+        dut.y_valid_i.value = 0
+        dut.e_valid_i.value = 0
+        dut.y_i.value = 0
+        dut.y_grad_pos_i.value = 0
+        dut.err_pow_i.value = 0
+        dut.tag_rest_i.value = 0
+        dut.rcfg_rest_i.value = 0
+        dut.tap_bank_i.value = pack_bank(self.stim.bank)
+        self.drive_config()
+
+    def drive_config(self):
+        dut = self.dut
+        for name, value in self.stim.cfg.items():
+            getattr(dut, name + "_i").value = value
+
+    def place_threshold(self):
+        """Set one threshold exactly on the metric of the window that just closed."""
+        m = self.model.evaluation["metrics"]
+        cfg = self.stim.cfg
+        cfg.update(self.base_cfg)
+        rng = self.rng
+        step = rng.choice([-1, 0, 0, 1])
+        choices = [
+            ("lock_th", m["e"] + step), ("unlock_th", m["e"] + step),
+            ("norm_max", m["nrm"] + step), ("norm_min", m["nrm"] + step),
+            ("pwr_min", min(m["px_mean"], m["py_mean"]) + step),
+        ]
+        if m["nrm_sq"] and (256 * m["det_mag"]) % m["nrm_sq"] == 0:
+            choices.append(("t_det", 256 * m["det_mag"] // m["nrm_sq"] + step))
+        if m["corr_pow"] and (256 * m["corr_mag"]) % m["corr_pow"] == 0:
+            choices.append(("t_corr", 256 * m["corr_mag"] // m["corr_pow"] + step))
+        if m["s0"] and (16 * abs(m["s1"])) % m["s0"] == 0:
+            choices.append(("t_walk", 16 * abs(m["s1"]) // m["s0"] + step))
+        limits = {"t_det": 255, "t_corr": 255, "t_walk": 255, "norm_max": (1 << 28) - 1,
+                  "norm_min": (1 << 28) - 1}
+        name, value = rng.choice(choices)
+        value = max(0, min(limits.get(name, (1 << 32) - 1), value))
+        cfg[name] = value
+        self.note("boundary " + name)
+
+    def note(self, name):
+        self.counts[name] = self.counts.get(name, 0) + 1
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        dut.rst_n.value = 0
+        self.idle_inputs()
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.model.reset()
+        self.beats = {}
+
+    def pick_pulses(self, rate):
+        """Software load and restart, never in consecutive cycles, as the bus spaces them."""
+        rng = self.rng
+        t = self.t
+        model = self.model
+        if rate > 0:
+            # Aim some pulses at the cycles where they meet a decision or an action
+            if model.pending is not None:
+                rate = 0.12
+            elif model.evaluation is not None and t == model.evaluation["close"] + 44:
+                rate = 0.05
+            elif model.evaluation is not None and t == model.evaluation["close"] + 1:
+                rate = 0.02
+        load = t - self.last_load > 1 and rng.random() < rate
+        sw = t - self.last_sw > 1 and rng.random() < rate * 0.6
+        if load:
+            self.last_load = t
+        if sw:
+            self.last_sw = t
+        return int(load), int(sw)
+
+    async def cycle(self, pulse_rate=1.0 / 2500, boundary=False):
+        dut = self.dut
+        rng = self.rng
+        stim = self.stim
+        t = self.t
+
+        # New beat at the ports in cycle t, seen by the unit from t + 14
+        self.beats[t] = stim.beat()
+        self.beats.pop(t - SEEN - 1, None)
+
+        y_beat = self.beats.get(t - Y_AT)
+        e_beat = self.beats.get(t - E_TAG_AT)
+        seen = self.beats.get(t - SEEN)
+
+        if y_beat is not None:
+            dut.y_valid_i.value = int(y_beat["valid"])
+            dut.y_i.value = pack_complex(y_beat["yx"] + y_beat["yy"], Y_W)
+            dut.y_grad_pos_i.value = pack_positions(y_beat["pos"])
+        else:
+            dut.y_valid_i.value = 0
+        dut.e_valid_i.value = int(e_beat is not None and e_beat["valid"])
+        dut.err_pow_i.value = seen["err_pow"] if seen is not None else rng.getrandbits(ERRPOW_W)
+        dut.tag_rest_i.value = rng.getrandbits(4)
+
+        if pulse_rate > 0:
+            if rng.random() < 0.002:
+                stim.change_config()
+            if rng.random() < 0.003:
+                stim.regime()
+            if rng.random() < 0.004:
+                stim.change_bank()
+        self.drive_config()
+        dut.tap_bank_i.value = pack_bank(stim.bank, rng.getrandbits(1))
+
+        load, sw = self.pick_pulses(pulse_rate)
+        dut.load_req_i.value = load
+        dut.sw_restart_i.value = sw
+
+        seen_beat = seen if (seen is not None and seen["valid"]) else None
+        expect = self.model.step(t, seen_beat, stim.bank, load, sw, dict(stim.cfg))
+        if boundary and self.model.evaluation is not None and self.model.evaluation["close"] == t:
+            self.place_threshold()
+        await Timer(1, "ns")
+        self.check(expect)
+
+        if expect["state"] >= 2 and (load or sw):
+            self.note("action meets software")
+        for name in ("restart", "rebuild", "recenter"):
+            if expect["act"][name]:
+                self.note(name)
+        if expect["act"]["rebuild"]:
+            self.note(f"rebuild {stim.bank_kind} r {expect['act']['rebuild_r']}")
+        if expect["events"] & 1:
+            self.note("lock gained")
+        if expect["events"] & 2:
+            self.note("lock lost")
+
+        await FallingEdge(dut.clk)
+        self.t += 1
+
+    def check(self, expect):
+        dut = self.dut
+        act = expect["act"]
+        got = {
+            "restart": int(dut.act_restart_o.value),
+            "rebuild": int(dut.act_rebuild_o.value),
+            "rebuild_r": int(dut.act_rebuild_r_o.value),
+            "recenter": int(dut.act_recenter_o.value),
+            "recenter_up": int(dut.act_recenter_up_o.value),
+            "state": int(dut.sup_state_o.value),
+            "lock": int(dut.lock_o.value),
+            "events": int(dut.events_o.value),
+            "sup_err": int(dut.sup_err_o.value),
+        }
+        want = {
+            "restart": int(act["restart"]),
+            "rebuild": int(act["rebuild"]),
+            "rebuild_r": act["rebuild_r"],
+            "recenter": int(act["recenter"]),
+            "recenter_up": int(act["recenter_up"]),
+            "state": expect["state"],
+            "lock": int(expect["lock"]),
+            "events": expect["events"],
+            "sup_err": expect["sup_err"],
+        }
+        assert got == want, f"cycle {self.t}: got {got}, expected {want}"
+
+
+async def start(dut, seed):
+    cocotb.start_soon(Clock(dut.clk, 10, "ns").start())
+    bench = Bench(dut, seed)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Out of reset the unit acquires, with no action and no event."""
+    bench = await start(dut, 1)
+    for _ in range(40):
+        await bench.cycle(pulse_rate=0)
+
+
+@cocotb.test()
+async def test_spike_locks(dut):
+    """A clean center-spike bank with low error locks after LOCK_COUNT windows."""
+    bench = await start(dut, 2)
+    stim = bench.stim
+    stim.cfg.update(win_log2=6, lock_count=2, acq_timeout=0)
+    stim.y_kind, stim.err_kind, stim.valid_rate = "random", "low", 1.0
+    for _ in range(700):
+        await bench.cycle(pulse_rate=0)
+    assert bench.counts.get("lock gained", 0) >= 1, bench.counts
+
+
+@cocotb.test()
+async def test_recoveries(dut):
+    """Each bank class in turn drives its own recovery."""
+    bench = await start(dut, 3)
+    stim = bench.stim
+    stim.cfg.update(win_log2=6, lock_count=1, acq_timeout=0)
+    stim.y_kind, stim.err_kind, stim.valid_rate = "random", "low", 1.0
+    for kind in ["spike", "singular", "spike", "walk_down", "walk_up", "large", "tiny", "spike"]:
+        stim.bank_kind = kind
+        stim.bank = make_bank(bench.rng, kind)
+        for _ in range(260):
+            await bench.cycle(pulse_rate=0)
+    for name in ("restart", "rebuild", "recenter", "lock gained"):
+        assert bench.counts.get(name, 0) >= 1, bench.counts
+
+
+@cocotb.test()
+async def test_boundaries(dut):
+    """Thresholds placed on, just under and just over each metric, and exact centroids."""
+    bench = await start(dut, 5)
+    stim = bench.stim
+    stim.cfg.update(win_log2=6, lock_count=1, acq_timeout=0)
+    stim.y_kind, stim.err_kind, stim.valid_rate = "random", "low", 1.0
+    bench.base_cfg = dict(stim.cfg)
+    kinds = ["spike", "edge", "shift", "random", "edge", "singular"]
+    for block in range(48):
+        stim.bank_kind = kinds[block % len(kinds)]
+        stim.bank = make_bank(bench.rng, stim.bank_kind)
+        stim.y_kind = bench.rng.choice(["random", "random", "same", "lagged"])
+        stim.err_kind = bench.rng.choice(["low", "mid"])
+        for _ in range(150):
+            await bench.cycle(pulse_rate=0, boundary=True)
+    dut._log.info("counts %s", bench.counts)
+    for name in ("rebuild edge r 13", "rebuild edge r 15", "recenter", "lock gained"):
+        assert bench.counts.get(name, 0) >= 1, bench.counts
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random beats, banks, configuration, gaps, loads and restarts, with a reset inside."""
+    bench = await start(dut, 4)
+    decisions = 0
+    for block in range(3):
+        for _ in range(8000):
+            await bench.cycle()
+        decisions += bench.model.decisions
+        await bench.reset(cycles=2)
+    dut._log.info("counts %s decisions %d", bench.counts, decisions)
+    for name in ("restart", "rebuild", "recenter", "lock gained", "lock lost"):
+        assert bench.counts.get(name, 0) >= 1, bench.counts

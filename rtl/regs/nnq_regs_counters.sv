@@ -1,0 +1,64 @@
+// =============================================================================
+// nnq_regs_counters.sv : saturating supervisor event counters
+// =============================================================================
+
+module nnq_regs_counters
+  import nnq_pkg::*;
+#(
+    parameter  int unsigned NUM_COUNTERS = NNQ_EVT_RESTART_SW + 1,
+    localparam int unsigned COUNT_W      = NNQ_SUP_CNT_W
+) (
+    input  logic                                 clk,
+    // verilator lint_off SYNCASYNCNET
+    // Assertions sample the reset on the clock
+    input  logic                                 rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic [NUM_COUNTERS-1:0]              events_i,
+    input  logic [NUM_COUNTERS-1:0][COUNT_W-1:0] clear_i,
+    output logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_o
+);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  count_t [NUM_COUNTERS-1:0] counter_q;
+  count_t [NUM_COUNTERS-1:0] counter_kept;
+
+  // Strobes mask the clear byte by byte, and an increment lands on what is kept
+  for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
+    assign counter_kept[i] = counter_q[i] & ~clear_i[i];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_q[i] <= '0;
+      end else if (events_i[i] && counter_kept[i] != '1) begin
+        counter_q[i] <= counter_kept[i] + 1'b1;
+      end else begin
+        counter_q[i] <= counter_kept[i];
+      end
+    end
+  end
+
+  assign count_o = counter_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter_check
+    a_counter_moves_on_event_or_clear : assert property (
+      @(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && counter_q[i] != $past(counter_q[i])
+      |-> $past(events_i[i]) || $past(clear_i[i] != '0)
+    );
+
+    a_counter_saturates : assert property (
+      @(posedge clk) disable iff (!rst_n)
+      counter_q[i] == '1 && clear_i[i] == '0 |=> counter_q[i] == '1
+    );
+  end
+  // verilog_format: on
+`endif
+
+endmodule

@@ -1,0 +1,221 @@
+// =============================================================================
+// nnq_sup_accum.sv : evaluation window counting and accumulators
+// =============================================================================
+
+module nnq_sup_accum
+  import nnq_pkg::*;
+#(
+    parameter nnq_cfg_t CFG = NNQ_CFG_DEFAULT,
+    localparam int unsigned G = CFG.GRAD_SYMS,
+    localparam int unsigned Lags = 5,
+    localparam int unsigned MaxWinLog2 = 15,
+    localparam int unsigned BeatPowW = 2 * NNQ_Y_W + $clog2(G),
+    localparam int unsigned BeatCorrW = BeatPowW + 1,
+    localparam int unsigned WinPowW = BeatPowW + MaxWinLog2,
+    localparam int unsigned WinCorrW = BeatCorrW + MaxWinLog2
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // Beat b, error tag in cycle t_b + 18 and the rest in cycle t_b + 20
+    input logic                                   e_valid_i,
+    input logic [NNQ_ERRPOW_W-1:0]                err_pow_i,
+    input logic [    BeatPowW-1:0]                px_i,
+    input logic [    BeatPowW-1:0]                py_i,
+    input logic [        Lags-1:0][BeatCorrW-1:0] corr_re_i,
+    input logic [        Lags-1:0][BeatCorrW-1:0] corr_im_i,
+    input logic                                   beat_valid_i,
+
+    input logic [3:0] win_log2_i,
+    input logic       act_i,
+
+    // Window that closes in this cycle, and its sums from the next
+    output logic                             close_o,
+    output logic [WinPowW-1:0]               win_px_o,
+    output logic [WinPowW-1:0]               win_py_o,
+    output logic [   Lags-1:0][WinCorrW-1:0] win_corr_re_o,
+    output logic [   Lags-1:0][WinCorrW-1:0] win_corr_im_o,
+
+    // Means over the window, saturated, valid from two cycles after the close
+    output logic [31:0] err_mean_o,
+    output logic [31:0] px_mean_o,
+    output logic [31:0] py_mean_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and timing
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MinWinLog2 = 6;
+  localparam int unsigned WinErrW = NNQ_ERRPOW_W + MaxWinLog2;
+  localparam int unsigned CountW = MaxWinLog2;
+  localparam int unsigned ErrPowDelay = 2;
+
+  // An action in cycle a is in force for beats that arrived at or after
+  // a - (NNQ_LAT_ING - 1), which reach this unit at a + SkipCycles.
+  localparam int unsigned SkipCycles = NNQ_SUP_SEEN - NNQ_LAT_ING + 1;
+  localparam int unsigned SkipW = $clog2(SkipCycles);
+
+  // ---------------------------------------------------------------------------
+  // Beat valid at the error power
+  // ---------------------------------------------------------------------------
+
+  logic [ErrPowDelay-1:0] e_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_valid_q <= '0;
+    end else begin
+      e_valid_q <= {e_valid_q[ErrPowDelay-2:0], e_valid_i};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window count
+  // ---------------------------------------------------------------------------
+
+  logic [       3:0] win_log2;
+  logic [CountW-1:0] last_index;
+  logic [ SkipW-1:0] skip_q;
+  logic [CountW-1:0] count_q;
+  logic              blocked;
+  logic              count_beat;
+  logic              first;
+  logic              last;
+  logic              close;
+
+  assign win_log2   = (win_log2_i < 4'(MinWinLog2)) ? 4'(MinWinLog2) : win_log2_i;
+  assign last_index = CountW'((1 << win_log2) - 1);
+  assign blocked    = act_i || (skip_q != '0);
+  assign count_beat = e_valid_q[ErrPowDelay-1] && !blocked;
+  assign first      = (count_q == '0);
+  // A window already past a length lowered in its course closes at once
+  assign last       = (count_q >= last_index);
+  assign close      = count_beat && last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q  <= '0;
+      count_q <= '0;
+    end else if (act_i) begin
+      skip_q  <= SkipW'(SkipCycles - 1);
+      count_q <= '0;
+    end else begin
+      if (skip_q != '0) begin
+        skip_q <= skip_q - 1'b1;
+      end
+      if (count_beat) begin
+        count_q <= last ? '0 : count_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulators
+  // ---------------------------------------------------------------------------
+
+  logic [WinErrW-1:0]               err_sum;
+  logic [WinPowW-1:0]               px_sum;
+  logic [WinPowW-1:0]               py_sum;
+  logic [   Lags-1:0][WinCorrW-1:0] corr_re_sum;
+  logic [   Lags-1:0][WinCorrW-1:0] corr_im_sum;
+
+  logic [WinErrW-1:0]               err_acc_q;
+  logic [WinPowW-1:0]               px_acc_q;
+  logic [WinPowW-1:0]               py_acc_q;
+  logic [   Lags-1:0][WinCorrW-1:0] corr_re_acc_q;
+  logic [   Lags-1:0][WinCorrW-1:0] corr_im_acc_q;
+
+  always_comb begin
+    err_sum = (first ? '0 : err_acc_q) + WinErrW'(err_pow_i);
+    px_sum  = (first ? '0 : px_acc_q) + WinPowW'(px_i);
+    py_sum  = (first ? '0 : py_acc_q) + WinPowW'(py_i);
+    for (int l = 0; l < Lags; l++) begin
+      corr_re_sum[l] = (first ? '0 : corr_re_acc_q[l]) + WinCorrW'($signed(corr_re_i[l]));
+      corr_im_sum[l] = (first ? '0 : corr_im_acc_q[l]) + WinCorrW'($signed(corr_im_i[l]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_beat) begin
+      err_acc_q     <= err_sum;
+      px_acc_q      <= px_sum;
+      py_acc_q      <= py_sum;
+      corr_re_acc_q <= corr_re_sum;
+      corr_im_acc_q <= corr_im_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window snapshot
+  // ---------------------------------------------------------------------------
+
+  logic [WinErrW-1:0] win_err_q;
+  logic [        3:0] win_log2_q;
+
+  always_ff @(posedge clk) begin
+    if (close) begin
+      win_err_q     <= err_sum;
+      win_px_o      <= px_sum;
+      win_py_o      <= py_sum;
+      win_corr_re_o <= corr_re_sum;
+      win_corr_im_o <= corr_im_sum;
+      win_log2_q    <= win_log2;
+    end
+  end
+
+  logic close_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_q <= 1'b0;
+    end else begin
+      close_q <= close;
+    end
+  end
+
+  assign close_o = close;
+
+  // ---------------------------------------------------------------------------
+  // Window means
+  // ---------------------------------------------------------------------------
+
+  // A window whose length was lowered in its course holds more than 2^W
+  // beats, so a mean can exceed the largest beat value. Saturation at 32 bits
+  // keeps every compare against a 32-bit threshold exact.
+  function automatic logic [31:0] mean(input logic [WinErrW-1:0] sum, input logic [3:0] shift);
+    logic [WinErrW-1:0] shifted;
+    shifted = sum >> shift;
+    return (shifted > WinErrW'(32'hFFFF_FFFF)) ? 32'hFFFF_FFFF : shifted[31:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (close_q) begin
+      err_mean_o <= mean(win_err_q, win_log2_q);
+      px_mean_o  <= mean(WinErrW'(win_px_o), win_log2_q);
+      py_mean_o  <= mean(WinErrW'(win_py_o), win_log2_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_beat_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid_q[ErrPowDelay-1] == beat_valid_i);
+
+  a_skip_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_q != '0 |-> !count_beat && !close);
+
+  a_abort_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) act_i |=> count_q == '0);
+
+  a_close_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) close_q |-> !close);
+`endif
+
+endmodule

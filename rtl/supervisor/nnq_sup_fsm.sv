@@ -1,0 +1,360 @@
+// =============================================================================
+// nnq_sup_fsm.sv : supervisor decisions, state, counts and actions
+// =============================================================================
+
+module nnq_sup_fsm
+  import nnq_pkg::*;
+#(
+    parameter  int unsigned NORM_W   = 26,
+    parameter  int unsigned MOMENT_W = 30,
+    localparam int unsigned RatioW   = 32
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the supervisor fields are read
+    input nnq_rcfg_t rcfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic      close_i,
+
+    // Window metrics, settled before the decision
+    input logic [         31:0] err_mean_i,
+    input logic [         31:0] px_mean_i,
+    input logic [         31:0] py_mean_i,
+    input logic [   NORM_W-1:0] norm_i,
+    input logic [ MOMENT_W-1:0] moment_i,
+    input logic [ MOMENT_W-1:0] moment_abs_i,
+    input logic [NNQ_REV_W-1:0] rebuild_r_i,
+    input logic [   RatioW-1:0] corr_mag_i,
+    input logic [   RatioW-1:0] corr_pow_i,
+    input logic [   RatioW-1:0] det_mag_i,
+    input logic [   RatioW-1:0] norm_sq_i,
+
+    input logic load_req_i,
+    input logic sw_restart_i,
+
+    output nnq_sup_act_t                   act_o,
+    output logic                           act_any_o,
+    output nnq_sup_state_e                 sup_state_o,
+    output logic                           lock_o,
+    output logic           [NNQ_EVT_W-1:0] events_o,
+    output logic           [         31:0] sup_err_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and timing
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned DecideStep = NNQ_SUP_DECIDE - NNQ_SUP_SEEN;
+  localparam int unsigned EvalW = $clog2(DecideStep + 1);
+  localparam int unsigned GoodW = 4;
+  localparam int unsigned AcqW = 16;
+  localparam int unsigned CorrTestW = RatioW + 8;
+  localparam int unsigned WalkTestW = MOMENT_W + 4;
+
+  // ---------------------------------------------------------------------------
+  // Evaluation timer
+  // ---------------------------------------------------------------------------
+
+  logic             eval_busy_q;
+  logic [EvalW-1:0] eval_step_q;
+  logic             decide;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_busy_q <= 1'b0;
+      eval_step_q <= '0;
+    end else if (act_any_o) begin
+      eval_busy_q <= 1'b0;
+      eval_step_q <= '0;
+    end else if (close_i) begin
+      eval_busy_q <= 1'b1;
+      eval_step_q <= EvalW'(1);
+    end else if (eval_busy_q) begin
+      eval_busy_q <= (eval_step_q != EvalW'(DecideStep));
+      eval_step_q <= eval_step_q + 1'b1;
+    end
+  end
+
+  // An action in the decision cycle itself also aborts the decision
+  assign decide = eval_busy_q && (eval_step_q == EvalW'(DecideStep)) && !act_any_o;
+
+  // ---------------------------------------------------------------------------
+  // Conditions
+  // ---------------------------------------------------------------------------
+
+  // Each test is one product against a constant-shifted value, formed in the
+  // decision cycle because its threshold is read in that cycle.
+  logic [CorrTestW-1:0] corr_lhs;
+  logic [CorrTestW-1:0] corr_rhs;
+  logic [CorrTestW-1:0] det_lhs;
+  logic [CorrTestW-1:0] det_rhs;
+  logic [WalkTestW-1:0] walk_lhs;
+  logic [WalkTestW-1:0] walk_rhs;
+
+  assign corr_lhs = {corr_mag_i, 8'd0};
+  assign corr_rhs = CorrTestW'(rcfg_i.t_corr) * CorrTestW'(corr_pow_i);
+  assign det_lhs  = {det_mag_i, 8'd0};
+  assign det_rhs  = CorrTestW'(rcfg_i.t_det) * CorrTestW'(norm_sq_i);
+  assign walk_lhs = {moment_abs_i, 4'd0};
+  assign walk_rhs = WalkTestW'(rcfg_i.t_walk) * WalkTestW'(norm_i);
+
+  logic diverged;
+  logic singular;
+  logic walked;
+  logic quiet;
+  logic good;
+  logic bad;
+
+  assign diverged = (28'(norm_i) > rcfg_i.norm_max) || (28'(norm_i) < rcfg_i.norm_min);
+  assign singular = (corr_lhs > corr_rhs) || (det_lhs < det_rhs);
+  assign walked   = (walk_lhs > walk_rhs);
+  assign quiet    = (px_mean_i < rcfg_i.pwr_min) || (py_mean_i < rcfg_i.pwr_min);
+  assign good     = (err_mean_i < rcfg_i.lock_th) && !quiet && !singular;
+  assign bad      = (err_mean_i >= rcfg_i.unlock_th) || quiet;
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+
+  nnq_sup_state_e                 state_q;
+  logic                           lock_q;
+  logic           [    GoodW-1:0] good_q;
+  logic           [     AcqW-1:0] acq_q;
+  logic                           restart_div_q;
+  logic           [NNQ_REV_W-1:0] rebuild_r_q;
+  logic                           recenter_up_q;
+  logic           [         31:0] sup_err_q;
+
+  logic                           restart_div;
+  logic                           rebuild;
+  logic                           recenter;
+  logic                           recovery;
+  logic           [      GoodW:0] good_next;
+  logic           [      GoodW:0] good_need;
+  logic           [     AcqW-1:0] acq_next;
+  logic                           gain;
+  logic                           lose;
+  logic                           timeout;
+
+  assign restart_div = rcfg_i.auto_en && diverged;
+  assign rebuild = rcfg_i.auto_en && !diverged && singular;
+  assign recenter = rcfg_i.auto_en && !diverged && !singular && walked;
+  assign recovery = restart_div || rebuild || recenter;
+
+  assign good_next = (GoodW + 1)'(good_q) + 1'b1;
+  assign good_need = (rcfg_i.lock_count == '0) ? (GoodW + 1)'(1) : (GoodW + 1)'(rcfg_i.lock_count);
+  assign acq_next = (acq_q == '1) ? acq_q : acq_q + 1'b1;
+
+  assign gain = !lock_q && !recovery && good && (good_next >= good_need);
+  assign lose = lock_q && !recovery && bad;
+  assign timeout     = !lock_q && rcfg_i.auto_en && !recovery && !gain
+                    && (rcfg_i.acq_timeout != '0) && (acq_next >= rcfg_i.acq_timeout);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= NNQ_SUP_ACQUIRE;
+      lock_q        <= 1'b0;
+      good_q        <= '0;
+      acq_q         <= '0;
+      restart_div_q <= 1'b0;
+      rebuild_r_q   <= '0;
+      recenter_up_q <= 1'b0;
+      sup_err_q     <= '0;
+    end else if (act_any_o) begin
+      // Only a re-center made under lock keeps it
+      state_q <= (act_o.recenter && lock_q) ? NNQ_SUP_TRACK : NNQ_SUP_ACQUIRE;
+      lock_q  <= act_o.recenter && lock_q;
+      good_q  <= '0;
+      if (act_o.restart) begin
+        acq_q <= '0;
+      end
+    end else if (decide) begin
+      sup_err_q <= err_mean_i;
+
+      if (restart_div || timeout) begin
+        state_q       <= NNQ_SUP_RESTART;
+        restart_div_q <= restart_div;
+      end else if (rebuild) begin
+        state_q     <= NNQ_SUP_REBUILD;
+        rebuild_r_q <= rebuild_r_i;
+      end else if (recenter) begin
+        state_q       <= NNQ_SUP_RECENTER;
+        recenter_up_q <= moment_i[MOMENT_W-1];
+      end else if (gain) begin
+        state_q <= NNQ_SUP_TRACK;
+      end else if (lose) begin
+        state_q <= NNQ_SUP_ACQUIRE;
+      end
+
+      if (gain) begin
+        lock_q <= 1'b1;
+      end else if (lose || restart_div || rebuild) begin
+        lock_q <= 1'b0;
+      end
+
+      if (!lock_q) begin
+        good_q <= (good && !recovery && !gain) ? good_next[GoodW-1:0] : '0;
+        acq_q  <= gain ? '0 : acq_next;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Actions
+  // ---------------------------------------------------------------------------
+
+  // A software restart wins over every action, a software load over a rebuild
+  // or re-center; both are actions of their own.
+  logic sup_restart;
+  logic sup_rebuild;
+  logic sup_recenter;
+
+  assign sup_restart = (state_q == NNQ_SUP_RESTART);
+  assign sup_rebuild = (state_q == NNQ_SUP_REBUILD) && !sw_restart_i && !load_req_i;
+  assign sup_recenter = (state_q == NNQ_SUP_RECENTER) && !sw_restart_i && !load_req_i;
+
+  assign act_o.restart = sw_restart_i || sup_restart;
+  assign act_o.rebuild = sup_rebuild;
+  assign act_o.rebuild_r = sup_rebuild ? rebuild_r_q : '0;
+  assign act_o.recenter = sup_recenter;
+  assign act_o.recenter_up = sup_recenter && recenter_up_q;
+
+  assign act_any_o = sw_restart_i || load_req_i
+                  || (state_q inside {NNQ_SUP_RESTART, NNQ_SUP_REBUILD, NNQ_SUP_RECENTER});
+
+  always_comb begin
+    if (act_o.restart) begin
+      sup_state_o = NNQ_SUP_RESTART;
+    end else if (act_o.rebuild) begin
+      sup_state_o = NNQ_SUP_REBUILD;
+    end else if (act_o.recenter) begin
+      sup_state_o = NNQ_SUP_RECENTER;
+    end else if (lock_q) begin
+      sup_state_o = NNQ_SUP_TRACK;
+    end else begin
+      sup_state_o = NNQ_SUP_ACQUIRE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lock and events
+  // ---------------------------------------------------------------------------
+
+  logic lock_shown_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_shown_q <= 1'b0;
+    end else begin
+      lock_shown_q <= lock_q;
+    end
+  end
+
+  assign lock_o    = lock_q;
+  assign sup_err_o = sup_err_q;
+
+  always_comb begin
+    events_o                      = '0;
+    events_o[NNQ_EVT_LOCK_GAINED] = lock_q && !lock_shown_q;
+    events_o[NNQ_EVT_LOCK_LOST]   = !lock_q && lock_shown_q;
+    events_o[NNQ_EVT_REBUILD]     = act_o.rebuild;
+    events_o[NNQ_EVT_RECENTER]    = act_o.recenter;
+    events_o[NNQ_EVT_RESTART_DIV] = sup_restart && restart_div_q && !sw_restart_i;
+    events_o[NNQ_EVT_RESTART_TMO] = sup_restart && !restart_div_q && !sw_restart_i;
+    events_o[NNQ_EVT_RESTART_SW]  = sw_restart_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // A window of at least 2^6 beats, started SkipCycles after an action, is
+  // decided DecideStep cycles after its last beat.
+  localparam int unsigned SkipCycles = NNQ_SUP_SEEN - NNQ_LAT_ING + 1;
+  localparam int unsigned MinDecideAge = SkipCycles + (1 << 6) - 1 + DecideStep;
+  localparam int unsigned AgeW = 8;
+
+  logic [AgeW-1:0] act_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_age_q <= '1;
+    end else if (act_any_o) begin
+      act_age_q <= AgeW'(1);
+    end else if (act_age_q != '1) begin
+      act_age_q <= act_age_q + 1'b1;
+    end
+  end
+
+  a_one_action :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {act_o.restart, act_o.rebuild, act_o.recenter}
+  ));
+
+  a_state_is_action :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (sup_state_o == NNQ_SUP_RESTART) == act_o.restart
+    && (sup_state_o == NNQ_SUP_REBUILD) == act_o.rebuild
+    && (sup_state_o == NNQ_SUP_RECENTER) == act_o.recenter
+  );
+
+  a_recovery_one_cycle :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    sup_state_o inside {NNQ_SUP_REBUILD, NNQ_SUP_RECENTER, NNQ_SUP_RESTART}
+    |=> sup_state_o inside {NNQ_SUP_ACQUIRE, NNQ_SUP_TRACK} || sw_restart_i
+  );
+
+  a_track_after_recenter :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    sup_state_o inside {NNQ_SUP_REBUILD, NNQ_SUP_RECENTER, NNQ_SUP_RESTART}
+    && !(sup_state_o == NNQ_SUP_RECENTER && lock_o)
+    |=> sup_state_o != NNQ_SUP_TRACK
+  );
+
+  a_decide_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> act_age_q >= AgeW'(MinDecideAge));
+
+  a_lock_after_abort :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    lock_o && !lock_shown_q |-> act_age_q >= AgeW'(MinDecideAge + 1)
+  );
+
+  a_lock_is_track :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    state_q inside {NNQ_SUP_ACQUIRE, NNQ_SUP_TRACK} |-> lock_q == (state_q == NNQ_SUP_TRACK)
+  );
+
+  a_rebuild_range :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    act_o.rebuild |-> act_o.rebuild_r >= NNQ_REV_W'(12) && act_o.rebuild_r <= NNQ_REV_W'(16)
+  );
+
+  for (genvar i = 0; i < NNQ_EVT_W; i++) begin : g_event_pulse
+    a_event_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) events_o[i] |=> !events_o[i]);
+  end
+
+  a_restart_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_restart_i |=> !sw_restart_i);
+
+  a_load_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) load_req_i |=> !load_req_i);
+`endif
+
+endmodule

@@ -1,0 +1,215 @@
+// =============================================================================
+// nnq_supervisor.sv : lock detection and recovery actions
+// =============================================================================
+
+module nnq_supervisor
+  import nnq_pkg::*;
+#(
+    parameter nnq_cfg_t CFG = NNQ_CFG_DEFAULT,
+    localparam int unsigned P = CFG.SYMS_PER_CLK
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input nnq_rcfg_t                              rcfg_i,
+    input nnq_y_t       [    NNQ_POLS-1:0][P-1:0] y_i,
+    input nnq_tag_t                               y_tag_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the valid is read
+    input nnq_tag_t                               e_tag_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic         [NNQ_ERRPOW_W-1:0]        err_pow_i,
+    input nnq_tap_set_t                           tap_bank_i,
+    input logic                                   load_req_i,
+    input logic                                   sw_restart_i,
+
+    output nnq_sup_act_t                   act_o,
+    output nnq_sup_state_e                 sup_state_o,
+    output logic                           lock_o,
+    output logic           [NNQ_EVT_W-1:0] events_o,
+    output logic           [         31:0] sup_err_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned G = CFG.GRAD_SYMS;
+  localparam int unsigned Lags = 5;
+  localparam int unsigned MaxWinLog2 = 15;
+  localparam int unsigned BeatPowW = 2 * NNQ_Y_W + $clog2(G);
+  localparam int unsigned BeatCorrW = BeatPowW + 1;
+  localparam int unsigned WinPowW = BeatPowW + MaxWinLog2;
+  localparam int unsigned WinCorrW = BeatCorrW + MaxWinLog2;
+  localparam int unsigned GainW = NNQ_TAP_W + $clog2(NNQ_NUM_TAPS);
+  localparam int unsigned NormW = 2 * NNQ_TAP_W + $clog2(NNQ_FILTERS) + $clog2(NNQ_NUM_TAPS);
+  localparam int unsigned MomentW = NormW + 4;
+  localparam int unsigned RatioW = 32;
+
+  // ---------------------------------------------------------------------------
+  // Beat sums
+  // ---------------------------------------------------------------------------
+
+  logic [BeatPowW-1:0]                beat_px;
+  logic [BeatPowW-1:0]                beat_py;
+  logic [    Lags-1:0][BeatCorrW-1:0] beat_corr_re;
+  logic [    Lags-1:0][BeatCorrW-1:0] beat_corr_im;
+  logic                               beat_valid;
+
+  nnq_sup_beat #(
+      .CFG(CFG)
+  ) u_beat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .y_i      (y_i),
+      .y_tag_i  (y_tag_i),
+      .px_o     (beat_px),
+      .py_o     (beat_py),
+      .corr_re_o(beat_corr_re),
+      .corr_im_o(beat_corr_im),
+      .valid_o  (beat_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Windows
+  // ---------------------------------------------------------------------------
+
+  logic                             act_any;
+  logic                             close;
+  logic [WinPowW-1:0]               win_px;
+  logic [WinPowW-1:0]               win_py;
+  logic [   Lags-1:0][WinCorrW-1:0] win_corr_re;
+  logic [   Lags-1:0][WinCorrW-1:0] win_corr_im;
+  logic [       31:0]               err_mean;
+  logic [       31:0]               px_mean;
+  logic [       31:0]               py_mean;
+
+  nnq_sup_accum #(
+      .CFG(CFG)
+  ) u_accum (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .e_valid_i    (e_tag_i.valid),
+      .err_pow_i    (err_pow_i),
+      .px_i         (beat_px),
+      .py_i         (beat_py),
+      .corr_re_i    (beat_corr_re),
+      .corr_im_i    (beat_corr_im),
+      .beat_valid_i (beat_valid),
+      .win_log2_i   (rcfg_i.win_log2),
+      .act_i        (act_any),
+      .close_o      (close),
+      .win_px_o     (win_px),
+      .win_py_o     (win_py),
+      .win_corr_re_o(win_corr_re),
+      .win_corr_im_o(win_corr_im),
+      .err_mean_o   (err_mean),
+      .px_mean_o    (px_mean),
+      .py_mean_o    (py_mean)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tap metrics
+  // ---------------------------------------------------------------------------
+
+  logic [NNQ_FILTERS-1:0][GainW-1:0] gain_re;
+  logic [NNQ_FILTERS-1:0][GainW-1:0] gain_im;
+  logic [      NormW-1:0]            norm;
+  logic [    MomentW-1:0]            moment;
+  logic [    MomentW-1:0]            moment_abs;
+  logic [  NNQ_REV_W-1:0]            rebuild_r;
+
+  nnq_sup_taps u_taps (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .close_i     (close),
+      .tap_bank_i  (tap_bank_i),
+      .gain_re_o   (gain_re),
+      .gain_im_o   (gain_im),
+      .norm_o      (norm),
+      .moment_o    (moment),
+      .moment_abs_o(moment_abs),
+      .rebuild_r_o (rebuild_r)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ratio tests
+  // ---------------------------------------------------------------------------
+
+  logic [RatioW-1:0] corr_mag;
+  logic [RatioW-1:0] corr_pow;
+  logic [RatioW-1:0] det_mag;
+  logic [RatioW-1:0] norm_sq;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the assertions only
+  logic              ratio_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  nnq_sup_ratio #(
+      .CORR_W(WinCorrW),
+      .GAIN_W(GainW),
+      .NORM_W(NormW)
+  ) u_ratio (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .close_i   (close),
+      .corr_re_i (win_corr_re),
+      .corr_im_i (win_corr_im),
+      .px_i      (win_px),
+      .py_i      (win_py),
+      .gain_re_i (gain_re),
+      .gain_im_i (gain_im),
+      .norm_i    (norm),
+      .corr_mag_o(corr_mag),
+      .corr_pow_o(corr_pow),
+      .det_mag_o (det_mag),
+      .norm_sq_o (norm_sq),
+      .busy_o    (ratio_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decisions and actions
+  // ---------------------------------------------------------------------------
+
+  nnq_sup_fsm #(
+      .NORM_W  (NormW),
+      .MOMENT_W(MomentW)
+  ) u_fsm (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rcfg_i      (rcfg_i),
+      .close_i     (close),
+      .err_mean_i  (err_mean),
+      .px_mean_i   (px_mean),
+      .py_mean_i   (py_mean),
+      .norm_i      (norm),
+      .moment_i    (moment),
+      .moment_abs_i(moment_abs),
+      .rebuild_r_i (rebuild_r),
+      .corr_mag_i  (corr_mag),
+      .corr_pow_i  (corr_pow),
+      .det_mag_i   (det_mag),
+      .norm_sq_i   (norm_sq),
+      .load_req_i  (load_req_i),
+      .sw_restart_i(sw_restart_i),
+      .act_o       (act_o),
+      .act_any_o   (act_any),
+      .sup_state_o (sup_state_o),
+      .lock_o      (lock_o),
+      .events_o    (events_o),
+      .sup_err_o   (sup_err_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_prbs_not_driven :
+  assert property (@(posedge clk) disable iff (!rst_n) !events_o[NNQ_EVT_PRBS_ERR]);
+`endif
+
+endmodule
