@@ -101,7 +101,8 @@ While the internal reset is asserted:
 * ADC beats are ignored (treated as invalid),
 * no APB transfer completes.
 
-The first cycle in which ``pready_o`` is high accepts an APB access. Reset
+``pready_o`` rises one cycle after the internal reset is released, and the
+first cycle in which it is high accepts an APB access. Reset
 returns every register, every loop state and every history to the values in
 this document, so a reset in mid-traffic is followed by the same behaviour as
 a reset from power-up. Beats that were inside the pipeline are lost.
@@ -861,14 +862,19 @@ non-zero count to either counter.
 7.1 Access
 ----------
 
-The APB4 slave has no wait states: once out of reset ``pready_o`` is high in
-every access phase. Addresses are byte addresses and must be word aligned.
-An access to an address that is not in the map completes with ``pslverr_o``
-high, read data 0 and no effect. A write to a read-only register is ignored
-without error. ``pstrb_i`` masks the bytes of every write, to CMD and
-IRQ_STATUS as well. Read data and ``pslverr_o`` are taken in the setup
-phase, so a read returns the register as it was in the cycle before the
-access phase. Read data is given for fields as listed and 0 elsewhere.
+A write completes in its first access cycle, with no wait state. A read
+has one wait state: ``pready_o`` is low in the first cycle of its access
+phase and high in the second, in which it completes. The read data are taken
+in the first access cycle, so a read returns the register as it was in the
+cycle before the one in which it completes. ``pready_o``, ``prdata_o`` and
+``pslverr_o`` come straight from registers, so no path runs from an input to
+them. ``prdata_o`` and ``pslverr_o`` are meaningful only in the cycle in
+which a transfer completes. Addresses are byte addresses and must be word
+aligned. An access to an address that is not in the map completes with
+``pslverr_o`` high, read data 0 and no effect. A write to a read-only
+register is ignored without error. ``pstrb_i`` masks the bytes of every
+write, to CMD and IRQ_STATUS as well. Read data is given for fields as listed
+and 0 elsewhere.
 
 7.2 Map
 -------
