@@ -77,15 +77,26 @@ module nnq_top
   // ---------------------------------------------------------------------------
 
   // verilator lint_off SYNCASYNCNET
-  // The synchronized reset also gates the input valid and drives pready
+  // Assertions sample the synchronized reset on the clock
   logic rst_sync_n;
   // verilator lint_on SYNCASYNCNET
+  logic ready_q;
 
   nnq_reset_sync u_reset_sync (
     .clk    (clk),
     .rst_ni (rst_n),
     .rst_no (rst_sync_n)
   );
+
+  // Ports accept transfers from the cycle after the reset release, from a
+  // flop of their own so the reset tree stays off the port paths
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Port packing
@@ -97,7 +108,7 @@ module nnq_top
   nnq_apb_rsp_t apb_rsp;
 
   // Beats are dropped while the block is in reset
-  assign adc_beat.valid                = adc_valid_i & rst_sync_n;
+  assign adc_beat.valid                = adc_valid_i & ready_q;
   assign adc_beat.lanes[NNQ_LANE_XI]   = adc_xi_i;
   assign adc_beat.lanes[NNQ_LANE_XQ]   = adc_xq_i;
   assign adc_beat.lanes[NNQ_LANE_YI]   = adc_yi_i;
