@@ -10,7 +10,10 @@ applied to a copy of the repository and run against the test named in the row.
 
 draw appends rows and never rewrites existing ones. Lines are drawn with shuf
 from the unit's RTL files. The fault on a drawn line is the first operator of
-OPERATORS that applies to it."""
+OPERATORS that applies to it.
+
+A survivor listed in dv/mutants/equivalent.tsv is proved against the original
+RTL with eqy, and counts as equivalent only when the proof passes."""
 
 import argparse
 import concurrent.futures
@@ -20,11 +23,15 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 MAX_WAIVERS = 2
+PROOF_TIMEOUT = 3600
+PROOF_JOBS = 6
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
 
 # Fixed operator list: (name, pattern, replacement)
@@ -133,7 +140,81 @@ def draw(options):
             next_id += 1
 
 
-def run_one(row, testlist, sim):
+# -----------------------------------------------------------------------------
+# Equivalence proofs
+# -----------------------------------------------------------------------------
+
+# The proof elaborates the layout build (P = 4) to keep the partitions small.
+# That covers every build, because a mutated line is one statement whose logic
+# is the same in every build, and only the number of its copies changes with P.
+# The top can be the module that holds the line, since a module proved equal
+# on its own is equal wherever it is instanced.
+EQY_SCRIPT = """[gold]
+read_slang -DSYNTHESIS {gold} --top {top} -G CFG=nnq_pkg::NNQ_CFG_LAYOUT --unroll-limit=1000000
+prep -top {top}
+
+[gate]
+read_slang -DSYNTHESIS {gate} --top {top} -G CFG=nnq_pkg::NNQ_CFG_LAYOUT --unroll-limit=1000000
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+"""
+
+
+def read_equivalent():
+    claims = {}
+    if os.path.exists(EQUIVALENT):
+        with open(EQUIVALENT) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("id\t"):
+                    ident, top, reason = line.rstrip("\n").split("\t", 2)
+                    claims[ident] = (top, reason)
+    return claims
+
+
+def prove(row, top, work):
+    """Runs eqy on the original unit files against the mutated copy. Only a
+    PASS counts, so a failed, broken or timed-out proof leaves a survivor."""
+    files = ["rtl/nnq_pkg.sv"] + unit_files(row["unit"])
+    gold = " ".join(os.path.join(ROOT, path) for path in files)
+    gate = " ".join(os.path.join(work, path) for path in files)
+    folder = tempfile.mkdtemp(prefix=f"eqy_{row['id']}_")
+    config = os.path.join(folder, "proof.eqy")
+    with open(config, "w") as handle:
+        handle.write(EQY_SCRIPT.format(gold=gold, gate=gate, top=top))
+    start = time.time()
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", str(PROOF_JOBS), "-d", os.path.join(folder, "run"),
+                                 config], cwd=folder, capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+        # eqy leaves its verdict as an empty file named after it
+        ends = [end for end in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
+                if os.path.exists(os.path.join(folder, "run", end))]
+        end = ends[0] if ends else "ERROR"
+        if result.returncode != 0 and end == "PASS":
+            end = "ERROR"
+    except subprocess.TimeoutExpired:
+        end = "TIMEOUT"
+    minutes = (time.time() - start) / 60
+    if end == "PASS":
+        shutil.rmtree(folder, ignore_errors=True)
+        return True, f"{top}, PASS, {minutes:.1f} min"
+    return False, f"{top}, {end}, {minutes:.1f} min, see {folder}"
+
+
+def find_line(lines, number, text):
+    """Edits above a drawn line move it, so a line that is no longer at its
+    number is looked up by its text. It is gone only if that text is missing
+    or no longer unique."""
+    if number <= len(lines) and lines[number - 1].strip() == text:
+        return number
+    found = [index + 1 for index, line in enumerate(lines) if line.strip() == text]
+    return found[0] if len(found) == 1 else None
+
+
+def run_one(row, testlist, sim, claims):
     work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_")
     try:
         for folder in ("rtl", "dv", "scripts", "tools", "sw"):
@@ -143,9 +224,9 @@ def run_one(row, testlist, sim):
         path = os.path.join(work, row["file"])
         with open(path) as handle:
             lines = handle.readlines()
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            return row, "LINE-GONE"
+        number = find_line(lines, int(row["line"]), row["old"])
+        if number is None:
+            return row, "LINE-GONE", ""
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         with open(path, "w") as handle:
@@ -159,10 +240,17 @@ def run_one(row, testlist, sim):
         log = os.path.join(build, row["test"], "sim.log")
         results = os.path.join(build, row["test"], "results.xml")
         if "TIMEOUT" in result.stdout:
-            return row, "SURVIVED (time-out)"
-        if not os.path.exists(results):
-            return row, "NO-BUILD"
-        return row, "KILLED" if result.returncode != 0 else "SURVIVED"
+            status = "SURVIVED (time-out)"
+        elif not os.path.exists(results):
+            return row, "NO-BUILD", ""
+        elif result.returncode != 0:
+            return row, "KILLED", ""
+        else:
+            status = "SURVIVED"
+        if row["id"] not in claims:
+            return row, status, ""
+        passed, note = prove(row, claims[row["id"]][0], work)
+        return row, "EQUIVALENT" if passed else status, note
     finally:
         shutil.rmtree(work, ignore_errors=True)
 
@@ -182,6 +270,7 @@ def read_waivers():
 
 def run(options):
     waivers = read_waivers()
+    claims = read_equivalent()
     rows = read_table()
     if options.only:
         rows = [row for row in rows if row["id"] in options.only.split(",")]
@@ -191,19 +280,21 @@ def run(options):
         return 1
     killed = survived = other = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_one, row, options.testlist, options.sim) for row in rows]
+        futures = [pool.submit(run_one, row, options.testlist, options.sim, claims) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, status = future.result()
+            row, status, note = future.result()
             if status.startswith("SURVIVED") and row["id"] in waivers:
                 status = "WAIVED"
-            print(f"{row['id']}  {status:20s} {row['file']}:{row['line']}  {row['test']}", flush=True)
-            if status in ("KILLED", "WAIVED"):
+            note = f"  proof: {note}" if note else ""
+            print(f"{row['id']}  {status:20s} {row['file']}:{row['line']}  {row['test']}{note}", flush=True)
+            if status in ("KILLED", "WAIVED", "EQUIVALENT"):
                 killed += 1
             elif status.startswith("SURVIVED"):
                 survived += 1
             else:
                 other += 1
-    print(f"mutants: {killed} killed or waived, {survived} survived, {other} not run (no build or line gone)")
+    print(f"mutants: {killed} killed, proved equivalent or waived, {survived} survived, "
+          f"{other} not run (no build or line gone)")
     print(f"{killed} passed, {survived + other} failed")
     return 0 if survived == 0 and other == 0 else 1
 
