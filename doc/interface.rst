@@ -101,8 +101,11 @@ While the internal reset is asserted:
 * ADC beats are ignored (treated as invalid),
 * no APB transfer completes.
 
-``pready_o`` rises one cycle after the internal reset is released, and the
-first cycle in which it is high accepts an APB access. Reset
+The block leaves reset on the third rising edge of ``clk`` after ``rst_n``
+rises: two edges release the internal reset and one more sets the ready flop
+of the ports. From that cycle ``pready_o`` is high (but for read wait
+states) and ADC beats are accepted. A transfer that is pending across the
+release completes then, or one cycle later for a read. Reset
 returns every register, every loop state and every history to the values in
 this document, so a reset in mid-traffic is followed by the same behaviour as
 a reset from power-up. Beats that were inside the pipeline are lost.

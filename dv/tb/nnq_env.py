@@ -16,7 +16,8 @@ import nnq_expect as ex
 
 CLK_PERIOD_PS = 1875
 TED_LATENCY = 17
-RESET_SYNC_EDGES = 2
+# two synchronizer edges, then the ready flop of the ports
+RESET_SYNC_EDGES = 3
 MAX_REPORTED = 12
 
 
@@ -590,9 +591,12 @@ class NnqEnv:
         await self.wait_cycles(2)
         self.rst_n = 1
         await self.wait_event(txn.done, "first transfer after reset", limit=64)
-        if txn.cycle != self.first_cycle:
+        # a read has one wait state, a write none
+        expect = self.first_cycle + (0 if txn.write else 1)
+        if txn.cycle != expect:
             self.error(f"first transfer after reset completed in cycle {txn.cycle}, "
-                       f"expected {self.first_cycle} (release in {self.release_cycle} + 2 edges)")
+                       f"expected {expect} (release in {self.release_cycle} + "
+                       f"{RESET_SYNC_EDGES} edges)")
         if first is None and (txn.rdata != ex.ID_VALUE or txn.slverr):
             self.error(f"ID read in the first cycle out of reset gave 0x{txn.rdata:08x} "
                        f"pslverr {txn.slverr}")
