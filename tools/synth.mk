@@ -31,7 +31,8 @@ SYN_PATHS    ?= 20
 
 # Modules whose hierarchy is kept in a build of the whole block
 SYN_UNITS    := nnq_reset_sync nnq_regs nnq_ingest nnq_butterfly nnq_error \
-                nnq_tap_update nnq_supervisor nnq_carrier nnq_decision nnq_timing
+                nnq_tap_update nnq_supervisor nnq_carrier nnq_decision nnq_timing \
+                nnq_snr_est nnq_prbs_check
 
 # Repeated slices, built once in the full build
 SYN_SLICES   := nnq_bf_slice nnq_grad_slice nnq_tap_filter nnq_ingest_lane
@@ -68,7 +69,7 @@ SYN_RUN = mkdir -p $(SYN_DIR)/$(1) && \
   if [ $$rc -ne 0 ]; then echo "synth $(1): FAILED"; exit 1; fi; \
   cat $(SYN_DIR)/$(1)/units.txt $(SYN_DIR)/$(1)/results.txt $(SYN_DIR)/$(1)/worst_paths.txt
 
-.PHONY: synth synth-layout synth-unit
+.PHONY: synth synth-layout synth-no16qam synth-noprbs synth-unit
 
 # -----------------------------------------------------------------------------
 # Targets
@@ -80,6 +81,13 @@ synth:
 
 synth-layout:
 	@$(call SYN_RUN,layout,nnq_top,NNQ_CFG_LAYOUT,,$(SYN_UNITS),0)
+
+# Reduced builds at P = 48, long runs like synth
+synth-no16qam:
+	@$(call SYN_RUN,no16qam,nnq_top,NNQ_CFG_NO16QAM,,$(SYN_UNITS),0,$(SYN_SLICES))
+
+synth-noprbs:
+	@$(call SYN_RUN,noprbs,nnq_top,NNQ_CFG_NOPRBS,,$(SYN_UNITS),0,$(SYN_SLICES))
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: name a module, UNIT=ingest"; exit 1; }
