@@ -49,6 +49,7 @@ module nnq_freq_est
   localparam int unsigned TreeStages = 3;
   localparam int unsigned DiffShift = 6;
   localparam int unsigned SquareShift = 7;
+  localparam int unsigned ShiftCount = 2 ** SHIFT_W;
 
   localparam int YMax = 2 ** (NNQ_Y_W - 1) - 1;
   localparam int YMin = -(2 ** (NNQ_Y_W - 1));
@@ -67,6 +68,8 @@ module nnq_freq_est
     logic signed [AccW-1:0] re;
     logic signed [AccW-1:0] im;
   } acc_t;
+
+  typedef logic [ShiftCount-1:0] shift_sel_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic
@@ -105,19 +108,25 @@ module nnq_freq_est
     return y;
   endfunction
 
-  // Forms acc + ((target - acc) >>> shift) with a single carry-propagate add.
-  // With acc = ah 2^s + al and target = th 2^s + tl, the floor of the
-  // difference is th - ah - (tl < al), so the sum is acc + th + ~ah + (tl >= al).
+  // acc + ((target - acc) >>> shift) in one carry-propagate add. With
+  // acc = ah 2^s + al and target = th 2^s + tl the shifted difference is
+  // th - ah - (tl < al), so the sum is acc + th + ~ah + (tl >= al). The borrow
+  // compare runs beside the add and picks one of two finished sums.
   function automatic logic signed [AccW-1:0] leaky_step(
-      logic signed [AccW-1:0] acc, logic signed [AccW-1:0] target, logic [SHIFT_W-1:0] shift,
-      logic [AccW-1:0] low_mask);
+      logic signed [AccW-1:0] acc, logic signed [AccW-1:0] target_high, logic [AccW-1:0] target_low,
+      shift_sel_t select, logic [AccW-1:0] low_mask);
+    logic signed [AccW-1:0] shifted;
     logic signed [AccW-1:0] acc_high;
-    logic signed [AccW-1:0] target_high;
+    logic signed [AccW-1:0] base;
     logic                   no_borrow;
-    acc_high    = acc >>> shift;
-    target_high = target >>> shift;
-    no_borrow   = (target & low_mask) >= (acc & low_mask);
-    return acc + target_high + ~acc_high + AccW'(no_borrow);
+    acc_high = '0;
+    for (int j = 0; j < ShiftCount; j++) begin
+      shifted = acc >>> j;
+      acc_high |= shifted & {AccW{select[j]}};
+    end
+    no_borrow = target_low >= (acc & low_mask);
+    base      = acc + target_high + ~acc_high;
+    return no_borrow ? base + AccW'(1) : base;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -249,20 +258,35 @@ module nnq_freq_est
   // Leaky accumulator
   // ---------------------------------------------------------------------------
 
-  acc_t               target;
-  acc_t               freq_q;
-  logic [SHIFT_W-1:0] shift_q;
-  logic [   AccW-1:0] low_mask_q;
+  acc_t                  target;
+  acc_t                  target_high;
+  acc_t                  target_low;
+  acc_t                  freq_q;
+  shift_sel_t            shift_sel_q;
+  logic       [AccW-1:0] low_mask_q;
 
-  // The shift is taken one clock before the update, so the port does not
-  // reach the accumulator through the shifter in the same clock
+  // The shift is taken one clock before the update as a one-hot word, so the
+  // accumulator reaches its own adder through one AND-OR level
   always_ff @(posedge clk) begin
-    shift_q    <= freq_shift_i;
-    low_mask_q <= ~({AccW{1'b1}} << freq_shift_i);
+    shift_sel_q <= shift_sel_t'(1) << freq_shift_i;
+    low_mask_q  <= ~({AccW{1'b1}} << freq_shift_i);
   end
 
   assign target.re = AccW'(level_q[TreeStages-1][0].re) <<< GainShift;
   assign target.im = AccW'(level_q[TreeStages-1][0].im) <<< GainShift;
+
+  // The target is not in the loop, so a plain shifter serves
+  always_comb begin
+    target_high = '0;
+    for (int j = 0; j < ShiftCount; j++) begin
+      if (shift_sel_q[j]) begin
+        target_high.re = target.re >>> j;
+        target_high.im = target.im >>> j;
+      end
+    end
+    target_low.re = target.re & low_mask_q;
+    target_low.im = target.im & low_mask_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,8 +294,8 @@ module nnq_freq_est
     end else if (restart_i || !freq_en_i) begin
       freq_q <= '0;
     end else if (valid_q[EstimateLat]) begin
-      freq_q.re <= leaky_step(freq_q.re, target.re, shift_q, low_mask_q);
-      freq_q.im <= leaky_step(freq_q.im, target.im, shift_q, low_mask_q);
+      freq_q.re <= leaky_step(freq_q.re, target_high.re, target_low.re, shift_sel_q, low_mask_q);
+      freq_q.im <= leaky_step(freq_q.im, target_high.im, target_low.im, shift_sel_q, low_mask_q);
     end
   end
 

@@ -213,19 +213,19 @@ module nnq_ingest_lane
     dc_drive = (DcAccW'(raw_sum_s3) <<< DcFracW) <<< dc_lift;
   end
 
-  logic        [        S-1:0][NNQ_BFI_W-1:0] gained_s4;
-  logic signed [   DcAccW-1:0]                dc_drive_s4;
-  logic        [NNQ_SHIFT_W-1:0]              dc_lift_s4;
-  logic        [NNQ_SKEW_INT_W-1:0]           offset_s4;
-  logic        [NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_s4;
+  logic        [             S-1:0][ NNQ_BFI_W-1:0] gained_s4;
+  logic signed [        DcAccW-1:0]                 dc_drive_s4;
+  logic        [         DcShTop:0]                 dc_lift_sel_s4;
+  logic        [NNQ_SKEW_INT_W-1:0]                 offset_s4;
+  logic        [   NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_s4;
 
   // The window starts IntMax - I samples above the oldest history sample
   always_ff @(posedge clk) begin
-    gained_s4   <= gained;
-    dc_drive_s4 <= dc_drive;
-    dc_lift_s4  <= dc_lift;
-    offset_s4   <= NNQ_SKEW_INT_W'(IntMax) - skew_int_i;
-    coef_s4     <= coef_i;
+    gained_s4      <= gained;
+    dc_drive_s4    <= dc_drive;
+    dc_lift_sel_s4 <= (DcShTop + 1)'(1) << dc_lift;
+    offset_s4      <= NNQ_SKEW_INT_W'(IntMax) - skew_int_i;
+    coef_s4        <= coef_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -234,16 +234,23 @@ module nnq_ingest_lane
 
   // verilator lint_off UNUSEDSIGNAL
   // The bits below DcShTop only carry into the estimate
-  logic signed [         DcAccW-1:0] dc_acc;
+  logic signed [ DcAccW-1:0] dc_acc;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [        DcWideW-1:0] dc_wide;
-  logic signed [            DcW-1:0] dc_next;
+  logic signed [ DcAccW-1:0] dc_wide_est;
+  logic signed [ DcAccW-1:0] dc_lifted;
+  logic signed [DcWideW-1:0] dc_wide;
+  logic signed [    DcW-1:0] dc_next;
 
   // D + ((256 s - S D) >>> n) is summed as ((D << m) + ((256 s - S D) << (m - n))) >>> m
-  // with m = DcShTop, which is exact and leaves one carry-propagate adder in the loop
+  // with m = DcShTop, which is exact and leaves one carry-propagate adder in the loop.
+  // The lift is a one-hot word, so the estimate passes one AND-OR level on its way in.
   always_comb begin
-    dc_acc  = (DcAccW'(dc_est_q) <<< DcShTop) + dc_drive_s4 -
-              (DcAccW'(dc_est_q) <<< dc_lift_s4) * DcAccW'(SInt);
+    dc_wide_est = DcAccW'(dc_est_q);
+    dc_lifted   = '0;
+    for (int j = 0; j <= DcShTop; j++) begin
+      dc_lifted |= (dc_wide_est <<< j) & {DcAccW{dc_lift_sel_s4[j]}};
+    end
+    dc_acc  = (dc_wide_est <<< DcShTop) + dc_drive_s4 - dc_lifted * DcAccW'(SInt);
     dc_wide = dc_acc[DcAccW-1:DcShTop];
 
     if (dc_wide > DcWideW'(DcMax)) begin
@@ -295,7 +302,7 @@ module nnq_ingest_lane
   // ---------------------------------------------------------------------------
 
   logic [SquareW-1:0] square[S];
-  logic [  PartW-1:0] part  [PowerParts];
+  logic [PartW-1:0] part[PowerParts];
 
   // The square is below 2^15, so the low product bits are exact
   always_comb begin
@@ -314,7 +321,7 @@ module nnq_ingest_lane
 
   logic [     WinLen-1:0][ NNQ_BFI_W-1:0] window_s5;
   logic [NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_s5;
-  logic [      PartW-1:0]                 part_s5  [PowerParts];
+  logic [      PartW-1:0]                 part_s5   [PowerParts];
 
   always_ff @(posedge clk) begin
     window_s5 <= window;
@@ -393,7 +400,7 @@ module nnq_ingest_lane
     end
   end
 
-  logic signed [ FirSumW-1:0] fir_sum_s7 [S];
+  logic signed [ FirSumW-1:0] fir_sum_s7  [S];
   logic signed [AgcStepW-1:0] agc_step_s7;
 
   always_ff @(posedge clk) begin

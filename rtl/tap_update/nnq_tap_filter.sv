@@ -47,6 +47,8 @@ module nnq_tap_filter
   localparam int unsigned SumW = DeltaW + 1;
   localparam int unsigned RoundW = 2 ** NNQ_SHIFT_W;
   localparam int unsigned WideW = (GradW > DeltaW) ? GradW : DeltaW;
+  localparam int unsigned LeakTop = NNQ_ACC_W - 1;
+  localparam logic [NNQ_SHIFT_W-1:0] LeakLimit = NNQ_SHIFT_W'(LeakTop);
 
   localparam logic signed [NNQ_ACC_W-1:0] AccOne = NNQ_ACC_W'(NNQ_TAP_ONE) <<< NNQ_ACC_FRAC_W;
   localparam logic signed [SumW-1:0] AccMax = SumW'(2 ** (NNQ_ACC_W - 1) - 1);
@@ -57,6 +59,7 @@ module nnq_tap_filter
   typedef logic signed [DeltaW-1:0] delta_t;
   typedef acc_t [NNQ_NUM_TAPS-1:0] acc_row_t;
   typedef sum_t [NNQ_NUM_TAPS-1:0] sum_row_t;
+  typedef logic [LeakTop:0] leak_sel_t;
 
   // ---------------------------------------------------------------------------
   // Reset and restart values
@@ -110,9 +113,30 @@ module nnq_tap_filter
     return part;
   endfunction
 
-  function automatic sum_t leakage(input acc_t acc, input logic enable,
-                                   input logic [NNQ_SHIFT_W-1:0] shift);
-    return enable ? SumW'(acc >>> shift) : '0;
+  // The shift is held as a one-hot word, all zero with the leak disabled, so
+  // the loop reads the accumulator through one AND-OR level instead of a
+  // shifter. Shifts of NNQ_ACC_W - 1 and above all give the sign.
+  function automatic leak_sel_t leak_select(input logic enable,
+                                            input logic [NNQ_SHIFT_W-1:0] shift);
+    leak_sel_t                   select;
+    logic      [NNQ_SHIFT_W-1:0] position;
+    select   = '0;
+    position = (shift > LeakLimit) ? LeakLimit : shift;
+    if (enable) begin
+      select[position] = 1'b1;
+    end
+    return select;
+  endfunction
+
+  function automatic sum_t leakage(input acc_t acc, input leak_sel_t select);
+    acc_t shifted;
+    acc_t leak;
+    leak = '0;
+    for (int j = 0; j <= LeakTop; j++) begin
+      shifted = acc >>> j;
+      leak |= shifted & {NNQ_ACC_W{select[j]}};
+    end
+    return SumW'(leak);
   endfunction
 
   function automatic sum_t loop_sum(input acc_t acc, input sum_t leak, input delta_part_t delta);
@@ -137,8 +161,7 @@ module nnq_tap_filter
   delta_part_t [NNQ_NUM_TAPS-1:0] acq_im_q;
   delta_part_t [NNQ_NUM_TAPS-1:0] trk_re_q;
   delta_part_t [NNQ_NUM_TAPS-1:0] trk_im_q;
-  logic                           leak_en_q;
-  logic        [ NNQ_SHIFT_W-1:0] leak_shift_q;
+  leak_sel_t                      leak_sel_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
@@ -151,11 +174,9 @@ module nnq_tap_filter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      leak_en_q    <= 1'b0;
-      leak_shift_q <= '0;
+      leak_sel_q <= '0;
     end else begin
-      leak_en_q    <= leak_en_i;
-      leak_shift_q <= leak_shift_i;
+      leak_sel_q <= leak_select(leak_en_i, leak_shift_i);
     end
   end
 
@@ -176,8 +197,8 @@ module nnq_tap_filter
 
   always_comb begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      leak_re[k]    = leakage(acc_re[k], leak_en_q, leak_shift_q);
-      leak_im[k]    = leakage(acc_im[k], leak_en_q, leak_shift_q);
+      leak_re[k]    = leakage(acc_re[k], leak_sel_q);
+      leak_im[k]    = leakage(acc_im[k], leak_sel_q);
       sum_acq_re[k] = loop_sum(acc_re[k], leak_re[k], acq_re_q[k]);
       sum_acq_im[k] = loop_sum(acc_im[k], leak_im[k], acq_im_q[k]);
       sum_trk_re[k] = loop_sum(acc_re[k], leak_re[k], trk_re_q[k]);

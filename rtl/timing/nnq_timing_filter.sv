@@ -62,26 +62,29 @@ module nnq_timing_filter
   // Stage 2: integrator (cycle t + 14)
   // ---------------------------------------------------------------------------
 
-  // The one add in the loop, saturated on the sum's two top bits
+  // Overflow shows in the two top bits of the sum. Both operands then share a
+  // sign, so the limit is chosen by the sign of the integrator, which is
+  // known at the start of the cycle, and the late overflow bit only steers
+  // the final multiplexer.
   integ_t                  integ_q;
   logic signed [INTEG_W:0] integ_sum;
+  logic                    integ_over;
+  integ_t                  integ_limit;
+  integ_t                  integ_next;
   integ_t                  prop_s2;
   logic                    en_s2;
   logic                    valid_s2;
 
-  assign integ_sum = (INTEG_W + 1)'(integ_q) + (INTEG_W + 1)'(integ_step_s1);
+  assign integ_sum   = (INTEG_W + 1)'(integ_q) + (INTEG_W + 1)'(integ_step_s1);
+  assign integ_over  = integ_sum[INTEG_W] != integ_sum[INTEG_W-1];
+  assign integ_limit = integ_q[INTEG_W-1] ? IntegMin[INTEG_W-1:0] : IntegMax[INTEG_W-1:0];
+  assign integ_next  = integ_over ? integ_limit : integ_sum[INTEG_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       integ_q <= '0;
     end else if (valid_s1 && en_s1) begin
-      if (integ_sum > IntegMax) begin
-        integ_q <= IntegMax[INTEG_W-1:0];
-      end else if (integ_sum < IntegMin) begin
-        integ_q <= IntegMin[INTEG_W-1:0];
-      end else begin
-        integ_q <= integ_sum[INTEG_W-1:0];
-      end
+      integ_q <= integ_next;
     end
   end
 
