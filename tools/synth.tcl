@@ -90,7 +90,9 @@ foreach param $opt(params) {
 read_rtl {*}$rtl_options $sources
 
 set_reset_inputs rst_n
-set_design_rules -same_polarity
+# Carry-save trees and split adders written out in the RTL are read back as
+# sums, so that their carry networks are built for the clock like any other
+set_design_rules -same_polarity -rebuild {adders chains}
 
 if {[llength $kept]} {
   set_keep_hierarchy $kept
