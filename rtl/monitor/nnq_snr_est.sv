@@ -48,6 +48,7 @@ module nnq_snr_est
   localparam int unsigned SquareWinW = SquareBeatW + WinMaxLog2;
   localparam int unsigned PowerWinW = PowerBeatW + WinMaxLog2;
   localparam int unsigned CountW = WinMaxLog2;
+  localparam int unsigned SplitW = 20;
 
   typedef logic [AbsW-1:0] abs_t;
   typedef logic [SquareW-1:0] square_t;
@@ -62,6 +63,36 @@ module nnq_snr_est
     logic [PowerWinW-1:0]  dec_sum;
     logic [PowerWinW-1:0]  err_sum;
   } win_t;
+
+  typedef struct packed {
+    logic square;
+    logic dec;
+    logic err;
+  } carry_t;
+
+  typedef logic [SquareWinW-1:0] square_win_t;
+  typedef logic [PowerWinW-1:0] power_win_t;
+
+  // Window sums wider than an add stage are kept in two parts. The carry out
+  // of the low part is added to the high part with the next beat, so a sum
+  // reads {high, low} plus the pending carry at bit SplitW.
+  function automatic logic [SquareWinW:0] split_square(square_win_t sum, logic carry,
+                                                       square_win_t beat);
+    logic [SplitW:0] low;
+    logic [SquareWinW-SplitW-1:0] high;
+    low  = (SplitW + 1)'(sum[SplitW-1:0]) + (SplitW + 1)'(beat[SplitW-1:0]);
+    high = sum[SquareWinW-1:SplitW] + beat[SquareWinW-1:SplitW] + (SquareWinW - SplitW)'(carry);
+    return {low[SplitW], high, low[SplitW-1:0]};
+  endfunction
+
+  function automatic logic [PowerWinW:0] split_power(power_win_t sum, logic carry,
+                                                     power_win_t beat);
+    logic [SplitW:0] low;
+    logic [PowerWinW-SplitW-1:0] high;
+    low  = (SplitW + 1)'(sum[SplitW-1:0]) + (SplitW + 1)'(beat[SplitW-1:0]);
+    high = sum[PowerWinW-1:SplitW] + beat[PowerWinW-1:SplitW] + (PowerWinW - SplitW)'(carry);
+    return {low[SplitW], high, low[SplitW-1:0]};
+  endfunction
 
   function automatic abs_t magnitude(logic signed [NNQ_SOFT_W-1:0] v);
     return v[NNQ_SOFT_W-1] ? abs_t'(-v) : abs_t'(v);
@@ -251,16 +282,20 @@ module nnq_snr_est
 
   // The window length is fixed when its first beat arrives, so a register
   // change never leaves a window with a count other than a power of two
-  win_t [NNQ_POLS-1:0] win_q;
-  win_t [NNQ_POLS-1:0] win_next;
-  logic [  CountW-1:0] count_q;
-  logic [  LOG2_W-1:0] log2_q;
-  logic [  LOG2_W-1:0] log2_beat;
-  logic [  LOG2_W-1:0] log2_request;
-  logic [  CountW-1:0] last_count;
-  logic                window_first;
-  logic                window_last;
-  logic                start;
+  win_t   [NNQ_POLS-1:0] win_q;
+  win_t   [NNQ_POLS-1:0] win_base;
+  win_t   [NNQ_POLS-1:0] win_next;
+  carry_t [NNQ_POLS-1:0] carry_q;
+  carry_t [NNQ_POLS-1:0] carry_base;
+  carry_t [NNQ_POLS-1:0] carry_next;
+  logic   [  CountW-1:0] count_q;
+  logic   [  LOG2_W-1:0] log2_q;
+  logic   [  LOG2_W-1:0] log2_beat;
+  logic   [  LOG2_W-1:0] log2_request;
+  logic   [  CountW-1:0] last_count;
+  logic                  window_first;
+  logic                  window_last;
+  logic                  start;
 
   assign log2_request = (snr_log2_i < LOG2_W'(WinMinLog2)) ? LOG2_W'(WinMinLog2) : snr_log2_i;
   assign window_first = count_q == '0;
@@ -269,29 +304,32 @@ module nnq_snr_est
   assign window_last  = count_q == last_count;
   assign start        = valid_s6 && window_last;
 
+  // The first beat of a window drops the carry pending from the last one,
+  // which the engines took with that window
   always_comb begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
-      if (window_first) begin
-        win_next[pol].abs_sum    = AbsWinW'(abs_beat_s6[pol]);
-        win_next[pol].square_sum = SquareWinW'(square_beat_s6[pol]);
-        win_next[pol].dec_sum    = PowerWinW'(dec_beat_s6[pol]);
-        win_next[pol].err_sum    = PowerWinW'(err_beat_s6[pol]);
-      end else begin
-        win_next[pol].abs_sum    = win_q[pol].abs_sum + AbsWinW'(abs_beat_s6[pol]);
-        win_next[pol].square_sum = win_q[pol].square_sum + SquareWinW'(square_beat_s6[pol]);
-        win_next[pol].dec_sum    = win_q[pol].dec_sum + PowerWinW'(dec_beat_s6[pol]);
-        win_next[pol].err_sum    = win_q[pol].err_sum + PowerWinW'(err_beat_s6[pol]);
-      end
+      win_base[pol] = window_first ? '0 : win_q[pol];
+      carry_base[pol] = window_first ? '0 : carry_q[pol];
+
+      win_next[pol].abs_sum = win_base[pol].abs_sum + AbsWinW'(abs_beat_s6[pol]);
+      {carry_next[pol].square, win_next[pol].square_sum} = split_square(
+          win_base[pol].square_sum, carry_base[pol].square, SquareWinW'(square_beat_s6[pol]));
+      {carry_next[pol].dec, win_next[pol].dec_sum} =
+          split_power(win_base[pol].dec_sum, carry_base[pol].dec, PowerWinW'(dec_beat_s6[pol]));
+      {carry_next[pol].err, win_next[pol].err_sum} =
+          split_power(win_base[pol].err_sum, carry_base[pol].err, PowerWinW'(err_beat_s6[pol]));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_q   <= '0;
+      carry_q <= '0;
       count_q <= '0;
       log2_q  <= LOG2_W'(WinMinLog2);
     end else if (valid_s6) begin
       win_q   <= win_next;
+      carry_q <= carry_next;
       log2_q  <= log2_beat;
       count_q <= window_last ? '0 : count_q + 1'b1;
     end
@@ -317,20 +355,24 @@ module nnq_snr_est
         .SQUARE_W    (SquareWinW),
         .POWER_W     (PowerWinW),
         .LOG2_W      (LOG2_W),
+        .SPLIT_W     (SplitW),
         .SNR_W       (SNR_W)
     ) u_engine (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .start_i (start),
-        .fmt_i   (window_fmt),
-        .log2_i  (log2_beat),
-        .abs_i   (win_next[pol].abs_sum),
-        .square_i(win_next[pol].square_sum),
-        .dec_i   (win_next[pol].dec_sum),
-        .err_i   (win_next[pol].err_sum),
-        .snr_o   (snr_o[pol]),
-        .done_o  (done[pol]),
-        .busy_o  (busy[pol])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .start_i       (start),
+        .fmt_i         (window_fmt),
+        .log2_i        (log2_beat),
+        .abs_i         (win_next[pol].abs_sum),
+        .square_i      (win_next[pol].square_sum),
+        .square_carry_i(carry_next[pol].square),
+        .dec_i         (win_next[pol].dec_sum),
+        .dec_carry_i   (carry_next[pol].dec),
+        .err_i         (win_next[pol].err_sum),
+        .err_carry_i   (carry_next[pol].err),
+        .snr_o         (snr_o[pol]),
+        .done_o        (done[pol]),
+        .busy_o        (busy[pol])
     );
 
   end
@@ -390,7 +432,7 @@ module nnq_snr_est
 
   a_window_held_in_gaps : assert property (
     @(posedge clk) disable iff (!rst_n)
-    !valid_s6 |=> $stable(win_q) && $stable(count_q)
+    !valid_s6 |=> $stable(win_q) && $stable(carry_q) && $stable(count_q)
   );
 
   a_window_length : assert property (

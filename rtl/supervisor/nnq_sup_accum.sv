@@ -39,7 +39,7 @@ module nnq_sup_accum
     output logic [   Lags-1:0][WinCorrW-1:0] win_corr_re_o,
     output logic [   Lags-1:0][WinCorrW-1:0] win_corr_im_o,
 
-    // Means over the window, saturated, valid from two cycles after the close
+    // Means over the window, saturated, valid from three cycles after the close
     output logic [31:0] err_mean_o,
     output logic [31:0] px_mean_o,
     output logic [31:0] py_mean_o
@@ -117,20 +117,42 @@ module nnq_sup_accum
   // Accumulators
   // ---------------------------------------------------------------------------
 
-  logic [WinErrW-1:0]               err_sum;
-  logic [WinPowW-1:0]               px_sum;
-  logic [WinPowW-1:0]               py_sum;
-  logic [   Lags-1:0][WinCorrW-1:0] corr_re_sum;
-  logic [   Lags-1:0][WinCorrW-1:0] corr_im_sum;
+  // The error power comes straight from a port, so its sum runs one cycle
+  // behind the window count on a registered copy
+  logic [NNQ_ERRPOW_W-1:0]               err_pow_q;
+  logic                                  err_beat_q;
+  logic                                  err_first_q;
+  logic                                  close_q;
 
-  logic [WinErrW-1:0]               err_acc_q;
-  logic [WinPowW-1:0]               px_acc_q;
-  logic [WinPowW-1:0]               py_acc_q;
-  logic [   Lags-1:0][WinCorrW-1:0] corr_re_acc_q;
-  logic [   Lags-1:0][WinCorrW-1:0] corr_im_acc_q;
+  logic [     WinErrW-1:0]               err_sum;
+  logic [     WinPowW-1:0]               px_sum;
+  logic [     WinPowW-1:0]               py_sum;
+  logic [        Lags-1:0][WinCorrW-1:0] corr_re_sum;
+  logic [        Lags-1:0][WinCorrW-1:0] corr_im_sum;
+
+  logic [     WinErrW-1:0]               err_acc_q;
+  logic [     WinPowW-1:0]               px_acc_q;
+  logic [     WinPowW-1:0]               py_acc_q;
+  logic [        Lags-1:0][WinCorrW-1:0] corr_re_acc_q;
+  logic [        Lags-1:0][WinCorrW-1:0] corr_im_acc_q;
+
+  always_ff @(posedge clk) begin
+    err_pow_q   <= err_pow_i;
+    err_first_q <= first;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_beat_q <= 1'b0;
+      close_q    <= 1'b0;
+    end else begin
+      err_beat_q <= count_beat;
+      close_q    <= close;
+    end
+  end
 
   always_comb begin
-    err_sum = (first ? '0 : err_acc_q) + WinErrW'(err_pow_i);
+    err_sum = (err_first_q ? '0 : err_acc_q) + WinErrW'(err_pow_q);
     px_sum  = (first ? '0 : px_acc_q) + WinPowW'(px_i);
     py_sum  = (first ? '0 : py_acc_q) + WinPowW'(py_i);
     for (int l = 0; l < Lags; l++) begin
@@ -140,8 +162,10 @@ module nnq_sup_accum
   end
 
   always_ff @(posedge clk) begin
+    if (err_beat_q) begin
+      err_acc_q <= err_sum;
+    end
     if (count_beat) begin
-      err_acc_q     <= err_sum;
       px_acc_q      <= px_sum;
       py_acc_q      <= py_sum;
       corr_re_acc_q <= corr_re_sum;
@@ -157,8 +181,10 @@ module nnq_sup_accum
   logic [        3:0] win_log2_q;
 
   always_ff @(posedge clk) begin
+    if (close_q) begin
+      win_err_q <= err_sum;
+    end
     if (close) begin
-      win_err_q     <= err_sum;
       win_px_o      <= px_sum;
       win_py_o      <= py_sum;
       win_corr_re_o <= corr_re_sum;
@@ -167,13 +193,13 @@ module nnq_sup_accum
     end
   end
 
-  logic close_q;
+  logic close_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_q <= 1'b0;
+      close_q2 <= 1'b0;
     end else begin
-      close_q <= close;
+      close_q2 <= close_q;
     end
   end
 
@@ -193,7 +219,7 @@ module nnq_sup_accum
   endfunction
 
   always_ff @(posedge clk) begin
-    if (close_q) begin
+    if (close_q2) begin
       err_mean_o <= mean(win_err_q, win_log2_q);
       px_mean_o  <= mean(WinErrW'(win_px_o), win_log2_q);
       py_mean_o  <= mean(WinErrW'(win_py_o), win_log2_q);

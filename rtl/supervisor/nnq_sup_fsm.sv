@@ -7,7 +7,7 @@ module nnq_sup_fsm
 #(
     parameter  int unsigned NORM_W   = 26,
     parameter  int unsigned MOMENT_W = 30,
-    localparam int unsigned RatioW   = 32
+    localparam int unsigned CountW   = 9
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -27,12 +27,12 @@ module nnq_sup_fsm
     input logic [         31:0] py_mean_i,
     input logic [   NORM_W-1:0] norm_i,
     input logic [ MOMENT_W-1:0] moment_i,
-    input logic [ MOMENT_W-1:0] moment_abs_i,
     input logic [NNQ_REV_W-1:0] rebuild_r_i,
-    input logic [   RatioW-1:0] corr_mag_i,
-    input logic [   RatioW-1:0] corr_pow_i,
-    input logic [   RatioW-1:0] det_mag_i,
-    input logic [   RatioW-1:0] norm_sq_i,
+
+    // Thresholds that pass each ratio test, settled before the decision
+    input logic [CountW-1:0] corr_count_i,
+    input logic [CountW-1:0] det_count_i,
+    input logic [CountW-1:0] walk_count_i,
 
     input logic load_req_i,
     input logic sw_restart_i,
@@ -53,8 +53,7 @@ module nnq_sup_fsm
   localparam int unsigned EvalW = $clog2(DecideStep + 1);
   localparam int unsigned GoodW = 4;
   localparam int unsigned AcqW = 16;
-  localparam int unsigned CorrTestW = RatioW + 8;
-  localparam int unsigned WalkTestW = MOMENT_W + 4;
+  localparam int unsigned CompareW = 32;
 
   // ---------------------------------------------------------------------------
   // Evaluation timer
@@ -87,21 +86,13 @@ module nnq_sup_fsm
   // Conditions
   // ---------------------------------------------------------------------------
 
-  // Each test is one product against a constant-shifted value, formed in the
-  // decision cycle because its threshold is read in that cycle.
-  logic [CorrTestW-1:0] corr_lhs;
-  logic [CorrTestW-1:0] corr_rhs;
-  logic [CorrTestW-1:0] det_lhs;
-  logic [CorrTestW-1:0] det_rhs;
-  logic [WalkTestW-1:0] walk_lhs;
-  logic [WalkTestW-1:0] walk_rhs;
+  // The ratio tests compare each threshold with the count of thresholds that
+  // pass, because the threshold is read in the decision cycle itself
+  logic corr_high;
+  logic det_low;
 
-  assign corr_lhs = {corr_mag_i, 8'd0};
-  assign corr_rhs = CorrTestW'(rcfg_i.t_corr) * CorrTestW'(corr_pow_i);
-  assign det_lhs  = {det_mag_i, 8'd0};
-  assign det_rhs  = CorrTestW'(rcfg_i.t_det) * CorrTestW'(norm_sq_i);
-  assign walk_lhs = {moment_abs_i, 4'd0};
-  assign walk_rhs = WalkTestW'(rcfg_i.t_walk) * WalkTestW'(norm_i);
+  assign corr_high = CountW'(rcfg_i.t_corr) < corr_count_i;
+  assign det_low   = CountW'(rcfg_i.t_det) >= det_count_i;
 
   logic diverged;
   logic singular;
@@ -110,12 +101,32 @@ module nnq_sup_fsm
   logic good;
   logic bad;
 
-  assign diverged = (28'(norm_i) > rcfg_i.norm_max) || (28'(norm_i) < rcfg_i.norm_min);
-  assign singular = (corr_lhs > corr_rhs) || (det_lhs < det_rhs);
-  assign walked   = (walk_lhs > walk_rhs);
-  assign quiet    = (px_mean_i < rcfg_i.pwr_min) || (py_mean_i < rcfg_i.pwr_min);
-  assign good     = (err_mean_i < rcfg_i.lock_th) && !quiet && !singular;
-  assign bad      = (err_mean_i >= rcfg_i.unlock_th) || quiet;
+  // Compares against a threshold read in the decision cycle are built as a
+  // tree, because the ripple compare that synthesis infers misses the clock
+  function automatic logic below(input logic [CompareW-1:0] a, input logic [CompareW-1:0] b);
+    logic [CompareW-1:0] lt;
+    logic [CompareW-1:0] eq;
+    lt = ~a & b;
+    eq = ~(a ^ b);
+    for (int span = 1; span < CompareW; span = 2 * span) begin
+      for (int i = 0; i + span < CompareW; i = i + 2 * span) begin
+        lt[i] = lt[i+span] | (eq[i+span] & lt[i]);
+        eq[i] = eq[i+span] & eq[i];
+      end
+    end
+    return lt[0];
+  endfunction
+
+  assign diverged = below(
+      CompareW'(rcfg_i.norm_max), CompareW'(28'(norm_i))
+  ) || below(
+      CompareW'(28'(norm_i)), CompareW'(rcfg_i.norm_min)
+  );
+  assign singular = corr_high || det_low;
+  assign walked = CountW'(rcfg_i.t_walk) < walk_count_i;
+  assign quiet = below(px_mean_i, rcfg_i.pwr_min) || below(py_mean_i, rcfg_i.pwr_min);
+  assign good = below(err_mean_i, rcfg_i.lock_th) && !quiet && !singular;
+  assign bad = !below(err_mean_i, rcfg_i.unlock_th) || quiet;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -153,7 +164,10 @@ module nnq_sup_fsm
   assign gain = !lock_q && !recovery && good && (good_next >= good_need);
   assign lose = lock_q && !recovery && bad;
   assign timeout     = !lock_q && rcfg_i.auto_en && !recovery && !gain
-                    && (rcfg_i.acq_timeout != '0) && (acq_next >= rcfg_i.acq_timeout);
+                    && (rcfg_i.acq_timeout != '0)
+                    && !below(
+      CompareW'(acq_next), CompareW'(rcfg_i.acq_timeout)
+  );
 
   // ---------------------------------------------------------------------------
   // State

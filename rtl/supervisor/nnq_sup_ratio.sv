@@ -35,6 +35,7 @@ module nnq_sup_ratio
     output logic [ResultW-1:0] corr_pow_o,
     output logic [ResultW-1:0] det_mag_o,
     output logic [ResultW-1:0] norm_sq_o,
+    output logic               done_o,
     output logic               busy_o
 );
 
@@ -111,6 +112,9 @@ module nnq_sup_ratio
   end
 
   assign busy_o = (step_q != '0);
+
+  // Every result is readable in the last step
+  assign done_o = (step_q == StepW'(LastStep));
 
   // ---------------------------------------------------------------------------
   // Normalization

@@ -48,6 +48,9 @@ module nnq_supervisor
   localparam int unsigned NormW = 2 * NNQ_TAP_W + $clog2(NNQ_FILTERS) + $clog2(NNQ_NUM_TAPS);
   localparam int unsigned MomentW = NormW + 4;
   localparam int unsigned RatioW = 32;
+  localparam int unsigned CorrTestW = RatioW + 8;
+  localparam int unsigned WalkTestW = MomentW + 4;
+  localparam int unsigned CountW = 9;
 
   // ---------------------------------------------------------------------------
   // Beat sums
@@ -143,6 +146,7 @@ module nnq_supervisor
   logic [RatioW-1:0] corr_pow;
   logic [RatioW-1:0] det_mag;
   logic [RatioW-1:0] norm_sq;
+  logic              ratio_done;
   // verilator lint_off UNUSEDSIGNAL
   // Read by the assertions only
   logic              ratio_busy;
@@ -167,7 +171,64 @@ module nnq_supervisor
       .corr_pow_o(corr_pow),
       .det_mag_o (det_mag),
       .norm_sq_o (norm_sq),
+      .done_o    (ratio_done),
       .busy_o    (ratio_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Threshold counts
+  // ---------------------------------------------------------------------------
+
+  // 256 |C'|^2 > T_CORR PX' PY', 256 |DET'|^2 < T_DET NRM'^2 and
+  // 16 |S1| > T_WALK S0, each solved for the threshold
+  logic [CountW-1:0] corr_count;
+  logic [CountW-1:0] det_count;
+  logic [CountW-1:0] walk_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the assertions only
+  logic [       2:0] count_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  nnq_sup_quot #(
+      .DIVIDEND_W(CorrTestW),
+      .DIVISOR_W (RatioW),
+      .STRICT    (1'b1)
+  ) u_corr_quot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start_i   (ratio_done),
+      .dividend_i({corr_mag, 8'd0}),
+      .divisor_i (corr_pow),
+      .count_o   (corr_count),
+      .busy_o    (count_busy[0])
+  );
+
+  nnq_sup_quot #(
+      .DIVIDEND_W(CorrTestW),
+      .DIVISOR_W (RatioW),
+      .STRICT    (1'b0)
+  ) u_det_quot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start_i   (ratio_done),
+      .dividend_i({det_mag, 8'd0}),
+      .divisor_i (norm_sq),
+      .count_o   (det_count),
+      .busy_o    (count_busy[1])
+  );
+
+  nnq_sup_quot #(
+      .DIVIDEND_W(WalkTestW),
+      .DIVISOR_W (NormW),
+      .STRICT    (1'b1)
+  ) u_walk_quot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start_i   (ratio_done),
+      .dividend_i({moment_abs, 4'd0}),
+      .divisor_i (norm),
+      .count_o   (walk_count),
+      .busy_o    (count_busy[2])
   );
 
   // ---------------------------------------------------------------------------
@@ -187,12 +248,10 @@ module nnq_supervisor
       .py_mean_i   (py_mean),
       .norm_i      (norm),
       .moment_i    (moment),
-      .moment_abs_i(moment_abs),
       .rebuild_r_i (rebuild_r),
-      .corr_mag_i  (corr_mag),
-      .corr_pow_i  (corr_pow),
-      .det_mag_i   (det_mag),
-      .norm_sq_i   (norm_sq),
+      .corr_count_i(corr_count),
+      .det_count_i (det_count),
+      .walk_count_i(walk_count),
       .load_req_i  (load_req_i),
       .sw_restart_i(sw_restart_i),
       .act_o       (act_o),
@@ -208,6 +267,9 @@ module nnq_supervisor
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_counts_before_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) u_fsm.decide |-> count_busy == '0);
+
   a_prbs_not_driven :
   assert property (@(posedge clk) disable iff (!rst_n) !events_o[NNQ_EVT_PRBS_ERR]);
 `endif
