@@ -35,10 +35,7 @@ module nnq_top
   input  logic [NNQ_APB_DW/8-1:0]              pstrb_i,
   input  logic [2:0]                           pprot_i,
   output logic [NNQ_APB_DW-1:0]                prdata_o,
-  // verilator lint_off SYNCASYNCNET
-  // pready is the synchronized reset, so no transfer completes in reset
   output logic                                 pready_o,
-  // verilator lint_on SYNCASYNCNET
   output logic                                 pslverr_o,
 
   // Symbols to the decoder
@@ -173,6 +170,7 @@ module nnq_top
   ) u_regs (
     .clk             (clk),
     .rst_n           (rst_sync_n),
+    .ready_i         (ready_q),
     .apb_i           (apb_req),
     .apb_o           (apb_rsp),
     .adc_valid_i     (adc_beat.valid),

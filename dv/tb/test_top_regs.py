@@ -170,7 +170,8 @@ async def regs_commit_pending(dut):
     first = env.apb.start(ApbTxn(ex.ADDR["STATUS"], False), at_cycle=beat_cycle - 1)
     second = env.apb.start(ApbTxn(ex.ADDR["STATUS"], False))
     await env.apb.wait(second)
-    assert first.cycle == beat_cycle, f"read in cycle {first.cycle}, beat in {beat_cycle}"
+    # the read takes its data in the beat's cycle and completes after its wait state
+    assert first.cycle == beat_cycle + 1, f"read in cycle {first.cycle}, beat in {beat_cycle}"
     assert first.rdata & 1 == 1, "COMMIT_PENDING fell before the clock of the beat"
     assert second.rdata & 1 == 0, "COMMIT_PENDING still set after the beat"
 

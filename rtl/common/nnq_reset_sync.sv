@@ -10,7 +10,10 @@ module nnq_reset_sync #(
   output logic rst_no
 );
 
+  // verilator lint_off SYNCASYNCNET
+  // Assertions elsewhere sample the synchronized reset on the clock
   logic [STAGES-1:0] sync_q;
+  // verilator lint_on SYNCASYNCNET
 
   // Asserts at once, releases after STAGES rising edges
   always_ff @(posedge clk or negedge rst_ni) begin

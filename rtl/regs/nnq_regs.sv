@@ -17,6 +17,7 @@ module nnq_regs
     // Assertions sample the reset on the clock
     input  logic                                             rst_n,
     // verilator lint_on SYNCASYNCNET
+    input  logic                                             ready_i,
     // verilator lint_off UNUSEDSIGNAL
     // PPROT is ignored
     input  apb_req_t                                         apb_i,
@@ -395,35 +396,81 @@ module nnq_regs
   end
 
   // ---------------------------------------------------------------------------
-  // Access phase
+  // Request registers
   // ---------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Snapshot hits matter for reads only, and writes to them are ignored
-  decode_t decode_q;
-  // verilator lint_on UNUSEDSIGNAL
-  word_t   rdata_q;
-  logic    access_phase;
-  logic    complete;
-  logic    write_ok;
-  word_t   byte_mask;
-  word_t   write_data;
+  logic setup_phase;
+  logic access_phase;
 
-  // Every flop that a write reaches is held in reset while pready is low
+  assign setup_phase  = apb_i.psel && !apb_i.penable;
   assign access_phase = apb_i.psel && apb_i.penable;
-  assign complete     = access_phase && rst_n;
-  assign write_ok     = access_phase && apb_i.pwrite && !decode_q.error;
-  assign write_data   = apb_i.pwdata;
 
-  always_comb begin
-    for (int unsigned b = 0; b < StrbW; b++) begin
-      byte_mask[8*b+:8] = {8{apb_i.pstrb[b]}};
+  // The request is taken in the setup phase and has no reset, because a setup
+  // phase presented while the block is in reset is completed after the release
+  decode_t             decode_q;
+  logic                write_q;
+  logic    [StrbW-1:0] strb_q;
+  word_t               wdata_q;
+
+  always_ff @(posedge clk) begin
+    if (setup_phase) begin
+      decode_q <= decode;
+      write_q  <= apb_i.pwrite;
+      strb_q   <= apb_i.pstrb;
+    end
+    if (setup_phase && apb_i.pwrite) begin
+      wdata_q <= apb_i.pwdata;
     end
   end
 
-  assign apb_o.pready  = rst_n;
-  assign apb_o.pslverr = complete && decode_q.error;
-  assign apb_o.prdata  = (complete && !apb_i.pwrite) ? rdata_q : '0;
+  // ---------------------------------------------------------------------------
+  // Response
+  // ---------------------------------------------------------------------------
+
+  logic  wait_q;
+  logic  pslverr_q;
+  word_t rdata_q;
+  word_t read_data;
+  logic  pready;
+  logic  complete;
+  logic  write_ok;
+  word_t byte_mask;
+  word_t write_data;
+
+  // A read holds pready low for one access cycle while the read mux works
+  assign pready     = ready_i && !wait_q;
+  assign complete   = access_phase && pready;
+  assign write_ok   = complete && write_q && !decode_q.error;
+  assign write_data = wdata_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < StrbW; b++) begin
+      byte_mask[8*b+:8] = {8{strb_q[b]}};
+    end
+  end
+
+  // A read set up before the ports are ready waits in the first ready cycle.
+  // The error flag is taken again in every selected cycle, so a transfer set
+  // up in reset still reports it after the release.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q    <= 1'b0;
+      pslverr_q <= 1'b0;
+      rdata_q   <= '0;
+    end else begin
+      wait_q <= apb_i.psel && !apb_i.pwrite && (!apb_i.penable || !ready_i);
+      if (apb_i.psel) begin
+        pslverr_q <= decode.error;
+      end
+      if (access_phase && !pready) begin
+        rdata_q <= read_data;
+      end
+    end
+  end
+
+  assign apb_o.pready  = pready;
+  assign apb_o.pslverr = pslverr_q;
+  assign apb_o.prdata  = rdata_q;
 
   // ---------------------------------------------------------------------------
   // Read-write storage
@@ -602,20 +649,21 @@ module nnq_regs
   // verilog_format: on
 
   count_t [NumCounters-1:0] counter_q;
-  count_t [NumCounters-1:0] counter_clear;
+  logic   [NumCounters-1:0] counter_clear;
 
   for (genvar i = 0; i < NumCounters; i++) begin : g_counter
-    assign counter_clear[i] = (write_ok && decode_q.hit[CounterReg[i]]) ? byte_mask[CountW-1:0] : '0;
+    assign counter_clear[i] = write_ok && decode_q.hit[CounterReg[i]];
   end
 
   nnq_regs_counters #(
       .NUM_COUNTERS(NumCounters)
   ) u_counters (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .events_i(events_i[NumCounters-1:0]),
-      .clear_i (counter_clear),
-      .count_o (counter_q)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .events_i    (events_i[NumCounters-1:0]),
+      .clear_i     (counter_clear),
+      .clear_mask_i(byte_mask[CountW-1:0]),
+      .count_o     (counter_q)
   );
 
   // ---------------------------------------------------------------------------
@@ -626,16 +674,14 @@ module nnq_regs
   // clears it. A partial write leaves the count alone to avoid losing bytes
   // it did not select.
   for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_prbs_clear
-    assign prbs_clear_o[pol] = CFG.EN_PRBS && complete && write_ok
-        && decode_q.hit[PrbsErrReg[pol]] && &apb_i.pstrb;
+    assign prbs_clear_o[pol] = CFG.EN_PRBS && write_ok && decode_q.hit[PrbsErrReg[pol]] && &strb_q;
   end
 
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
 
-  word_t reg_value [NumRegs];
-  word_t read_data;
+  word_t reg_value[NumRegs];
 
   function automatic word_t tap_word(nnq_tap_t tap);
     return {
@@ -677,27 +723,18 @@ module nnq_regs
   always_comb begin
     read_data = '0;
     for (int unsigned r = 0; r < NumRegs; r++) begin
-      read_data |= decode.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
+      read_data |= decode_q.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
     end
     for (int unsigned f = 0; f < NNQ_FILTERS; f++) begin
       for (int unsigned k = 0; k < NNQ_NUM_TAPS; k++) begin
-        if (decode.filter == FilterIdxW'(f) && decode.tap == TapIdxW'(k)) begin
-          read_data |= decode.snap_tap ? tap_word(snap_taps_q[f][k]) : '0;
-          read_data |= decode.load_tap ? tap_word(load_taps_q[f][k]) : '0;
+        if (decode_q.filter == FilterIdxW'(f) && decode_q.tap == TapIdxW'(k)) begin
+          read_data |= decode_q.snap_tap ? tap_word(snap_taps_q[f][k]) : '0;
+          read_data |= decode_q.load_tap ? tap_word(load_taps_q[f][k]) : '0;
         end
       end
     end
   end
 
-  // The decode and read data are registered in every selected cycle and have
-  // no reset, so an access phase in the first cycle after reset still sees the
-  // decode of a setup phase that was presented while the block was in reset.
-  always_ff @(posedge clk) begin
-    if (apb_i.psel) begin
-      decode_q <= decode;
-      rdata_q  <= read_data;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -717,12 +754,28 @@ module nnq_regs
     @(posedge clk) !rst_n |-> !apb_o.pready && !apb_o.pslverr
   );
 
-  a_ready_out_of_reset : assert property (
-    @(posedge clk) rst_n |-> apb_o.pready
+  a_ready_from_flops : assert property (
+    @(posedge clk) apb_o.pready == (ready_i && !wait_q)
   );
 
-  a_error_in_access : assert property (
-    @(posedge clk) apb_o.pslverr |-> apb_i.psel && apb_i.penable
+  a_write_without_wait : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    ready_i && setup_phase && apb_i.pwrite |=> apb_o.pready
+  );
+
+  a_read_not_in_first_access : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && access_phase && !apb_i.pwrite && $past(setup_phase) |-> !apb_o.pready
+  );
+
+  a_read_in_second_access : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    ready_i && setup_phase && !apb_i.pwrite |=> !apb_o.pready ##1 apb_o.pready
+  );
+
+  a_read_error_gives_zero : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    complete && !write_q && apb_o.pslverr |-> apb_o.prdata == '0
   );
 
   a_decode_onehot : assert property (
@@ -732,8 +785,18 @@ module nnq_regs
 
   a_setup_then_access : assert property (
     @(posedge clk) disable iff (!rst_n)
-    apb_i.psel && !apb_i.penable
-    |=> apb_i.psel && apb_i.penable && $stable(apb_i.paddr) && $stable(apb_i.pwrite)
+    setup_phase |=> access_phase && $stable(apb_i.paddr) && $stable(apb_i.pwrite)
+  );
+
+  a_access_held : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && access_phase && !apb_o.pready
+    |=> access_phase && $stable(apb_i.paddr) && $stable(apb_i.pwrite)
+  );
+
+  a_write_data_held : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && setup_phase && apb_i.pwrite |=> $stable(apb_i.pwdata) && $stable(apb_i.pstrb)
   );
 
   a_pending_clears_on_activation : assert property (
@@ -788,7 +851,7 @@ module nnq_regs
   for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_prbs_clear_check
     a_prbs_clear_on_full_write : assert property (
       @(posedge clk) disable iff (!rst_n)
-      prbs_clear_o[pol] |-> write_ok && decode_q.hit[PrbsErrReg[pol]] && apb_i.pstrb == '1
+      prbs_clear_o[pol] |-> write_ok && decode_q.hit[PrbsErrReg[pol]] && strb_q == '1
     );
   end
 

@@ -229,6 +229,70 @@
 #define NNQ_SUP_ERR_OFFSET               0x0E0u
 
 /* -----------------------------------------------------------------------------
+ * SNR estimate, shadowed control
+ * ----------------------------------------------------------------------------- */
+
+/* SNR_LOG2 below 6 acts as 6 */
+#define NNQ_SNR_CTRL_OFFSET              0x100u
+#define NNQ_SNR_CTRL_RESET               10u
+#define NNQ_SNR_CTRL_SNR_LOG2_SHIFT      0u
+#define NNQ_SNR_CTRL_SNR_LOG2_MASK       0x0000000Fu
+
+/* SNR_X and SNR_Y share one layout, the value in 1/256 dB, two's complement */
+#define NNQ_SNR_X_OFFSET                 0x104u
+#define NNQ_SNR_Y_OFFSET                 0x108u
+#define NNQ_SNR_VALUE_SHIFT              0u
+#define NNQ_SNR_VALUE_MASK               0x0000FFFFu
+#define NNQ_SNR_VALID_SHIFT              16u
+#define NNQ_SNR_VALID_MASK               0x00010000u
+
+/* -----------------------------------------------------------------------------
+ * Timing loop, shadowed control
+ * ----------------------------------------------------------------------------- */
+
+#define NNQ_TED_CTRL_OFFSET              0x110u
+#define NNQ_TED_CTRL_RESET               0x000E0600u
+#define NNQ_TED_CTRL_TED_EN_SHIFT        0u
+#define NNQ_TED_CTRL_TED_EN_MASK         0x00000001u
+#define NNQ_TED_CTRL_KP_SHIFT_SHIFT      8u
+#define NNQ_TED_CTRL_KP_SHIFT_MASK       0x00001F00u
+#define NNQ_TED_CTRL_KI_SHIFT_SHIFT      16u
+#define NNQ_TED_CTRL_KI_SHIFT_MASK       0x001F0000u
+
+#define NNQ_TED_WORD_OFFSET              0x114u
+#define NNQ_TED_WORD_VALUE_SHIFT         0u
+#define NNQ_TED_WORD_VALUE_MASK          0x0000FFFFu
+#define NNQ_TED_INTEG_OFFSET             0x118u
+
+/* -----------------------------------------------------------------------------
+ * PRBS checker, shadowed control
+ * ----------------------------------------------------------------------------- */
+
+/* A build without the checker reads 0 here and ignores writes */
+#define NNQ_PRBS_CTRL_OFFSET             0x120u
+#define NNQ_PRBS_CTRL_RESET              3u
+#define NNQ_PRBS_CTRL_PRBS_POLY_SHIFT    0u
+#define NNQ_PRBS_CTRL_PRBS_POLY_MASK     0x00000003u
+#define NNQ_PRBS_CTRL_PRBS_INV_SHIFT     4u
+#define NNQ_PRBS_CTRL_PRBS_INV_MASK      0x00000010u
+
+#define NNQ_PRBS_POLY_PRBS7              0u
+#define NNQ_PRBS_POLY_PRBS15             1u
+#define NNQ_PRBS_POLY_PRBS23             2u
+#define NNQ_PRBS_POLY_PRBS31             3u
+
+#define NNQ_PRBS_STATUS_OFFSET           0x124u
+#define NNQ_PRBS_STATUS_SYNC_X_SHIFT     0u
+#define NNQ_PRBS_STATUS_SYNC_X_MASK      0x00000001u
+#define NNQ_PRBS_STATUS_SYNC_Y_SHIFT     1u
+#define NNQ_PRBS_STATUS_SYNC_Y_MASK      0x00000002u
+
+/* A write with all four strobes clears the whole count, and counts saturate */
+#define NNQ_PRBS_ERR_X_OFFSET            0x128u
+#define NNQ_PRBS_ERR_Y_OFFSET            0x12Cu
+#define NNQ_PRBS_ERR_MAX                 0xFFFFFFFFu
+
+/* -----------------------------------------------------------------------------
  * Tap snapshot and load buffer
  * ----------------------------------------------------------------------------- */
 

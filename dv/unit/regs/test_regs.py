@@ -209,8 +209,9 @@ class Build:
 class RegModel:
     """Register behaviour as the interface specification states it.
 
-    Read data is taken in the setup phase of a read, and the access phase
-    returns it.
+    A read returns the register as it was in the cycle before the one in which
+    it completes. Transfers are accepted from the cycle after the reset release,
+    and a read waits in its first access cycle once transfers are accepted.
     """
 
     def __init__(self, build):
@@ -231,6 +232,8 @@ class RegModel:
         self.snap_phase = 0
         self.load = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
         self.raw = 0
+        self.ready = 0
+        self.read_wait = 0
 
     # Decode: (kind, key, error)
     def decode(self, addr, write, data, strb):
@@ -290,7 +293,7 @@ class RegModel:
         if not inp["rst_n"]:
             self.reset()
         out = {
-            "pready": inp["rst_n"],
+            "pready": int(bool(self.ready and not self.read_wait)),
             "irq": int(self.raw & self.words["IRQ_ENABLE"] != 0),
             "cfg_activated": self.activated,
             "load_req": self.load_req,
@@ -306,14 +309,18 @@ class RegModel:
             word = self.active["GRAD_POS0" if j < 4 else "GRAD_POS1"]
             pos |= field(word, 8 * (j % 4), POS_W) << (POS_W * j)
         out["cfg_grad_pos"] = pos
-        access = inp["rst_n"] and inp["psel"] and inp["penable"]
+        # pslverr and prdata count only in the completing cycle, and in reset
+        complete = inp["psel"] and inp["penable"] and out["pready"]
         _, _, err = self.decode(inp["paddr"], inp["pwrite"], inp["pwdata"], inp["pstrb"])
-        out["pslverr"] = int(bool(access and err))
+        if not inp["rst_n"]:
+            out["pslverr"] = 0
+        elif complete:
+            out["pslverr"] = err
         out["prbs_clear"] = 0
-        if (access and inp["pwrite"] and not err and BY_OFFSET.get(inp["paddr"]) in PRBS_ERR
+        if (complete and inp["pwrite"] and not err and BY_OFFSET.get(inp["paddr"]) in PRBS_ERR
                 and inp["pstrb"] == 0xF and self.build.en_prbs):
             out["prbs_clear"] = 1 << PRBS_ERR.index(BY_OFFSET[inp["paddr"]])
-        if access and not inp["pwrite"]:
+        if complete and not inp["pwrite"]:
             out["prdata"] = self.read_hold
         return out
 
@@ -323,10 +330,14 @@ class RegModel:
         if not inp["rst_n"]:
             self.reset()
             return
+        complete = (inp["psel"] and inp["penable"] and self.ready and not self.read_wait)
+        self.read_wait = int(bool(inp["psel"] and not inp["pwrite"]
+                                  and (not inp["penable"] or not self.ready)))
+        self.ready = 1
 
         clear = commit = snap = load = restart = 0
         count_clear = [0] * len(COUNTERS)
-        if inp["psel"] and inp["penable"] and inp["pwrite"]:
+        if complete and inp["pwrite"]:
             addr, data, strb = inp["paddr"], inp["pwdata"], inp["pstrb"]
             kind, key, err = self.decode(addr, 1, data, strb)
             mask = byte_mask(strb)
@@ -545,12 +556,27 @@ class Bench:
             self.cycle += 1
 
     async def transfer(self, write, addr, data=0, strb=0xF):
+        """One transfer with the block out of reset: a write completes in its
+        first access cycle, a read in its second."""
         setup = {"psel": 1, "penable": 0, "pwrite": write, "paddr": addr,
                  "pwdata": data if write else self.rng.getrandbits(32),
                  "pstrb": strb if write else 0}
+        setup_cycle = self.cycle
         await self.tick(setup)
-        access = await self.tick(dict(setup, penable=1))
+        access = await self.complete(dict(setup, penable=1))
+        waits = access["cycle"] - setup_cycle - 1
+        assert waits == (0 if write else 1), (
+            f"cycle {access['cycle']}: {'write' if write else 'read'} of {addr:#x} "
+            f"had {waits} wait states")
         return access
+
+    async def complete(self, access, limit=4):
+        """Hold the access phase until pready, and return the completing cycle."""
+        for _ in range(limit):
+            sample = await self.tick(access)
+            if sample["pready"]:
+                return sample
+        raise AssertionError(f"cycle {self.cycle}: no pready in {limit} access cycles")
 
     async def write(self, addr, data, strb=0xF):
         access = await self.transfer(1, addr, data, strb)
@@ -958,11 +984,14 @@ async def test_reset_mid_traffic(dut):
         sample = await bench.tick(setup, rst_n=0)
         assert sample["pready"] == 0 and sample["pslverr"] == 0 and sample["irq"] == 0
 
-    # Read set up in reset completes in the first cycle with pready high
+    # A read set up in reset waits in the first cycle in which transfers are
+    # accepted, one cycle after the release, and completes in the next
     await bench.tick({"psel": 1, "paddr": offset("CTRL")}, rst_n=0)
     bench.valid_fn = lambda t: 1
-    sample = await bench.tick({"psel": 1, "penable": 1, "paddr": offset("CTRL")})
-    assert sample["pready"] == 1 and sample["prdata"] == 0x70 and sample["pslverr"] == 0
+    released = bench.cycle
+    sample = await bench.complete({"psel": 1, "penable": 1, "paddr": offset("CTRL")})
+    assert sample["cycle"] == released + 2
+    assert sample["prdata"] == 0x70 and sample["pslverr"] == 0
     for name in REGS:
         if REGS[name][1] == "RW":
             data, _ = await bench.read(offset(name))
@@ -975,13 +1004,15 @@ async def test_reset_mid_traffic(dut):
     await bench.idle(3)
     assert all(h["cfg_activated"] == 0 for h in bench.history[-6:])
 
-    # Write and unmapped access in the first cycle after a further reset
+    # Write and unmapped access set up in reset complete in the first cycle with pready high
     for addr, err in ((offset("AGC_TARGET"), 0), (0x0FC, 1)):
         await bench.tick(rst_n=0)
         await bench.tick({"psel": 1, "pwrite": 1, "paddr": addr, "pwdata": 0x5A5A,
                           "pstrb": 0xF}, rst_n=0)
-        sample = await bench.tick({"psel": 1, "penable": 1, "pwrite": 1, "paddr": addr,
-                                   "pwdata": 0x5A5A, "pstrb": 0xF})
+        released = bench.cycle
+        sample = await bench.complete({"psel": 1, "penable": 1, "pwrite": 1, "paddr": addr,
+                                       "pwdata": 0x5A5A, "pstrb": 0xF})
+        assert sample["cycle"] == released + 1
         assert sample["pslverr"] == err
     data, _ = await bench.read(offset("AGC_TARGET"))
     assert data == 1024
@@ -989,10 +1020,19 @@ async def test_reset_mid_traffic(dut):
     await bench.tick(rst_n=0)
     await bench.tick({"psel": 1, "pwrite": 1, "paddr": offset("AGC_TARGET"),
                       "pwdata": 0x5A5A, "pstrb": 0xF}, rst_n=0)
-    await bench.tick({"psel": 1, "penable": 1, "pwrite": 1, "paddr": offset("AGC_TARGET"),
-                      "pwdata": 0x5A5A, "pstrb": 0xF})
+    await bench.complete({"psel": 1, "penable": 1, "pwrite": 1, "paddr": offset("AGC_TARGET"),
+                          "pwdata": 0x5A5A, "pstrb": 0xF})
     data, _ = await bench.read(offset("AGC_TARGET"))
     assert data == 0x5A5A
+
+    # A read set up in the cycle of the release completes at the same time
+    await bench.tick(rst_n=0)
+    released = bench.cycle
+    await bench.tick({"psel": 1, "paddr": offset("AGC_TARGET")})
+    sample = await bench.complete({"psel": 1, "penable": 1, "paddr": offset("AGC_TARGET")})
+    assert sample["cycle"] == released + 2
+    assert bench.history[released]["pready"] == 0
+    assert sample["prdata"] == 1024 and sample["pslverr"] == 0
 
     # A restart command cut by reset between its setup and access phases
     await bench.tick({"psel": 1, "pwrite": 1, "paddr": offset("CMD"), "pwdata": 8,
@@ -1122,14 +1162,15 @@ async def test_event_counters(dut):
             expected[i] += bits >> i & 1
     assert await read_counters(bench) == expected
 
-    # A read whose setup or access phase meets an increment returns the value before it
+    # A read returns the count of its first access cycle: an increment in the
+    # setup phase is seen, one in either access cycle is not
     name = "CNT_REBUILD"
     bit = COUNTERS.index(name)
     before, _ = await bench.read(offset(name))
-    for delay in (0, 1):
+    for delay, seen in ((0, 1), (1, 0), (2, 0)):
         bench.event_at[bench.cycle + delay] = 1 << bit
         data, _ = await bench.read(offset(name))
-        assert data == before, f"read with the increment {delay} cycles after setup"
+        assert data == before + seen, f"read with the increment {delay} cycles after setup"
         before += 1
     bench.event_at[bench.cycle] = 1 << bit
     await bench.tick()
@@ -1224,18 +1265,18 @@ async def test_monitor_registers(dut):
     data, _ = await bench.read(offset("SNR_Y"))
     assert data == 0x0C4D
 
-    # A read returns the inputs of its setup phase, whatever they are in the access phase
+    # A read returns the inputs of its first access cycle, whatever they are in the others
     bench.random_monitors = True
     for name in ("SNR_X", "SNR_Y", "TED_WORD", "TED_INTEG", "PRBS_STATUS") * 20:
         data, err = await bench.read(offset(name))
-        setup = hist[-2]["inp"]
+        first = hist[-2]["inp"]
         assert err == 0
         if name == "TED_INTEG":
-            assert data == setup["ted_integ"]
+            assert data == first["ted_integ"]
         elif name == "TED_WORD":
-            assert data == setup["ted_word"]
+            assert data == first["ted_word"]
         elif name == "PRBS_STATUS":
-            assert data == (setup["prbs_sync"] if build.en_prbs else 0)
+            assert data == (first["prbs_sync"] if build.en_prbs else 0)
 
     # Shadowed fields act only after a commit and a valid beat
     bench.random_monitors = False
