@@ -5,7 +5,7 @@
 """Deliberate test bugs. Each row of dv/mutants/table.tsv is one planted fault,
 applied to a copy of the repository and run against the test named in the row.
 
-    mutants.py draw --unit UNIT --control N --data N --seed S --test TEST
+    mutants.py draw --unit UNIT --control N --data N --seed S --test TEST [--files F,F]
     mutants.py run [--only ID,ID] [--jobs N]
 
 draw appends rows and never rewrites existing ones. Lines are drawn with shuf
@@ -120,7 +120,14 @@ def read_table():
 def draw(options):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for c in candidates(unit_files(options.unit)) if (c[0], str(c[1])) not in taken]
+    taken_text = {(row["file"], row["old"]) for row in rows}
+    files = unit_files(options.unit)
+    if options.files:
+        files = [f for f in files if os.path.basename(f) in options.files.split(",")]
+        if not files:
+            sys.exit(f"none of {options.files} is in the file list of {options.unit}")
+    pool = [c for c in candidates(files)
+            if (c[0], str(c[1])) not in taken and (c[0], c[3].strip()) not in taken_text]
     chosen = []
     for kind, wanted in (("control", options.control), ("data", options.data)):
         picked = [c for c in shuf([c for c in pool if c[2] == kind], options.seed)][:wanted]
@@ -308,6 +315,7 @@ def main():
     draw_parser.add_argument("--data", type=int, required=True)
     draw_parser.add_argument("--seed", default="nnq")
     draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--files", default="", help="comma-separated file names within the unit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", default="")
     run_parser.add_argument("--jobs", type=int, default=4)
