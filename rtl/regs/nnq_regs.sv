@@ -750,8 +750,9 @@ module nnq_regs
   // iff sees the current reset, which is already released at the release edge.
 
   // verilog_format: off
+  // From the second edge in reset, so a start state that saw no reset edge passes
   a_no_transfer_in_reset : assert property (
-    @(posedge clk) !rst_n |-> !apb_o.pready && !apb_o.pslverr
+    @(posedge clk) !rst_n ##1 !rst_n |-> !apb_o.pready && !apb_o.pslverr
   );
 
   a_ready_from_flops : assert property (
