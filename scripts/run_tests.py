@@ -7,7 +7,9 @@
     name  tier  expect  toplevel  module  pythonpath  filelist  [simulator args...]
 
 tier is ci or long, expect is pass or known (a known failure, listed in the
-README, that is reported but does not fail the run)."""
+README, that is reported but does not fail the run). A simulator argument
+of the form +env+NAME=VALUE is set in the environment of that test instead,
+for example +env+COCOTB_TEST_FILTER=name to run one test of a module."""
 
 import argparse
 import concurrent.futures
@@ -38,11 +40,20 @@ def parse(path):
 def run(test, sim, build, timeout):
     folder = os.path.join(build, test["name"])
     os.makedirs(folder, exist_ok=True)
-    command = [sim, folder, test["top"], test["module"], test["pypath"], test["filelist"], *test["args"]]
+    env = dict(os.environ)
+    args = []
+    for word in test["args"]:
+        if word.startswith("+env+") and "=" in word:
+            name, value = word[len("+env+"):].split("=", 1)
+            env[name] = value
+        else:
+            args.append(word)
+    command = [sim, folder, test["top"], test["module"], test["pypath"], test["filelist"], *args]
     start = time.time()
     try:
         with open(os.path.join(folder, "run.log"), "w") as log:
-            rc = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout).returncode
+            rc = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
+                                env=env).returncode
         status = "PASS" if rc == 0 else "FAIL"
     except subprocess.TimeoutExpired:
         status = "TIMEOUT"
