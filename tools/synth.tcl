@@ -11,6 +11,7 @@ array set opt {
   once      {}
   keep_size 0
   paths     20
+  effort    medium
 }
 array set opt $argv
 
@@ -115,7 +116,7 @@ read_sdc $opt(sdc)
 
 file mkdir $opt(out)
 
-synthesize
+synthesize -effort $opt(effort)
 write_netlist $opt(out)/$opt(top).v
 
 report_results                               > $opt(out)/results.txt
