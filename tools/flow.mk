@@ -11,7 +11,7 @@ ELAB_CMD      = gatesyn lint --top nnq_top --rules chip --no-latches -D NNQ_BUIL
 TOOL_VERSIONS = gatesyn --version; poppy --version 2>&1 | head -n 1
 
 # Every tool the checks need must be present; a missing one fails the run
-TOOLS_NEEDED := gatesyn poppy verilator slang verible-verilog-format
+TOOLS_NEEDED := gatesyn poppy verilator verilator_coverage slang verible-verilog-format sby yosys yosys-abc bitwuzla eqy
 
 tools-check:
 	@for tool in $(TOOLS_NEEDED); do \
