@@ -21,11 +21,11 @@ CFG_noprbs     := NNQ_CFG_NOPRBS
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-fatal --error-limit 50 rtl/lint.vlt
 SLANG_LINT     := slang --error-limit=50
 
-.PHONY: all ci lint elab test model-test mutants coverage clean tools-check
+.PHONY: all ci lint elab test model-test mutants coverage formal formal-cover clean tools-check
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test coverage formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -73,17 +73,46 @@ model-test:
 	@python3 -m pytest -q dv/model
 
 # -----------------------------------------------------------------------------
-# Coverage (lines and branches, the test list run under Verilator)
+# Coverage (lines and branches of dv/coverlist under Verilator)
 # -----------------------------------------------------------------------------
 
-COVERAGE_DIR ?= $(BUILD_DIR)/verilator
-COVERAGE_MIN ?= 90
+# A total below COVERAGE_MIN fails the target. COVERAGE_REPORT=--report-only
+# prints it as a miss instead, while failed tests and bad data still fail.
+COVERAGE_DIR    ?= $(BUILD_DIR)/coverage
+COVERAGE_MIN    ?= 90
+COVERAGE_REPORT ?=
 
 coverage:
-	@python3 scripts/run_tests.py --sim scripts/cocotb_verilator.sh --build $(COVERAGE_DIR) \
-	  --jobs $(JOBS) --tier $(TIER) dv/testlist
-	@python3 scripts/coverage_report.py --testlist dv/testlist --build $(COVERAGE_DIR) \
-	  --tier $(TIER) --min $(COVERAGE_MIN) --merged $(COVERAGE_DIR)/merged.dat
+	@start=$$(date +%s); \
+	python3 scripts/run_tests.py --sim scripts/cocotb_verilator.sh --build $(COVERAGE_DIR) \
+	  --jobs $(JOBS) --timeout 900 dv/coverlist; rc=$$?; \
+	python3 scripts/coverage_report.py --testlist dv/coverlist --build $(COVERAGE_DIR) \
+	  --min $(COVERAGE_MIN) --merged $(COVERAGE_DIR)/merged.dat $(COVERAGE_REPORT) || rc=1; \
+	echo "coverage: $$(( $$(date +%s) - start )) s"; exit $$rc
+
+# -----------------------------------------------------------------------------
+# Formal (proofs at the layout size, see formal/README.rst)
+# -----------------------------------------------------------------------------
+
+# abc can hang with a long TMPDIR, so it runs in /tmp
+FORMAL_DIR ?= $(BUILD_DIR)/formal
+FORMAL_SBY := TMPDIR=/tmp timeout 900 sby -f -j $(JOBS)
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); rc=0; \
+	cd $(ROOT)/formal || exit 1; \
+	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/supervisor supervisor.sby prove prove_window \
+	  > $(FORMAL_DIR)/supervisor.log 2>&1 || rc=1; \
+	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/tap_update tap_update.sby prove \
+	  > $(FORMAL_DIR)/tap_update.log 2>&1 || rc=1; \
+	grep -h 'DONE\|summary: Elapsed clock' $(FORMAL_DIR)/supervisor.log $(FORMAL_DIR)/tap_update.log; \
+	echo "formal: $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -ne 0 ]; then echo "formal: FAILED"; fi; exit $$rc
+
+formal-cover:
+	@mkdir -p $(FORMAL_DIR)
+	@cd $(ROOT)/formal && TMPDIR=/tmp timeout 2000 sby -f --prefix $(FORMAL_DIR)/supervisor supervisor.sby cover160
 
 # -----------------------------------------------------------------------------
 # Mutants (deliberate test bugs, each applied to a copy of the repository)

@@ -100,6 +100,10 @@ share_dir=$("$python_bin" -m cocotb_tools.config --share)
 
 # Warnings stay fatal. The RTL carries its lint waivers inline, so Verilator
 # sees the same ones here as in make lint.
+#
+# Large evaluation functions are split, and the C++ is built at -O1. A single
+# unsplit function of the top level kept the compiler busy for over ten
+# minutes at -Os, where the split model builds in well under one.
 verilator_args=(
   --cc --exe
   --top-module "$toplevel"
@@ -109,6 +113,8 @@ verilator_args=(
   --timing
   --assert
   --coverage-line
+  --output-split 20000
+  --output-split-cfuncs 2000
   -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator"
   "${compile_args[@]}"
   -f "$filelist"
@@ -130,7 +136,7 @@ set +e
 (
   flock 9
   verilator -Mdir "$model_dir/obj" "${verilator_args[@]}" &&
-    make -s -j "$jobs" -C "$model_dir/obj" -f Vtop.mk
+    make -s -j "$jobs" -C "$model_dir/obj" -f Vtop.mk OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 ) 9> "$model_dir/lock" > "$build_dir/compile.log" 2>&1
 rc=$?
 set -e

@@ -14,7 +14,11 @@ written.
 Each exclusion is FILE LINES KIND REASON, with LINES a line, a range (120-134),
 @NAME for the body of function or task NAME, or * for the whole file, and KIND
 line, branch or all. An entry without a reason, or one that matches nothing in
-a file that the data covers, is an error."""
+a file that the data covers, is an error.
+
+The run fails when lines or branches in total fall below --min (90 unless
+given). With --report-only a figure below it is printed as a miss and the exit
+status is 0. Missing data and errors in the data or the exclusions still fail."""
 
 import argparse
 import fnmatch
@@ -234,11 +238,26 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def row_text(name, row, width):
+def row_text(name, row, width, target):
     lines = f"{row[0]}/{row[1]}"
     branches = f"{row[2]}/{row[3]}"
+    low = min(percent(row[0], row[1]), percent(row[2], row[3])) < target
     return (f"{name:{width}s}  {lines:>13s} {percent(row[0], row[1]):6.1f}"
-            f"  {branches:>13s} {percent(row[2], row[3]):6.1f}  {row[4]:8d}")
+            f"  {branches:>13s} {percent(row[2], row[3]):6.1f}  {row[4]:8d}"
+            f"  {'below' if low else ''}").rstrip()
+
+
+def run_times(folders):
+    """Compile and run seconds of each test, from the times.txt it left."""
+    times = {}
+    for folder in folders:
+        path = folder / "times.txt"
+        try:
+            rows = dict(row.split()[:2] for row in path.read_text().splitlines() if row.strip())
+            times[folder.name] = (float(rows["compile"]), float(rows["run"]))
+        except (OSError, KeyError, ValueError):
+            raise ReportError(f"{path}: no compile and run times")
+    return times
 
 
 def main():
@@ -249,13 +268,16 @@ def main():
     parser.add_argument("--tier", default="ci")
     parser.add_argument("--exclusions", default=str(ROOT / "dv" / "coverage_exclusions.txt"))
     parser.add_argument("--rtl", default="rtl/", help="path prefix of the RTL files")
-    parser.add_argument("--min", type=float, default=0.0,
+    parser.add_argument("--min", type=float, default=90.0,
                         help="fail below this percentage of lines or branches in total")
+    parser.add_argument("--report-only", action="store_true",
+                        help="print a figure below --min as a miss without failing")
     parser.add_argument("--merged", help="keep the merged coverage file here")
     parser.add_argument("--missed", action="store_true", help="list every line and branch not hit")
     options = parser.parse_args()
 
     paths = [Path(p) for p in options.data]
+    folders = []
     if options.testlist:
         if not options.build:
             parser.error("--testlist needs --build")
@@ -271,6 +293,7 @@ def main():
                 print(f"coverage: no data from known failure {test['name']}")
                 continue
             paths.append(path)
+            folders.append(path.parent)
     if not paths:
         parser.error("no coverage data given")
 
@@ -280,6 +303,7 @@ def main():
             merged = Path(options.merged or Path(scratch) / "merged.dat")
             points = merge(paths, merged)
         figures = tally(points, options.rtl, entries)
+        times = run_times(folders)
     except ReportError as err:
         print(f"coverage: {err}")
         return 1
@@ -298,9 +322,13 @@ def main():
     total = [0, 0, 0, 0, 0]
     for file in sorted(figures):
         total = [a + b for a, b in zip(total, figures[file])]
-        print(row_text(file, figures[file], width))
-    print(row_text("total", total, width))
+        print(row_text(file, figures[file], width, options.min))
+    print(row_text("total", total, width, options.min))
     print(f"{len(paths)} data files, {len(entries)} exclusions")
+    if times:
+        slowest = max(times, key=lambda name: sum(times[name]))
+        print(f"{sum(map(sum, times.values())):.0f} s over {len(times)} tests with their model "
+              f"builds, longest {slowest} at {sum(times[slowest]):.0f} s")
 
     if options.missed:
         for file, line, what in sorted(missed_items(points, options.rtl, entries)):
@@ -308,8 +336,11 @@ def main():
 
     ok = not stale
     if min(percent(total[0], total[1]), percent(total[2], total[3])) < options.min:
-        print(f"coverage: below {options.min:.0f}% of lines or branches")
-        ok = False
+        if options.report_only:
+            print(f"coverage: MISSED {options.min:g}% of lines or branches (report only)")
+        else:
+            print(f"coverage: below {options.min:g}% of lines or branches")
+            ok = False
     return 0 if ok else 1
 
 

@@ -1,0 +1,177 @@
+// =============================================================================
+// nnq_sup_formal.sv : proof harness of the supervisor recovery rules
+// =============================================================================
+
+module nnq_sup_formal
+  import nnq_pkg::*;
+#(
+    parameter nnq_cfg_t CFG = NNQ_CFG_LAYOUT,
+    localparam int unsigned P = CFG.SYMS_PER_CLK
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input nnq_rcfg_t                              rcfg_i,
+    input nnq_y_t       [    NNQ_POLS-1:0][P-1:0] y_i,
+    input nnq_tag_t                               y_tag_i,
+    input nnq_tag_t                               e_tag_i,
+    input logic         [NNQ_ERRPOW_W-1:0]        err_pow_i,
+    input nnq_tap_set_t                           tap_bank_i,
+    input logic                                   load_req_i,
+    input logic                                   sw_restart_i
+);
+
+  // ---------------------------------------------------------------------------
+  // Bounds
+  // ---------------------------------------------------------------------------
+
+  // A window of 2^6 beats starts 13 cycles after an action and is decided 44
+  // cycles after its last beat, so its own action comes 121 cycles after.
+  localparam int unsigned SkipCycles = NNQ_SUP_SEEN - NNQ_LAT_ING + 1;
+  localparam int unsigned MinActAge = SkipCycles + (1 << 6) - 1 + NNQ_SUP_DECIDE - NNQ_SUP_SEEN + 1;
+  localparam int unsigned AgeW = 8;
+  localparam logic [3:0] WinLog2 = 4'd6;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  nnq_rcfg_t                      rcfg;
+  nnq_sup_act_t                   act;
+  nnq_sup_state_e                 sup_state;
+  logic                           lock;
+  logic           [NNQ_EVT_W-1:0] events;
+  logic           [         31:0] sup_err;
+
+  // The shortest window, so a decision is reached in the fewest cycles
+  always_comb begin
+    rcfg          = rcfg_i;
+    rcfg.win_log2 = WinLog2;
+  end
+
+  nnq_supervisor #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rcfg_i      (rcfg),
+      .y_i         (y_i),
+      .y_tag_i     (y_tag_i),
+      .e_tag_i     (e_tag_i),
+      .err_pow_i   (err_pow_i),
+      .tap_bank_i  (tap_bank_i),
+      .load_req_i  (load_req_i),
+      .sw_restart_i(sw_restart_i),
+      .act_o       (act),
+      .sup_state_o (sup_state),
+      .lock_o      (lock),
+      .events_o    (events),
+      .sup_err_o   (sup_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // History
+  // ---------------------------------------------------------------------------
+
+  logic                 started_q = 1'b0;
+  logic                 software;
+  logic                 any_act;
+  logic                 recovery;
+  logic                 own_act;
+  logic                 software_q;
+  logic                 recovery_q;
+  logic                 recovery_q2;
+  logic                 recenter_lock_q;
+  logic                 lock_q;
+  logic [         31:0] sup_err_q;
+  logic [NNQ_EVT_W-1:0] events_q;
+  logic [     AgeW-1:0] act_age_q;
+
+  assign software = sw_restart_i || load_req_i;
+  assign any_act  = software || act.restart || act.rebuild || act.recenter;
+  assign recovery = sup_state inside {NNQ_SUP_REBUILD, NNQ_SUP_RECENTER, NNQ_SUP_RESTART};
+  assign own_act  = act.rebuild || act.recenter || (act.restart && !sw_restart_i);
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      software_q      <= 1'b0;
+      recovery_q      <= 1'b0;
+      recovery_q2     <= 1'b0;
+      recenter_lock_q <= 1'b0;
+      lock_q          <= 1'b0;
+      sup_err_q       <= '0;
+      events_q        <= '0;
+      act_age_q       <= '1;
+    end else begin
+      software_q      <= software;
+      recovery_q      <= recovery;
+      recovery_q2     <= recovery_q;
+      recenter_lock_q <= (sup_state == NNQ_SUP_RECENTER) && lock;
+      lock_q          <= lock;
+      sup_err_q       <= sup_err;
+      events_q        <= events;
+      if (any_act) begin
+        act_age_q <= AgeW'(1);
+      end else if (act_age_q != '1) begin
+        act_age_q <= act_age_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+
+  // Reset in the first cycle only. Commands complete at most every other
+  // cycle, so software pulses are never in consecutive cycles.
+  assume property (@(posedge clk) started_q || !rst_n);
+  assume property (@(posedge clk) !started_q || rst_n);
+  assume property (@(posedge clk) !(software && software_q));
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  // The window rules need a count through a whole window. They are proved in
+  // a task of their own (NNQ_FORMAL_WINDOW), so the other rules close in
+  // seconds and each task has its own time limit.
+`ifndef NNQ_FORMAL_WINDOW
+  // At most one action, and a recovery state only in the cycle of its action
+  assert property (@(posedge clk) !rst_n || (2'(act.restart) + 2'(act.rebuild) + 2'(act.recenter) <= 2'd1));
+  assert property (@(posedge clk) !rst_n || (sup_state == NNQ_SUP_RESTART) == act.restart);
+  assert property (@(posedge clk) !rst_n || (sup_state == NNQ_SUP_REBUILD) == act.rebuild);
+  assert property (@(posedge clk) !rst_n || (sup_state == NNQ_SUP_RECENTER) == act.recenter);
+
+  // A recovery is followed by ACQUIRE, by TRACK after a re-center under lock,
+  // or by the restart of a software command in that cycle
+  assert property (@(posedge clk) !rst_n || !recovery_q || !recovery || sw_restart_i);
+  assert property (
+    @(posedge clk) !rst_n || !recovery_q || sup_state != NNQ_SUP_TRACK || recenter_lock_q
+  );
+
+  // Recovery bound: ACQUIRE or TRACK again at most two cycles after a recovery
+  assert property (@(posedge clk) !rst_n || !(recovery_q2 && recovery_q && recovery));
+
+  // Events are single-cycle pulses, and bit 7 belongs to another unit
+  assert property (@(posedge clk) !rst_n || (events & events_q) == '0);
+  assert property (@(posedge clk) !rst_n || !events[NNQ_EVT_PRBS_ERR]);
+`else
+  // No decision rests on a window that saw an action
+  assert property (@(posedge clk) !rst_n || !own_act || act_age_q >= AgeW'(MinActAge));
+  assert property (@(posedge clk) !rst_n || !(lock && !lock_q) || act_age_q >= AgeW'(MinActAge));
+  assert property (@(posedge clk) !rst_n || sup_err == sup_err_q || act_age_q >= AgeW'(MinActAge));
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+
+  cover property (@(posedge clk) rst_n && lock && !lock_q);
+  cover property (@(posedge clk) rst_n && act.rebuild);
+  cover property (@(posedge clk) rst_n && act.recenter);
+  cover property (@(posedge clk) rst_n && act.restart && !sw_restart_i);
+
+endmodule
