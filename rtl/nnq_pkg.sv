@@ -18,39 +18,39 @@ package nnq_pkg;
   } nnq_cfg_t;
 
   localparam nnq_cfg_t NNQ_CFG_DEFAULT = '{
-    SYMS_PER_CLK: 48,
-    NUM_TAPS:     15,
-    GRAD_SYMS:    8,
-    SUBBLOCK:     8,
-    EN_16QAM:     1'b1,
-    EN_PRBS:      1'b1
+      SYMS_PER_CLK: 48,
+      NUM_TAPS: 15,
+      GRAD_SYMS: 8,
+      SUBBLOCK: 8,
+      EN_16QAM: 1'b1,
+      EN_PRBS: 1'b1
   };
 
   localparam nnq_cfg_t NNQ_CFG_LAYOUT = '{
-    SYMS_PER_CLK: 4,
-    NUM_TAPS:     15,
-    GRAD_SYMS:    4,
-    SUBBLOCK:     4,
-    EN_16QAM:     1'b1,
-    EN_PRBS:      1'b1
+      SYMS_PER_CLK: 4,
+      NUM_TAPS: 15,
+      GRAD_SYMS: 4,
+      SUBBLOCK: 4,
+      EN_16QAM: 1'b1,
+      EN_PRBS: 1'b1
   };
 
   localparam nnq_cfg_t NNQ_CFG_NO16QAM = '{
-    SYMS_PER_CLK: 48,
-    NUM_TAPS:     15,
-    GRAD_SYMS:    8,
-    SUBBLOCK:     8,
-    EN_16QAM:     1'b0,
-    EN_PRBS:      1'b1
+      SYMS_PER_CLK: 48,
+      NUM_TAPS: 15,
+      GRAD_SYMS: 8,
+      SUBBLOCK: 8,
+      EN_16QAM: 1'b0,
+      EN_PRBS: 1'b1
   };
 
   localparam nnq_cfg_t NNQ_CFG_NOPRBS = '{
-    SYMS_PER_CLK: 48,
-    NUM_TAPS:     15,
-    GRAD_SYMS:    8,
-    SUBBLOCK:     8,
-    EN_16QAM:     1'b1,
-    EN_PRBS:      1'b0
+      SYMS_PER_CLK: 48,
+      NUM_TAPS: 15,
+      GRAD_SYMS: 8,
+      SUBBLOCK: 8,
+      EN_16QAM: 1'b1,
+      EN_PRBS: 1'b0
   };
 
   // ---------------------------------------------------------------------------
@@ -63,67 +63,67 @@ package nnq_pkg;
   // Widths
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned NNQ_ADC_W      = 8;
-  localparam int unsigned NNQ_BFI_W      = 8;
-  localparam int unsigned NNQ_TAP_W      = 10;
-  localparam int unsigned NNQ_ACC_W      = 20;
+  localparam int unsigned NNQ_ADC_W = 8;
+  localparam int unsigned NNQ_BFI_W = 8;
+  localparam int unsigned NNQ_TAP_W = 10;
+  localparam int unsigned NNQ_ACC_W = 20;
   localparam int unsigned NNQ_ACC_FRAC_W = NNQ_ACC_W - NNQ_TAP_W;
-  localparam int unsigned NNQ_Y_W        = 10;
-  localparam int unsigned NNQ_E_W        = 12;
-  localparam int unsigned NNQ_SOFT_W     = 8;
-  localparam int unsigned NNQ_BITS_W     = 4;
-  localparam int unsigned NNQ_TED_W      = 16;
-  localparam int unsigned NNQ_PH_W       = 16;
-  localparam int unsigned NNQ_POS_W      = 6;
-  localparam int unsigned NNQ_GRAD_MAX   = 8;
-  localparam int unsigned NNQ_R2_W       = 20;
-  localparam int unsigned NNQ_ERRPOW_W   = 28;
-  localparam int unsigned NNQ_SKEW_W     = 13;
+  localparam int unsigned NNQ_Y_W = 10;
+  localparam int unsigned NNQ_E_W = 12;
+  localparam int unsigned NNQ_SOFT_W = 8;
+  localparam int unsigned NNQ_BITS_W = 4;
+  localparam int unsigned NNQ_TED_W = 16;
+  localparam int unsigned NNQ_PH_W = 16;
+  localparam int unsigned NNQ_POS_W = 6;
+  localparam int unsigned NNQ_GRAD_MAX = 8;
+  localparam int unsigned NNQ_R2_W = 20;
+  localparam int unsigned NNQ_ERRPOW_W = 28;
+  localparam int unsigned NNQ_SKEW_W = 13;
   localparam int unsigned NNQ_SKEW_INT_W = 5;
   localparam int unsigned NNQ_SKEW_FRC_W = 8;
-  localparam int unsigned NNQ_COEF_W     = 12;
-  localparam int unsigned NNQ_GAIN_W     = 12;
-  localparam int unsigned NNQ_SHIFT_W    = 5;
+  localparam int unsigned NNQ_COEF_W = 12;
+  localparam int unsigned NNQ_GAIN_W = 12;
+  localparam int unsigned NNQ_SHIFT_W = 5;
 
-  localparam int unsigned NNQ_LANES      = 4;
-  localparam int unsigned NNQ_POLS       = 2;
-  localparam int unsigned NNQ_FILTERS    = 4;
-  localparam int unsigned NNQ_NUM_TAPS   = 15;
+  localparam int unsigned NNQ_LANES = 4;
+  localparam int unsigned NNQ_POLS = 2;
+  localparam int unsigned NNQ_FILTERS = 4;
+  localparam int unsigned NNQ_NUM_TAPS = 15;
   localparam int unsigned NNQ_CENTER_TAP = 7;
-  localparam int unsigned NNQ_FD_TAPS    = 5;
+  localparam int unsigned NNQ_FD_TAPS = 5;
 
   // Sample histories, in samples
-  localparam int unsigned NNQ_HIST_BF    = NNQ_NUM_TAPS - 1;
-  localparam int unsigned NNQ_HIST_ING   = (1 << NNQ_SKEW_INT_W) - 1 + NNQ_FD_TAPS - 1;
+  localparam int unsigned NNQ_HIST_BF = NNQ_NUM_TAPS - 1;
+  localparam int unsigned NNQ_HIST_ING = (1 << NNQ_SKEW_INT_W) - 1 + NNQ_FD_TAPS - 1;
 
   // Fixed scalings
-  localparam int unsigned NNQ_Y_SHIFT    = 7;
-  localparam int unsigned NNQ_E_SHIFT    = 10;
-  localparam int unsigned NNQ_TAP_ONE    = 256;
+  localparam int unsigned NNQ_Y_SHIFT = 7;
+  localparam int unsigned NNQ_E_SHIFT = 10;
+  localparam int unsigned NNQ_TAP_ONE = 256;
 
   // ---------------------------------------------------------------------------
   // Pipeline latencies, in clocks
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned NNQ_LAT_ING    = 8;
-  localparam int unsigned NNQ_LAT_BF     = 6;
-  localparam int unsigned NNQ_LAT_CR     = 36;
-  localparam int unsigned NNQ_LAT_DEC    = 3;
-  localparam int unsigned NNQ_LAT_TOTAL  = NNQ_LAT_ING + NNQ_LAT_BF + NNQ_LAT_CR + NNQ_LAT_DEC;
+  localparam int unsigned NNQ_LAT_ING = 8;
+  localparam int unsigned NNQ_LAT_BF = 6;
+  localparam int unsigned NNQ_LAT_CR = 36;
+  localparam int unsigned NNQ_LAT_DEC = 3;
+  localparam int unsigned NNQ_LAT_TOTAL = NNQ_LAT_ING + NNQ_LAT_BF + NNQ_LAT_CR + NNQ_LAT_DEC;
 
-  localparam int unsigned NNQ_D_UPD      = 16;
-  localparam int unsigned NNQ_K_SNAP     = 1;
-  localparam int unsigned NNQ_K_LOAD     = 2;
-  localparam int unsigned NNQ_L_DC       = 4;
-  localparam int unsigned NNQ_L_AGC      = 6;
-  localparam int unsigned NNQ_N_SKEW     = 128;
-  localparam int unsigned NNQ_L_FREQ     = 32;
-  localparam int unsigned NNQ_CORDIC_IT  = 14;
-  localparam int unsigned NNQ_LAT_ERR    = 4;
+  localparam int unsigned NNQ_D_UPD = 16;
+  localparam int unsigned NNQ_K_SNAP = 1;
+  localparam int unsigned NNQ_K_LOAD = 2;
+  localparam int unsigned NNQ_L_DC = 4;
+  localparam int unsigned NNQ_L_AGC = 6;
+  localparam int unsigned NNQ_N_SKEW = 128;
+  localparam int unsigned NNQ_L_FREQ = 32;
+  localparam int unsigned NNQ_CORDIC_IT = 14;
+  localparam int unsigned NNQ_LAT_ERR = 4;
   localparam int unsigned NNQ_LAT_ERRPOW = 6;
   localparam int unsigned NNQ_SUP_DECIDE = 64;
-  localparam int unsigned NNQ_SUP_SEEN   = 20;
-  localparam int unsigned NNQ_SUP_CNT_W  = 16;
+  localparam int unsigned NNQ_SUP_SEEN = 20;
+  localparam int unsigned NNQ_SUP_CNT_W = 16;
 
   // ---------------------------------------------------------------------------
   // Block tag
@@ -241,54 +241,54 @@ package nnq_pkg;
 
   typedef struct packed {
     // control
-    nnq_fmt_e                                      fmt;
-    logic                                          freeze;
-    logic                                          cr_bypass;
-    logic                                          leak_en;
-    logic                                          dc_en;
-    logic                                          agc_en;
-    logic                                          freq_en;
+    nnq_fmt_e                             fmt;
+    logic                                 freeze;
+    logic                                 cr_bypass;
+    logic                                 leak_en;
+    logic                                 dc_en;
+    logic                                 agc_en;
+    logic                                 freq_en;
     // ingest
-    logic [NNQ_SHIFT_W-1:0]                        dc_shift;
-    logic [NNQ_SHIFT_W-1:0]                        agc_shift;
-    logic [NNQ_GAIN_W-1:0]                         agc_gain;
-    logic [15:0]                                   agc_target;
-    logic [NNQ_LANES-1:0][NNQ_SKEW_W-1:0]          skew;
+    logic [NNQ_SHIFT_W-1:0]               dc_shift;
+    logic [NNQ_SHIFT_W-1:0]               agc_shift;
+    logic [NNQ_GAIN_W-1:0]                agc_gain;
+    logic [15:0]                          agc_target;
+    logic [NNQ_LANES-1:0][NNQ_SKEW_W-1:0] skew;
     // adaptation
-    logic [NNQ_SHIFT_W-1:0]                        step_acq;
-    logic [NNQ_SHIFT_W-1:0]                        step_trk;
-    logic [NNQ_SHIFT_W-1:0]                        leak_shift;
-    logic [NNQ_R2_W-1:0]                           r2_qpsk;
-    logic [NNQ_R2_W-1:0]                           r2_16qam;
-    logic [NNQ_R2_W-1:0]                           rde_r1;
-    logic [NNQ_R2_W-1:0]                           rde_r2;
-    logic [NNQ_R2_W-1:0]                           rde_r3;
-    logic [NNQ_R2_W-1:0]                           rde_th12;
-    logic [NNQ_R2_W-1:0]                           rde_th23;
-    nnq_grad_pos_t                                 grad_pos;
+    logic [NNQ_SHIFT_W-1:0]               step_acq;
+    logic [NNQ_SHIFT_W-1:0]               step_trk;
+    logic [NNQ_SHIFT_W-1:0]               leak_shift;
+    logic [NNQ_R2_W-1:0]                  r2_qpsk;
+    logic [NNQ_R2_W-1:0]                  r2_16qam;
+    logic [NNQ_R2_W-1:0]                  rde_r1;
+    logic [NNQ_R2_W-1:0]                  rde_r2;
+    logic [NNQ_R2_W-1:0]                  rde_r3;
+    logic [NNQ_R2_W-1:0]                  rde_th12;
+    logic [NNQ_R2_W-1:0]                  rde_th23;
+    nnq_grad_pos_t                        grad_pos;
     // carrier recovery
-    logic [3:0]                                    freq_shift;
-    logic [7:0]                                    qam_scale;
+    logic [3:0]                           freq_shift;
+    logic [7:0]                           qam_scale;
     // supervisor
-    logic [3:0]                                    win_log2;
-    logic                                          auto_en;
-    logic [3:0]                                    lock_count;
-    logic [15:0]                                   acq_timeout;
-    logic [31:0]                                   lock_th;
-    logic [31:0]                                   unlock_th;
-    logic [7:0]                                    t_corr;
-    logic [7:0]                                    t_det;
-    logic [7:0]                                    t_walk;
-    logic [27:0]                                   norm_max;
-    logic [27:0]                                   norm_min;
-    logic [31:0]                                   pwr_min;
+    logic [3:0]                           win_log2;
+    logic                                 auto_en;
+    logic [3:0]                           lock_count;
+    logic [15:0]                          acq_timeout;
+    logic [31:0]                          lock_th;
+    logic [31:0]                          unlock_th;
+    logic [7:0]                           t_corr;
+    logic [7:0]                           t_det;
+    logic [7:0]                           t_walk;
+    logic [27:0]                          norm_max;
+    logic [27:0]                          norm_min;
+    logic [31:0]                          pwr_min;
     // monitors and timing loop
-    logic [3:0]                                    snr_log2;
-    logic                                          ted_en;
-    logic [NNQ_SHIFT_W-1:0]                        kp_shift;
-    logic [NNQ_SHIFT_W-1:0]                        ki_shift;
-    logic [1:0]                                    prbs_poly;
-    logic                                          prbs_inv;
+    logic [3:0]                           snr_log2;
+    logic                                 ted_en;
+    logic [NNQ_SHIFT_W-1:0]               kp_shift;
+    logic [NNQ_SHIFT_W-1:0]               ki_shift;
+    logic [1:0]                           prbs_poly;
+    logic                                 prbs_inv;
   } nnq_rcfg_t;
 
   // ---------------------------------------------------------------------------

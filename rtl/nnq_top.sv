@@ -9,49 +9,49 @@
 module nnq_top
   import nnq_pkg::*;
 #(
-  parameter nnq_cfg_t CFG = nnq_pkg::`NNQ_BUILD,
-  localparam int unsigned P = CFG.SYMS_PER_CLK,
-  localparam int unsigned S = 2 * P
+    parameter nnq_cfg_t CFG = nnq_pkg::`NNQ_BUILD,
+    localparam int unsigned P = CFG.SYMS_PER_CLK,
+    localparam int unsigned S = 2 * P
 ) (
-  input  logic                                 clk,
-  // verilator lint_off SYNCASYNCNET
-  // Assertions sample the reset on the clock
-  input  logic                                 rst_n,
-  // verilator lint_on SYNCASYNCNET
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // Assertions sample the reset on the clock
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
 
-  // ADC lanes
-  input  logic                                 adc_valid_i,
-  input  logic [S-1:0][NNQ_ADC_W-1:0]          adc_xi_i,
-  input  logic [S-1:0][NNQ_ADC_W-1:0]          adc_xq_i,
-  input  logic [S-1:0][NNQ_ADC_W-1:0]          adc_yi_i,
-  input  logic [S-1:0][NNQ_ADC_W-1:0]          adc_yq_i,
+    // ADC lanes
+    input logic                        adc_valid_i,
+    input logic [S-1:0][NNQ_ADC_W-1:0] adc_xi_i,
+    input logic [S-1:0][NNQ_ADC_W-1:0] adc_xq_i,
+    input logic [S-1:0][NNQ_ADC_W-1:0] adc_yi_i,
+    input logic [S-1:0][NNQ_ADC_W-1:0] adc_yq_i,
 
-  // APB4 slave
-  input  logic [NNQ_APB_AW-1:0]                paddr_i,
-  input  logic                                 psel_i,
-  input  logic                                 penable_i,
-  input  logic                                 pwrite_i,
-  input  logic [NNQ_APB_DW-1:0]                pwdata_i,
-  input  logic [NNQ_APB_DW/8-1:0]              pstrb_i,
-  input  logic [2:0]                           pprot_i,
-  output logic [NNQ_APB_DW-1:0]                prdata_o,
-  output logic                                 pready_o,
-  output logic                                 pslverr_o,
+    // APB4 slave
+    input  logic [  NNQ_APB_AW-1:0] paddr_i,
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [  NNQ_APB_DW-1:0] pwdata_i,
+    input  logic [NNQ_APB_DW/8-1:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic [  NNQ_APB_DW-1:0] prdata_o,
+    output logic                    pready_o,
+    output logic                    pslverr_o,
 
-  // Symbols to the decoder
-  output logic                                 out_valid_o,
-  output logic [P-1:0][NNQ_SOFT_W-1:0]         out_x_soft_i_o,
-  output logic [P-1:0][NNQ_SOFT_W-1:0]         out_x_soft_q_o,
-  output logic [P-1:0][NNQ_SOFT_W-1:0]         out_y_soft_i_o,
-  output logic [P-1:0][NNQ_SOFT_W-1:0]         out_y_soft_q_o,
-  output logic [P-1:0][NNQ_BITS_W-1:0]         out_x_bits_o,
-  output logic [P-1:0][NNQ_BITS_W-1:0]         out_y_bits_o,
+    // Symbols to the decoder
+    output logic                         out_valid_o,
+    output logic [P-1:0][NNQ_SOFT_W-1:0] out_x_soft_i_o,
+    output logic [P-1:0][NNQ_SOFT_W-1:0] out_x_soft_q_o,
+    output logic [P-1:0][NNQ_SOFT_W-1:0] out_y_soft_i_o,
+    output logic [P-1:0][NNQ_SOFT_W-1:0] out_y_soft_q_o,
+    output logic [P-1:0][NNQ_BITS_W-1:0] out_x_bits_o,
+    output logic [P-1:0][NNQ_BITS_W-1:0] out_y_bits_o,
 
-  // Timing error to the synthesizer
-  output logic [NNQ_TED_W-1:0]                 ted_o,
-  output logic                                 ted_valid_o,
+    // Timing error to the synthesizer
+    output logic [NNQ_TED_W-1:0] ted_o,
+    output logic                 ted_valid_o,
 
-  output logic                                 irq_o
+    output logic irq_o
 );
 
   // ---------------------------------------------------------------------------
@@ -59,14 +59,14 @@ module nnq_top
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                                valid;
+    logic                                       valid;
     logic [NNQ_LANES-1:0][S-1:0][NNQ_ADC_W-1:0] lanes;
   } adc_beat_t;
 
   typedef struct packed {
-    logic                                        valid;
-    nnq_soft_t [NNQ_POLS-1:0][P-1:0]             symbols;
-    logic [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0]  bits;
+    logic                                       valid;
+    nnq_soft_t [NNQ_POLS-1:0][P-1:0]            symbols;
+    logic [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0] bits;
   } out_beat_t;
 
   // ---------------------------------------------------------------------------
@@ -80,9 +80,9 @@ module nnq_top
   logic ready_q;
 
   nnq_reset_sync u_reset_sync (
-    .clk    (clk),
-    .rst_ni (rst_n),
-    .rst_no (rst_sync_n)
+      .clk   (clk),
+      .rst_ni(rst_n),
+      .rst_no(rst_sync_n)
   );
 
   // Ports accept transfers from the cycle after the reset release, from a
@@ -105,25 +105,25 @@ module nnq_top
   nnq_apb_rsp_t apb_rsp;
 
   // Beats are dropped while the block is in reset
-  assign adc_beat.valid                = adc_valid_i & ready_q;
-  assign adc_beat.lanes[NNQ_LANE_XI]   = adc_xi_i;
-  assign adc_beat.lanes[NNQ_LANE_XQ]   = adc_xq_i;
-  assign adc_beat.lanes[NNQ_LANE_YI]   = adc_yi_i;
-  assign adc_beat.lanes[NNQ_LANE_YQ]   = adc_yq_i;
+  assign adc_beat.valid              = adc_valid_i & ready_q;
+  assign adc_beat.lanes[NNQ_LANE_XI] = adc_xi_i;
+  assign adc_beat.lanes[NNQ_LANE_XQ] = adc_xq_i;
+  assign adc_beat.lanes[NNQ_LANE_YI] = adc_yi_i;
+  assign adc_beat.lanes[NNQ_LANE_YQ] = adc_yq_i;
 
-  assign apb_req.paddr   = paddr_i;
-  assign apb_req.psel    = psel_i;
-  assign apb_req.penable = penable_i;
-  assign apb_req.pwrite  = pwrite_i;
-  assign apb_req.pwdata  = pwdata_i;
-  assign apb_req.pstrb   = pstrb_i;
-  assign apb_req.pprot   = pprot_i;
+  assign apb_req.paddr               = paddr_i;
+  assign apb_req.psel                = psel_i;
+  assign apb_req.penable             = penable_i;
+  assign apb_req.pwrite              = pwrite_i;
+  assign apb_req.pwdata              = pwdata_i;
+  assign apb_req.pstrb               = pstrb_i;
+  assign apb_req.pprot               = pprot_i;
 
-  assign prdata_o  = apb_rsp.prdata;
-  assign pready_o  = apb_rsp.pready;
-  assign pslverr_o = apb_rsp.pslverr;
+  assign prdata_o                    = apb_rsp.prdata;
+  assign pready_o                    = apb_rsp.pready;
+  assign pslverr_o                   = apb_rsp.pslverr;
 
-  assign out_valid_o = out_beat.valid;
+  assign out_valid_o                 = out_beat.valid;
 
   for (genvar n = 0; n < P; n++) begin : g_out
     assign out_x_soft_i_o[n] = out_beat.symbols[NNQ_POL_X][n].re;
@@ -138,80 +138,80 @@ module nnq_top
   // Registers
   // ---------------------------------------------------------------------------
 
-  nnq_rcfg_t      rcfg;
-  logic           cfg_activated;
-  nnq_tap_set_t   tap_bank;
-  nnq_tap_set_t   load_set;
-  logic           load_req;
-  nnq_sup_state_e sup_state;
-  nnq_sup_act_t   sup_act;
-  logic           sw_restart;
-  logic [31:0]    sup_err;
-  logic           lock;
-  logic [NNQ_EVT_W-1:0] events;
-  logic [NNQ_EVT_W-1:0] sup_events;
+  nnq_rcfg_t                      rcfg;
+  logic                           cfg_activated;
+  nnq_tap_set_t                   tap_bank;
+  nnq_tap_set_t                   load_set;
+  logic                           load_req;
+  nnq_sup_state_e                 sup_state;
+  nnq_sup_act_t                   sup_act;
+  logic                           sw_restart;
+  logic           [         31:0] sup_err;
+  logic                           lock;
+  logic           [NNQ_EVT_W-1:0] events;
+  logic           [NNQ_EVT_W-1:0] sup_events;
 
-  localparam int unsigned SnrW       = 16;
-  localparam int unsigned TedIntegW  = 32;
+  localparam int unsigned SnrW = 16;
+  localparam int unsigned TedIntegW = 32;
   localparam int unsigned PrbsCountW = 32;
 
-  logic [NNQ_POLS-1:0][SnrW-1:0]       snr;
-  logic                                snr_valid;
-  logic [TedIntegW-1:0]                ted_integ;
-  logic [NNQ_POLS-1:0]                 prbs_sync;
-  logic [NNQ_POLS-1:0][PrbsCountW-1:0] prbs_count;
-  logic [NNQ_POLS-1:0]                 prbs_clear;
-  logic                                prbs_event;
+  logic [ NNQ_POLS-1:0][      SnrW-1:0] snr;
+  logic                                 snr_valid;
+  logic [TedIntegW-1:0]                 ted_integ;
+  logic [ NNQ_POLS-1:0]                 prbs_sync;
+  logic [ NNQ_POLS-1:0][PrbsCountW-1:0] prbs_count;
+  logic [ NNQ_POLS-1:0]                 prbs_clear;
+  logic                                 prbs_event;
 
   nnq_regs #(
-    .CFG       (CFG),
-    .apb_req_t (nnq_apb_req_t),
-    .apb_rsp_t (nnq_apb_rsp_t)
+      .CFG      (CFG),
+      .apb_req_t(nnq_apb_req_t),
+      .apb_rsp_t(nnq_apb_rsp_t)
   ) u_regs (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .ready_i         (ready_q),
-    .apb_i           (apb_req),
-    .apb_o           (apb_rsp),
-    .adc_valid_i     (adc_beat.valid),
-    .rcfg_o          (rcfg),
-    .cfg_activated_o (cfg_activated),
-    .tap_bank_i      (tap_bank),
-    .load_set_o      (load_set),
-    .load_req_o      (load_req),
-    .sw_restart_o    (sw_restart),
-    .sup_state_i     (sup_state),
-    .lock_i          (lock),
-    .events_i        (events),
-    .sup_err_i       (sup_err),
-    .irq_o           (irq_o),
-    .snr_i           (snr),
-    .snr_valid_i     (snr_valid),
-    .ted_word_i      (ted_o),
-    .ted_integ_i     (ted_integ),
-    .prbs_sync_i     (prbs_sync),
-    .prbs_count_i    (prbs_count),
-    .prbs_clear_o    (prbs_clear)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .ready_i        (ready_q),
+      .apb_i          (apb_req),
+      .apb_o          (apb_rsp),
+      .adc_valid_i    (adc_beat.valid),
+      .rcfg_o         (rcfg),
+      .cfg_activated_o(cfg_activated),
+      .tap_bank_i     (tap_bank),
+      .load_set_o     (load_set),
+      .load_req_o     (load_req),
+      .sw_restart_o   (sw_restart),
+      .sup_state_i    (sup_state),
+      .lock_i         (lock),
+      .events_i       (events),
+      .sup_err_i      (sup_err),
+      .irq_o          (irq_o),
+      .snr_i          (snr),
+      .snr_valid_i    (snr_valid),
+      .ted_word_i     (ted_o),
+      .ted_integ_i    (ted_integ),
+      .prbs_sync_i    (prbs_sync),
+      .prbs_count_i   (prbs_count),
+      .prbs_clear_o   (prbs_clear)
   );
 
   // ---------------------------------------------------------------------------
   // Ingest
   // ---------------------------------------------------------------------------
 
-  logic [NNQ_LANES-1:0][S-1:0][NNQ_BFI_W-1:0] bf_in;
-  nnq_tag_t                                   bf_in_tag;
+  logic     [NNQ_LANES-1:0][S-1:0][NNQ_BFI_W-1:0] bf_in;
+  nnq_tag_t                                       bf_in_tag;
 
   nnq_ingest #(
-    .CFG        (CFG),
-    .adc_beat_t (adc_beat_t)
+      .CFG       (CFG),
+      .adc_beat_t(adc_beat_t)
   ) u_ingest (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .adc_i           (adc_beat),
-    .rcfg_i          (rcfg),
-    .cfg_activated_i (cfg_activated),
-    .samples_o       (bf_in),
-    .tag_o           (bf_in_tag)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .adc_i          (adc_beat),
+      .rcfg_i         (rcfg),
+      .cfg_activated_i(cfg_activated),
+      .samples_o      (bf_in),
+      .tag_o          (bf_in_tag)
   );
 
   // ---------------------------------------------------------------------------
@@ -219,64 +219,64 @@ module nnq_top
   // ---------------------------------------------------------------------------
 
   nnq_timing #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_timing (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .samples_i   (bf_in),
-    .tag_i       (bf_in_tag),
-    .ted_en_i    (rcfg.ted_en),
-    .kp_shift_i  (rcfg.kp_shift),
-    .ki_shift_i  (rcfg.ki_shift),
-    .ted_o       (ted_o),
-    .ted_valid_o (ted_valid_o),
-    .integ_o     (ted_integ)
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .samples_i  (bf_in),
+      .tag_i      (bf_in_tag),
+      .ted_en_i   (rcfg.ted_en),
+      .kp_shift_i (rcfg.kp_shift),
+      .ki_shift_i (rcfg.ki_shift),
+      .ted_o      (ted_o),
+      .ted_valid_o(ted_valid_o),
+      .integ_o    (ted_integ)
   );
 
   // ---------------------------------------------------------------------------
   // Butterfly
   // ---------------------------------------------------------------------------
 
-  nnq_tap_dist_t                                         tap_dist;
-  nnq_y_t [NNQ_POLS-1:0][P-1:0]                          bf_y;
-  nnq_tag_t                                              bf_y_tag;
-  logic [NNQ_LANES-1:0][S+NNQ_HIST_BF-1:0][NNQ_BFI_W-1:0] bf_window;
-  nnq_tag_t                                              bf_window_tag;
+  nnq_tap_dist_t                                                   tap_dist;
+  nnq_y_t        [ NNQ_POLS-1:0][            P-1:0]                bf_y;
+  nnq_tag_t                                                        bf_y_tag;
+  logic          [NNQ_LANES-1:0][S+NNQ_HIST_BF-1:0][NNQ_BFI_W-1:0] bf_window;
+  nnq_tag_t                                                        bf_window_tag;
 
   nnq_butterfly #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_butterfly (
-    .clk          (clk),
-    .rst_n        (rst_sync_n),
-    .samples_i    (bf_in),
-    .tag_i        (bf_in_tag),
-    .taps_i       (tap_dist),
-    .y_o          (bf_y),
-    .tag_o        (bf_y_tag),
-    .window_o     (bf_window),
-    .window_tag_o (bf_window_tag)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .samples_i   (bf_in),
+      .tag_i       (bf_in_tag),
+      .taps_i      (tap_dist),
+      .y_o         (bf_y),
+      .tag_o       (bf_y_tag),
+      .window_o    (bf_window),
+      .window_tag_o(bf_window_tag)
   );
 
   // ---------------------------------------------------------------------------
   // Error
   // ---------------------------------------------------------------------------
 
-  nnq_e_t [NNQ_POLS-1:0][CFG.GRAD_SYMS-1:0] err;
-  nnq_tag_t                                 err_tag;
-  logic [NNQ_ERRPOW_W-1:0]                  err_pow;
+  nnq_e_t   [    NNQ_POLS-1:0][CFG.GRAD_SYMS-1:0] err;
+  nnq_tag_t                                       err_tag;
+  logic     [NNQ_ERRPOW_W-1:0]                    err_pow;
 
   nnq_error #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_error (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .y_i         (bf_y),
-    .tag_i       (bf_y_tag),
-    .rcfg_i      (rcfg),
-    .sup_state_i (sup_state),
-    .e_o         (err),
-    .tag_o       (err_tag),
-    .err_pow_o   (err_pow)
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .y_i        (bf_y),
+      .tag_i      (bf_y_tag),
+      .rcfg_i     (rcfg),
+      .sup_state_i(sup_state),
+      .e_o        (err),
+      .tag_o      (err_tag),
+      .err_pow_o  (err_pow)
   );
 
   // ---------------------------------------------------------------------------
@@ -284,21 +284,21 @@ module nnq_top
   // ---------------------------------------------------------------------------
 
   nnq_tap_update #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_tap_update (
-    .clk          (clk),
-    .rst_n        (rst_sync_n),
-    .window_i     (bf_window),
-    .window_tag_i (bf_window_tag),
-    .e_i          (err),
-    .e_tag_i      (err_tag),
-    .rcfg_i       (rcfg),
-    .sup_state_i  (sup_state),
-    .act_i        (sup_act),
-    .load_req_i   (load_req),
-    .load_set_i   (load_set),
-    .bank_o       (tap_bank),
-    .dist_o       (tap_dist)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .window_i    (bf_window),
+      .window_tag_i(bf_window_tag),
+      .e_i         (err),
+      .e_tag_i     (err_tag),
+      .rcfg_i      (rcfg),
+      .sup_state_i (sup_state),
+      .act_i       (sup_act),
+      .load_req_i  (load_req),
+      .load_set_i  (load_set),
+      .bank_o      (tap_bank),
+      .dist_o      (tap_dist)
   );
 
   // ---------------------------------------------------------------------------
@@ -309,16 +309,16 @@ module nnq_top
   nnq_tag_t                        cr_tag;
 
   nnq_carrier #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_carrier (
-    .clk    (clk),
-    .rst_n  (rst_sync_n),
-    .y_i    (bf_y),
-    .tag_i  (bf_y_tag),
-    .rcfg_i (rcfg),
-    .restart_i (sup_act.restart),
-    .soft_o (cr_soft),
-    .tag_o  (cr_tag)
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .y_i      (bf_y),
+      .tag_i    (bf_y_tag),
+      .rcfg_i   (rcfg),
+      .restart_i(sup_act.restart),
+      .soft_o   (cr_soft),
+      .tag_o    (cr_tag)
   );
 
   // ---------------------------------------------------------------------------
@@ -326,15 +326,15 @@ module nnq_top
   // ---------------------------------------------------------------------------
 
   nnq_decision #(
-    .CFG        (CFG),
-    .out_beat_t (out_beat_t)
+      .CFG       (CFG),
+      .out_beat_t(out_beat_t)
   ) u_decision (
-    .clk    (clk),
-    .rst_n  (rst_sync_n),
-    .soft_i (cr_soft),
-    .tag_i  (cr_tag),
-    .rcfg_i (rcfg),
-    .out_o  (out_beat)
+      .clk   (clk),
+      .rst_n (rst_sync_n),
+      .soft_i(cr_soft),
+      .tag_i (cr_tag),
+      .rcfg_i(rcfg),
+      .out_o (out_beat)
   );
 
   // ---------------------------------------------------------------------------
@@ -342,33 +342,33 @@ module nnq_top
   // ---------------------------------------------------------------------------
 
   nnq_snr_est #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_snr_est (
-    .clk         (clk),
-    .rst_n       (rst_sync_n),
-    .soft_i      (cr_soft),
-    .tag_i       (cr_tag),
-    .qam_scale_i (rcfg.qam_scale),
-    .snr_log2_i  (rcfg.snr_log2),
-    .snr_o       (snr),
-    .snr_valid_o (snr_valid)
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .soft_i     (cr_soft),
+      .tag_i      (cr_tag),
+      .qam_scale_i(rcfg.qam_scale),
+      .snr_log2_i (rcfg.snr_log2),
+      .snr_o      (snr),
+      .snr_valid_o(snr_valid)
   );
 
   // The checker takes its format from the tag at the decision input
   nnq_prbs_check #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_prbs_check (
-    .clk      (clk),
-    .rst_n    (rst_sync_n),
-    .tag_i    (cr_tag),
-    .valid_i  (out_beat.valid),
-    .bits_i   (out_beat.bits),
-    .poly_i   (rcfg.prbs_poly),
-    .invert_i (rcfg.prbs_inv),
-    .clear_i  (prbs_clear),
-    .sync_o   (prbs_sync),
-    .count_o  (prbs_count),
-    .event_o  (prbs_event)
+      .clk     (clk),
+      .rst_n   (rst_sync_n),
+      .tag_i   (cr_tag),
+      .valid_i (out_beat.valid),
+      .bits_i  (out_beat.bits),
+      .poly_i  (rcfg.prbs_poly),
+      .invert_i(rcfg.prbs_inv),
+      .clear_i (prbs_clear),
+      .sync_o  (prbs_sync),
+      .count_o (prbs_count),
+      .event_o (prbs_event)
   );
 
   always_comb begin
@@ -381,23 +381,23 @@ module nnq_top
   // ---------------------------------------------------------------------------
 
   nnq_supervisor #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_supervisor (
-    .clk          (clk),
-    .rst_n        (rst_sync_n),
-    .rcfg_i       (rcfg),
-    .y_i          (bf_y),
-    .y_tag_i      (bf_y_tag),
-    .e_tag_i      (err_tag),
-    .err_pow_i    (err_pow),
-    .tap_bank_i   (tap_bank),
-    .load_req_i   (load_req),
-    .sw_restart_i (sw_restart),
-    .act_o        (sup_act),
-    .sup_state_o  (sup_state),
-    .lock_o       (lock),
-    .events_o     (sup_events),
-    .sup_err_o    (sup_err)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .rcfg_i      (rcfg),
+      .y_i         (bf_y),
+      .y_tag_i     (bf_y_tag),
+      .e_tag_i     (err_tag),
+      .err_pow_i   (err_pow),
+      .tap_bank_i  (tap_bank),
+      .load_req_i  (load_req),
+      .sw_restart_i(sw_restart),
+      .act_o       (sup_act),
+      .sup_state_o (sup_state),
+      .lock_o      (lock),
+      .events_o    (sup_events),
+      .sup_err_o   (sup_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -413,16 +413,15 @@ module nnq_top
   end
 
   // From the second edge in reset, so a start state that saw no reset edge passes
-  a_out_invalid_in_reset : assert property (
-    @(posedge clk) !rst_sync_n ##1 !rst_sync_n |-> !out_valid_o
-  );
+  a_out_invalid_in_reset :
+  assert property (@(posedge clk) !rst_sync_n ##1 !rst_sync_n |-> !out_valid_o);
 
   // verilator lint_off TICKCOUNT
   // The whole main path is checked at once, so the history is long
-  a_latency : assert property (
-    @(posedge clk) disable iff (!rst_sync_n)
-    out_valid_o |-> $past(adc_beat.valid, NNQ_LAT_TOTAL)
-  );
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) out_valid_o |-> $past(
+      adc_beat.valid, NNQ_LAT_TOTAL
+  ));
   // verilator lint_on TICKCOUNT
 `endif
 

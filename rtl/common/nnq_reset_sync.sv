@@ -3,11 +3,11 @@
 // =============================================================================
 
 module nnq_reset_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -36,9 +36,8 @@ module nnq_reset_sync #(
     else $fatal(1, "reset synchronizer needs at least two stages");
   end
 
-  a_release_sync : assert property (
-    @(posedge clk) disable iff (!rst_ni) $rose(rst_no) |-> $past(rst_ni, STAGES)
-  );
+  a_release_sync :
+  assert property (@(posedge clk) disable iff (!rst_ni) $rose(rst_no) |-> $past(rst_ni, STAGES));
 `endif
 
 endmodule

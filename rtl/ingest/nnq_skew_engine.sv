@@ -95,22 +95,22 @@ module nnq_skew_engine
   // State
   // ---------------------------------------------------------------------------
 
-  logic                                             busy_q;
-  logic        [     LaneW-1:0]                     lane_q;
-  logic        [      TapW-1:0]                     tap_q;
-  step_e                                            step_q;
-  logic signed [      OpAW-1:0]                     op_a_q;
-  logic signed [      OpBW-1:0]                     op_b_q;
-  logic        [ NNQ_LANES-1:0][NNQ_SKEW_FRC_W-1:0] frac_q;
-  logic        [ NNQ_LANES-1:0][NNQ_SKEW_INT_W-1:0] int_q;
+  logic                                            busy_q;
+  logic        [    LaneW-1:0]                     lane_q;
+  logic        [     TapW-1:0]                     tap_q;
+  step_e                                           step_q;
+  logic signed [     OpAW-1:0]                     op_a_q;
+  logic signed [     OpBW-1:0]                     op_b_q;
+  logic        [NNQ_LANES-1:0][NNQ_SKEW_FRC_W-1:0] frac_q;
+  logic        [NNQ_LANES-1:0][NNQ_SKEW_INT_W-1:0] int_q;
 
   // ---------------------------------------------------------------------------
   // Multiplier
   // ---------------------------------------------------------------------------
 
-  logic signed [ProdW-1:0] product;
-  logic signed [ProdW-1:0] scaled;
-  logic signed [ OpAW-1:0] partial;
+  logic signed [    ProdW-1:0]                     product;
+  logic signed [    ProdW-1:0]                     scaled;
+  logic signed [     OpAW-1:0]                     partial;
 
   // The rounding constant of either step enters the product tree
   always_comb begin

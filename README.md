@@ -1,0 +1,150 @@
+# Nnewi-EQ
+
+Nnewi-EQ is a dual-polarization coherent receiver equalizer and carrier-recovery
+engine for 25 GBd DP-QPSK and DP-16QAM, written in SystemVerilog for ASAP7 at
+533 MHz. It takes four ADC lanes at two samples per symbol, 96 samples per lane
+per clock, and delivers 48 symbols per polarization per clock with soft values
+and differentially decoded hard bits, at a fixed latency of 53 clocks and with
+no backpressure.
+
+## Block diagram
+
+```
+ ADC lanes     +--------+   +-----------+   +----------+   +----------+
+ XI XQ YI YQ ->| ingest |-->| butterfly |-->| carrier  |-->| decision |--> soft, hard bits
+ (2P x 8 bit)  +--------+   +-----------+   | recovery |   +----------+    (P per pol)
+                 |   DC, AGC,    |    ^      +----------+     |   |
+                 |   skew        |    | taps, d     ^         |   +--> SNR estimate
+                 |               v    |             | restart |   +--> PRBS checker
+                 |          +-------+ +------------+|         |
+                 |          | error |>| tap update |<---+     |
+                 |          +-------+ +------------+    |     |
+                 |               |          ^    actions|     |
+                 v               v          |           |
+            +--------+      +------------------------+  |
+            | timing |      | supervisor             |--+
+            +--------+      +------------------------+
+                 |
+                 +--> timing-error word to the synthesizer
+
+ APB4 <--> registers (configuration, status, counters, interrupts, tap snapshot and load)
+```
+
+## Features
+
+The features below are built, wired into the top level `nnq_top` and tested
+there.
+
+| Unit | Function |
+|---|---|
+| Ingest | Per-lane DC removal and feedback AGC, integer skew of 0 to 31 samples and a 5-tap Lagrange fractional delay, coefficients from a sequential engine, the whole skew set swapped at one beat |
+| Butterfly | Four complex 15-tap T/2-spaced FIRs with decimation by two, 10-bit taps, 14-sample history, carry-save trees, built from slices |
+| Error | CMA error with R2 per format, radius-directed error for 16QAM, gradient positions carried in the beat tag, error power per beat |
+| Tap update | Block gradient over the gradient positions, 20-bit accumulators, power-of-two step from acquisition to tracking, leakage, freeze, software tap load, restart, rebuild and re-center with stale updates discarded, loop delay of 16 clocks |
+| Supervisor | Lock from the error power with hysteresis, singularity from the X-Y correlation and the tap determinant, divergence from the tap norm, walk from the energy centroid, recovery actions, event counters and interrupts |
+| Carrier recovery | Fourth-power frequency estimate and NCO with slip compensation, Viterbi-Viterbi (QPSK) and 16-phase blind phase search (16QAM) per sub-block, unwrap across beats, second rotation |
+| Decision | QPSK and 16QAM slicers, differential quadrant decoding across beats, rotation-invariant inner bits |
+| Monitors | EVM-based SNR estimate per polarization in 1/256 dB, PRBS checker (PRBS7 to PRBS31) with sync and error counters |
+| Timing | Gardner detector on the ingest output with a PI loop filter and the 16-bit timing-error word |
+| Registers | APB4 slave, shadow, staging and active configuration, commit at a beat boundary, tap snapshot and load buffer, interrupts |
+
+The block specification, with every port, register, number format, loop
+timing and rule, is [doc/interface.rst](doc/interface.rst). The design review
+record is [doc/design_review.rst](doc/design_review.rst). The C register
+header is [sw/include/nnq_regs.h](sw/include/nnq_regs.h).
+
+## Builds
+
+The build configuration is one parameter of the top level, selected by the
+macro `NNQ_BUILD`.
+
+| Build | Macro value | P | 16QAM | PRBS |
+|---|---|---|---|---|
+| Default | `NNQ_CFG_DEFAULT` | 48 | yes | yes |
+| Layout | `NNQ_CFG_LAYOUT` | 4 | yes | yes |
+| No 16QAM | `NNQ_CFG_NO16QAM` | 48 | no | yes |
+| No PRBS | `NNQ_CFG_NOPRBS` | 48 | yes | no |
+
+## Running the checks
+
+The test command is `make ci`. It runs lint (Verilator `-Wall` and slang on
+every build), the elaboration check (no latch, loop, undriven or multiply
+driven net, every build), the model self-tests and every unit and top-level
+test of `dv/testlist` on the simulator, and the mutants of
+`dv/mutants/table.tsv`. `.ci/run` installs the Python packages of
+`dv/requirements.txt` and calls `make ci`.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator and slang on the four builds |
+| `make elab` | Elaboration check of the four builds |
+| `make test` | Model self-tests, unit tests and top-level tests (CI tier) |
+| `make test TIER=long` | The same plus the full-length top-level runs |
+| `make mutants` | Each planted test bug applied to a copy and run against its test |
+| `make coverage` | The test list under Verilator with line and branch coverage |
+| `make synth-layout` | Synthesis of the layout build |
+| `make synth` | Synthesis of the default build (a long run) |
+
+The tools behind each target, and their versions, are listed in
+[tools/README.rst](tools/README.rst).
+
+## Measured results
+
+The figures below were measured on the RTL with the make target named in each
+row. Target figures are those of the requirements. The simulator runs every
+top-level test bit-exact against the reference model of `dv/model`.
+
+| Figure | Target | Measured | Target name or test |
+|---|---|---|---|
+| Symbols per polarization per clock | 48 | 48, every clock, no stall | `make test` (top_latency, top_model) |
+| ADC-to-bit latency | constant, at most 64 clocks | 53 clocks in every mode | `make test` (top_latency, top_latency_p4) |
+| Lock, DP-QPSK at 12 dB, 10 sections of 0.03-sample DGD | within 100,000 symbols | 27,648 symbols on seed 1 | `make test` (top_target_lock) |
+| The same, seeds 2 to 4 | within 100,000 symbols | all lock within the target | `make test TIER=long` (top_target_lock_s2 to _s4) |
+| Singular start, two distinct polarizations | within 200,000 symbols | distinct from symbol 8,832, lock at 27,840 (seed 1) | `make test` (top_target_singular) |
+| Rotation step of 35 degrees under lock | back in lock within 50,000 symbols, no restart | lock lost 9,216 symbols after the step, back after 33,792, no restart | `make test` (top_target_step35) |
+| SNR estimate against the floating-point estimate | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) at P = 4 | `make test` (top_monitor_p4) |
+| Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
+| Line and branch coverage | 90% | 99.4% of lines and 99.5% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
+| Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded | `make formal` |
+| Layout build (P = 4), slow corner, 1875 ps | met | 884,811 cells, 133,392 registers, met with 10 ps to spare by the synthesizer's estimate of the layout | `make synth-layout` |
+
+The simulator runs the default build (P = 48) at about 60 to 250 clocks per
+second under cocotb, with the model in lockstep, and the layout build at
+about 500 to 1,000. The reference model runs about 1,700 to 2,000 beats per
+second at P = 48.
+
+## Known issues
+
+The list below holds every failing test, missed target and feature not yet
+built. Tests marked known in `dv/testlist` are reported by `make test` but do
+not fail it.
+
+| Item | State |
+|---|---|
+| top_corner_coupling45 (long tier) | At 45-degree equal-power coupling behind sections whose angles sum to zero, the block reports lock on mixed outputs (bit error ratio 0.2 to 0.3). Error power, correlation and determinant do not flag a mixed output. |
+| top_corner_walk (long tier) | Under a 10 ppm sampling-clock offset the energy centroid stays within the walk threshold while the taps drift, re-centering fires about once per 2.9 samples of drift, lock is lost four times and the bit error ratio is 4%. The slip and continuity checks of a wrapped re-center are therefore not exercised at the top level. |
+| top_qam_phase | 16QAM with fixed phase offsets and no noise gives bit errors (18 to 984 in 48,000 symbols after settling). The QPSK half gives none. |
+| top_qam_s4 (long tier) | 16QAM at 22 dB on seed 4 has a bit error ratio of 2.5e-3 after lock. Seeds 1 to 3 pass. |
+| top_timing_loop_p4 | With the timing loop closed through the testbench synthesizer at 200 ppm, the timing-error word does not settle to the clock offset. The loop gains and the start phase of the test are not established. |
+| Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
+| Dead input | A constant input drops lock through the power floor, but the restart comes only through the acquisition timeout (64 windows at the reset value), unless leakage decays the taps below NORM_MIN. |
+| Supervisor reset values | The lock thresholds at reset are not tuned. The tests program the values of `dv/model/study_supervisor.py`. |
+| Default build timing | See the table above for the layout build. The default build is synthesized by `make synth`; its figure is given below when measured. |
+| Layout, equivalence of the routed netlist, gate-level simulation | Not built or run (make pnr does not exist yet). |
+| Random start under Verilator | top_random_init_p4 fails under Verilator alone, because an assertion of the butterfly skips unknown values that a two-state random start never has. It passes on the simulator and is left out of the coverage list. |
+| Cover points | The test plan has no cover points yet, so the coverage target counts lines and branches only. |
+
+## Repository
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL, one folder per unit, file list `rtl/nnq.f` |
+| `dv/model/` | Bit-exact reference model, floating-point twin, channel generator |
+| `dv/tb/` | Top-level cocotb testbench and tests |
+| `dv/unit/` | Unit testbenches of the units |
+| `dv/mutants/` | Table of deliberate test bugs |
+| `doc/` | Specification and review record |
+| `syn/` | Timing constraints |
+| `sw/include/` | Register header |
+| `tools/` | Tool-specific make include and scripts |
+| `scripts/` | Test runner, mutant runner, coverage report, table generators |
