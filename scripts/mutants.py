@@ -13,7 +13,9 @@ from the unit's RTL files. The fault on a drawn line is the first operator of
 OPERATORS that applies to it.
 
 A survivor listed in dv/mutants/equivalent.tsv is proved against the original
-RTL with eqy, and counts as equivalent only when the proof passes."""
+RTL with eqy, and counts as equivalent only when the proof passes. A row whose
+line is gone or no longer builds leaves the table. It is listed in the summary
+and is not a failure."""
 
 import argparse
 import concurrent.futures
@@ -30,6 +32,8 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 MAX_WAIVERS = 2
+# A row whose line no longer builds or no longer exists leaves the table
+LEAVING = ("LINE-GONE", "NO-BUILD")
 PROOF_TIMEOUT = 3600
 PROOF_JOBS = 6
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
@@ -221,6 +225,16 @@ def find_line(lines, number, text):
     return found[0] if len(found) == 1 else None
 
 
+def run_test(row, testlist, sim, work, folder):
+    build = os.path.join(work, folder)
+    result = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
+                             "--sim", os.path.join(work, os.path.relpath(sim, ROOT)),
+                             "--build", build, "--jobs", "1", "--tier", "long",
+                             "--only", row["test"], os.path.join(work, testlist)],
+                            cwd=work, capture_output=True, text=True)
+    return result, os.path.join(build, row["test"], "results.xml")
+
+
 def run_one(row, testlist, sim, claims):
     work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_")
     try:
@@ -234,21 +248,21 @@ def run_one(row, testlist, sim, claims):
         number = find_line(lines, int(row["line"]), row["old"])
         if number is None:
             return row, "LINE-GONE", ""
+        original = list(lines)
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         with open(path, "w") as handle:
             handle.writelines(lines)
-        build = os.path.join(work, "build")
-        result = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
-                                 "--sim", os.path.join(work, os.path.relpath(sim, ROOT)),
-                                 "--build", build, "--jobs", "1", "--tier", "long",
-                                 "--only", row["test"], os.path.join(work, testlist)],
-                                cwd=work, capture_output=True, text=True)
-        log = os.path.join(build, row["test"], "sim.log")
-        results = os.path.join(build, row["test"], "results.xml")
+        result, results = run_test(row, testlist, sim, work, "build")
         if "TIMEOUT" in result.stdout:
             status = "SURVIVED (time-out)"
         elif not os.path.exists(results):
+            # Only the fault may stop the build, so the clean copy must still run
+            with open(path, "w") as handle:
+                handle.writelines(original)
+            _, clean_results = run_test(row, testlist, sim, work, "build_clean")
+            if not os.path.exists(clean_results):
+                return row, "ERROR", "the test does not run without the fault either"
             return row, "NO-BUILD", ""
         elif result.returncode != 0:
             return row, "KILLED", ""
@@ -286,23 +300,36 @@ def run(options):
         print("0 passed, 1 failed")
         return 1
     killed = survived = other = 0
+    leaving = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run_one, row, options.testlist, options.sim, claims) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
             if status.startswith("SURVIVED") and row["id"] in waivers:
                 status = "WAIVED"
-            note = f"  proof: {note}" if note else ""
+            if status == "ERROR":
+                note = f"  {note}"
+            elif note:
+                note = f"  proof: {note}"
+            if status in LEAVING:
+                note += "  leaves the table"
             print(f"{row['id']}  {status:20s} {row['file']}:{row['line']}  {row['test']}{note}", flush=True)
             if status in ("KILLED", "WAIVED", "EQUIVALENT"):
                 killed += 1
             elif status.startswith("SURVIVED"):
                 survived += 1
+            elif status in LEAVING:
+                leaving.append(row["id"])
             else:
                 other += 1
+    leaving.sort()
+    gone = f" ({', '.join(leaving)})" if leaving else ""
     print(f"mutants: {killed} killed, proved equivalent or waived, {survived} survived, "
-          f"{other} not run (no build or line gone)")
-    print(f"{killed} passed, {survived + other} failed")
+          f"{other} could not run, {len(leaving)} left the table{gone}")
+    if killed + survived + other == 0:
+        print("every selected mutant left the table, so nothing was checked")
+        other = 1
+    print(f"{killed} passed, {survived + other} failed, {len(leaving)} left the table{gone}")
     return 0 if survived == 0 and other == 0 else 1
 
 

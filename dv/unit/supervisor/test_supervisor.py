@@ -7,8 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from supervisor_ref import (CENTER_TAP, FILTERS, NUM_TAPS, XX, XY, YX, YY,
-                            Supervisor)
+from supervisor_ref import (CENTER_TAP, FILTERS, LAGS, NUM_TAPS, XX, XY, YX, YY,
+                            Supervisor, normalize)
 
 Y_W = 10
 TAP_W = 10
@@ -460,3 +460,64 @@ async def test_random(dut):
     dut._log.info("counts %s decisions %d", bench.counts, decisions)
     for name in ("restart", "rebuild", "recenter", "lock gained", "lock lost"):
         assert bench.counts.get(name, 0) >= 1, bench.counts
+
+
+# -----------------------------------------------------------------------------
+# Normalizer rounding
+# -----------------------------------------------------------------------------
+
+class ScaledStimulus(Stimulus):
+    """Y polarization a 1/64 copy of X, of either sign, with a little noise."""
+
+    sign = 1
+
+    def beat(self):
+        beat = super().beat()
+        rng = self.rng
+        beat["valid"] = True
+        beat["yy"] = [(self.sign * re // 64 + rng.randint(-1, 1),
+                       self.sign * im // 64 + rng.randint(-1, 1)) for re, im in beat["yx"]]
+        return beat
+
+
+def corr_magnitude(sums, real_sign):
+    px, py, corr = sums[1], sums[2], sums[3]
+    values = []
+    for lag in LAGS:
+        values += [real_sign * int(corr[lag].real), int(corr[lag].imag)]
+    shifted = normalize(values + [px, py])
+    return max(shifted[2 * i] ** 2 + shifted[2 * i + 1] ** 2 for i in range(len(LAGS)))
+
+
+@cocotb.test()
+async def test_corr_rounding(dut):
+    """T_CORR placed where the singular test turns on how a negative correlation sum is rounded."""
+    bench = await start(dut, 6)
+    stim = ScaledStimulus(bench.rng, bench.p, bench.g)
+    bench.stim = stim
+    stim.cfg.update(win_log2=6, lock_count=1, acq_timeout=0, t_walk=0, t_det=0, pwr_min=0)
+    stim.y_kind = "random"
+
+    # With every real part negated the floor of the normalizer moves the
+    # magnitude by about 2|C'| + 1. A threshold between the two values makes
+    # the rebuild decision depend on that rounding.
+    placed = 0
+    for _ in range(1600):
+        await bench.cycle(pulse_rate=0)
+        model = bench.model
+        if model.evaluation is None or model.evaluation["close"] != bench.t - 1:
+            continue
+
+        # A positive real sum keeps the test clear and a negative one trips it
+        stim.sign = -stim.sign
+        power = model.evaluation["metrics"]["corr_pow"]
+        magnitudes = [corr_magnitude(model.sums, sign) for sign in (1, -1)]
+        between = [t for t in range(256)
+                   if (256 * magnitudes[0] > t * power) != (256 * magnitudes[1] > t * power)]
+        if between:
+            stim.cfg["t_corr"] = bench.rng.choice(between)
+            placed += 1
+            bench.note("rounding boundary")
+    dut._log.info("counts %s", bench.counts)
+    assert placed >= 4, bench.counts
+    assert bench.counts.get("rebuild", 0) >= 2, bench.counts
