@@ -35,6 +35,9 @@ class ChannelConfig:
     seed: int = 1
     payload: str = "prbs15"
 
+    # Format changes as (first symbol, format), fmt before the first
+    format_switches: tuple = ()
+
     # Pulse shaping, at two samples per symbol
     rolloff: float = 0.1
     rrc_span: int = 32
@@ -58,6 +61,7 @@ class ChannelConfig:
     baud: float = 25e9
     freq_offset_hz: float = 0.0
     linewidth_hz: float = 0.0
+    carrier_phase_rad: float = 0.0
 
     # Receiver lanes, delays in samples
     skew: tuple = (0.0, 0.0, 0.0, 0.0)
@@ -171,12 +175,18 @@ def waveplate(x, y, angles, dgd, taps=5, step_angle=None, step_sample=None):
 # Generator
 # -----------------------------------------------------------------------------
 
+def format_runs(cfg, pad, total):
+    """(first, stop, format) spans of the padded record; the leading padding takes cfg.fmt."""
+    edges = [(0, cfg.fmt)] + [(pad + symbol, fmt) for symbol, fmt in sorted(cfg.format_switches)]
+    stops = [first for first, _ in edges[1:]] + [total]
+    return [(first, stop, fmt) for (first, fmt), stop in zip(edges, stops) if stop > first]
+
+
 def generate(cfg):
     """Run the channel and return the ADC lanes with the transmitted data."""
     seeds = np.random.SeedSequence(cfg.seed).spawn(4)
     rng_bits, rng_angle, rng_noise, rng_phase = (np.random.default_rng(s) for s in seeds)
 
-    bps = bits.BITS_PER_SYMBOL[cfg.fmt]
     if max(abs(v) for v in (*cfg.skew, cfg.timing_offset)) > 2 * SKEW_MARGIN:
         raise ValueError(f"skew and timing offset are limited to {2 * SKEW_MARGIN} samples")
     pad = (cfg.rrc_span + 16 + math.ceil(cfg.symbols * abs(cfg.clock_ppm) * 1e-6)
@@ -184,17 +194,27 @@ def generate(cfg):
     total = cfg.symbols + 2 * pad
     keep = slice(pad, pad + cfg.symbols)
 
+    # Format runs and their payload bit offsets
+    runs = format_runs(cfg, pad, total)
+    widths = np.zeros(total, dtype=np.int64)
+    for first, stop, fmt in runs:
+        widths[first:stop] = bits.BITS_PER_SYMBOL[fmt]
+    offsets = np.concatenate(([0], np.cumsum(widths)))
+
     # Transmit symbols, differential quadrant coding per polarization
     tx_symbols = np.zeros((2, total), dtype=complex)
     tx_values = np.zeros((2, total), dtype=np.int64)
     tx_quads = np.zeros((2, total), dtype=np.int64)
-    tx_bits = np.zeros((2, cfg.symbols * bps), dtype=np.uint8)
+    tx_bits = np.zeros((2, offsets[pad + cfg.symbols] - offsets[pad]), dtype=np.uint8)
     for pol in range(2):
-        stream = bits.payload_bits(total * bps, rng_bits, cfg.payload)
-        values = bits.pack_symbols(stream, cfg.fmt)
-        tx_symbols[pol], tx_quads[pol] = bits.encode(values, cfg.fmt)
-        tx_values[pol] = values
-        tx_bits[pol] = stream[pad * bps:(pad + cfg.symbols) * bps]
+        stream = bits.payload_bits(int(offsets[-1]), rng_bits, cfg.payload)
+        quad = 0
+        for first, stop, fmt in runs:
+            values = bits.pack_symbols(stream[offsets[first]:offsets[stop]], fmt)
+            tx_symbols[pol, first:stop], tx_quads[pol, first:stop] = bits.encode(values, fmt, quad)
+            tx_values[pol, first:stop] = values
+            quad = int(tx_quads[pol, stop - 1])
+        tx_bits[pol] = stream[offsets[pad]:offsets[pad + cfg.symbols]]
 
     # Pulse shaping
     h = rrc_taps(cfg.rolloff, cfg.rrc_span)
@@ -230,7 +250,8 @@ def generate(cfg):
 
     # Local oscillator
     sample_time = 1.0 / (2.0 * cfg.baud)
-    phase = 2.0 * np.pi * cfg.freq_offset_hz * sample_time * np.arange(x.size)
+    phase = (2.0 * np.pi * cfg.freq_offset_hz * sample_time * np.arange(x.size)
+             + cfg.carrier_phase_rad)
     if cfg.linewidth_hz > 0:
         steps = rng_phase.normal(0.0, np.sqrt(2.0 * np.pi * cfg.linewidth_hz * sample_time), x.size)
         phase = phase + np.cumsum(steps)

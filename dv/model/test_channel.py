@@ -243,6 +243,39 @@ def test_frequency_offset():
     assert abs(step * 25e9 - offset) < 0.005 * offset
 
 
+def test_carrier_phase():
+    phase = 0.4
+    cfg = channel.ChannelConfig(symbols=4000, seed=13, sections=2, dgd=0.03)
+    plain = channel.generate(cfg)
+    turned = channel.generate(channel.ChannelConfig(**dict(vars(cfg), carrier_phase_rad=phase)))
+    assert np.array_equal(plain.tx_symbols, turned.tx_symbols)
+    ratio = lane_symbols(turned, 0) / lane_symbols(plain, 0)
+    assert abs(np.angle(np.mean(ratio)) - phase) < 0.01
+
+
+def test_format_switches():
+    first, second = 1000, 2500
+    cfg = channel.ChannelConfig(symbols=4000, seed=14,
+                                format_switches=((first, bits.QAM16), (second, bits.QPSK)))
+    out = channel.generate(cfg)
+    qam = slice(first, second)
+    assert out.tx_values[:, :first].max() < 4 and out.tx_values[:, second:].max() < 4
+    assert out.tx_values[:, qam].max() == 15
+    assert np.allclose(np.mean(np.abs(out.tx_symbols[:, qam]) ** 2), 1.0, atol=0.05)
+    assert out.tx_bits.shape == (2, 2 * 4000 + 2 * (second - first))
+    for pol in range(2):
+        error = lane_symbols(out, pol) - out.tx_symbols[pol]
+        assert np.sqrt(np.mean(np.abs(error) ** 2)) < 0.04
+
+    # differential quadrants run on across both switches
+    for pol in range(2):
+        values, _ = bits.decide(out.tx_symbols[pol, :first], bits.QPSK, int(out.tx_quads[pol, 0]))
+        assert np.array_equal(values[1:], out.tx_values[pol, 1:first])
+        for start, stop, fmt in ((first, second, bits.QAM16), (second, 4000, bits.QPSK)):
+            values, _ = bits.decide(out.tx_symbols[pol, start:stop], fmt, int(out.tx_quads[pol, start - 1]))
+            assert np.array_equal(values, out.tx_values[pol, start:stop])
+
+
 def test_phase_noise_variance():
     linewidth = 5e6
     out = channel.generate(channel.ChannelConfig(symbols=40000, seed=12, linewidth_hz=linewidth, rrc_span=16))

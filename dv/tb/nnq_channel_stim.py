@@ -3,7 +3,6 @@
 # =============================================================================
 
 import dataclasses
-import math
 
 import numpy as np
 
@@ -110,132 +109,8 @@ def counter_reads():
     return [REG[name] for name in COUNTERS]
 
 # -----------------------------------------------------------------------------
-# Transmitter and channel with format segments and a fixed carrier phase
+# Channel beats
 # -----------------------------------------------------------------------------
-
-
-@dataclasses.dataclass
-class Link:
-    lanes: np.ndarray        # (4, 2 * symbols) int8
-    tx_symbols: np.ndarray   # (2, symbols) complex
-    tx_values: np.ndarray    # (2, symbols) per-symbol bit values
-    tx_quads: np.ndarray     # (2, symbols) absolute quadrants
-    fmt_index: np.ndarray    # (symbols,) 1 where the symbol is 16QAM
-    angles: np.ndarray
-    clipped: float
-    config: channel.ChannelConfig
-
-
-def transmit(cfg, segments=None, phase_rad=0.0):
-    """The channel of channel.generate with the format switched at symbols.
-
-    segments is a list of (first symbol, format); cfg.fmt is used when it is
-    None. phase_rad adds a fixed carrier phase.
-    """
-    if segments is None:
-        segments = [(0, cfg.fmt)]
-    seeds = np.random.SeedSequence(cfg.seed).spawn(4)
-    rng_bits, rng_angle, rng_noise, rng_phase = (np.random.default_rng(s) for s in seeds)
-
-    pad = (cfg.rrc_span + 16 + math.ceil(cfg.symbols * abs(cfg.clock_ppm) * 1e-6)
-           + channel.SKEW_MARGIN + cfg.sections * cfg.lagrange_taps)
-    total = cfg.symbols + 2 * pad
-    keep = slice(pad, pad + cfg.symbols)
-
-    # format of every symbol, the first segment also covering the padding
-    fmt_index = np.zeros(total, dtype=np.int64)
-    for start, fmt in sorted(segments):
-        fmt_index[pad + start if start > 0 else 0:] = int(fmt == bits.QAM16)
-
-    # transmit symbols, differential quadrants carried across segments
-    tx_symbols = np.zeros((2, total), dtype=complex)
-    tx_values = np.zeros((2, total), dtype=np.int64)
-    tx_quads = np.zeros((2, total), dtype=np.int64)
-    edges = np.flatnonzero(np.diff(fmt_index)) + 1
-    runs = list(zip(np.concatenate(([0], edges)), np.concatenate((edges, [total]))))
-    for pol in range(2):
-        stream = bits.payload_bits(total * 4, rng_bits, cfg.payload)
-        position = 0
-        quad_prev = 0
-        for start, stop in runs:
-            fmt = bits.QAM16 if fmt_index[start] else bits.QPSK
-            width = bits.BITS_PER_SYMBOL[fmt]
-            count = stop - start
-            values = bits.pack_symbols(stream[position:position + count * width], fmt)
-            position += count * width
-            symbols, quads = bits.encode(values, fmt, quad_prev)
-            tx_symbols[pol, start:stop] = symbols
-            tx_values[pol, start:stop] = values
-            tx_quads[pol, start:stop] = quads
-            quad_prev = int(quads[-1])
-
-    # pulse shaping
-    h = channel.rrc_taps(cfg.rolloff, cfg.rrc_span)
-    delay = cfg.rrc_span
-    up = np.zeros((2, 2 * total), dtype=complex)
-    up[:, 0::2] = tx_symbols
-    x = np.convolve(up[0], h)[:2 * total]
-    y = np.convolve(up[1], h)[:2 * total]
-
-    # fiber
-    if cfg.angles is not None:
-        angles = np.asarray(cfg.angles, dtype=float)
-    else:
-        angles = rng_angle.uniform(-np.pi, np.pi, cfg.sections)
-    if angles.size:
-        step_sample = None
-        if cfg.step_symbol is not None:
-            step_sample = 2 * (cfg.step_symbol + pad) + delay
-        x, y = channel.waveplate(x, y, angles, cfg.dgd, cfg.lagrange_taps,
-                                 np.deg2rad(cfg.step_deg), step_sample)
-        delay += angles.size * (cfg.lagrange_taps - 1) // 2
-    if cfg.coupling_deg is not None:
-        x, y = channel.rotate(x, y, np.deg2rad(cfg.coupling_deg))
-
-    # noise
-    if cfg.snr_db is not None:
-        sigma = np.sqrt(10.0 ** (-cfg.snr_db / 10.0) / 2.0)
-        noise = rng_noise.normal(0.0, sigma, (4, x.size))
-        x = x + noise[0] + 1j * noise[1]
-        y = y + noise[2] + 1j * noise[3]
-
-    # local oscillator
-    sample_time = 1.0 / (2.0 * cfg.baud)
-    phase = 2.0 * np.pi * cfg.freq_offset_hz * sample_time * np.arange(x.size) + phase_rad
-    if cfg.linewidth_hz > 0:
-        steps = rng_phase.normal(0.0, np.sqrt(2.0 * np.pi * cfg.linewidth_hz * sample_time), x.size)
-        phase = phase + np.cumsum(steps)
-    if np.any(phase):
-        x = x * np.exp(1j * phase)
-        y = y * np.exp(1j * phase)
-
-    # receiver filter
-    if cfg.rx_filter:
-        x = np.convolve(x, h)[:x.size]
-        y = np.convolve(y, h)[:y.size]
-        delay += cfg.rrc_span
-
-    # lane sampling
-    analog = (x.real, x.imag, y.real, y.imag)
-    count = 2 * cfg.symbols
-    ratio = 1.0 / (1.0 + cfg.clock_ppm * 1e-6)
-    start = 2 * pad + delay - 1
-    lanes = np.zeros((4, count))
-    for lane in range(4):
-        times = start + np.arange(count) * ratio + cfg.timing_offset - cfg.skew[lane]
-        whole = np.round(times)
-        if np.all(np.abs(times - whole) < 1e-12):
-            lanes[lane] = analog[lane][whole.astype(np.int64)]
-        else:
-            lanes[lane] = channel.interpolate(analog[lane], times)
-
-    # ADC
-    scale = cfg.rms_lsb / np.sqrt(np.mean(lanes ** 2))
-    levels = np.round(lanes * scale + np.asarray(cfg.dc_lsb, dtype=float)[:, None])
-    clipped = float(np.mean((levels < -128) | (levels > 127)))
-    lanes = np.clip(levels, -128, 127).astype(np.int8)
-    return Link(lanes, tx_symbols[:, keep], tx_values[:, keep], tx_quads[:, keep],
-                fmt_index[keep], angles, clipped, cfg)
 
 
 def beats_of(link, P):
@@ -257,7 +132,7 @@ def balanced_angles(seed, sections):
 class Scenario:
     name: str
     P: int
-    link: Link
+    link: channel.ChannelOutput
     setup: list                      # (addr, data) before the first beat
     entries: list                    # one per cycle, None for an idle cycle
     source: list                     # generated beat index of every valid entry
@@ -549,8 +424,8 @@ def symbols_for(beats, P):
     return beats * P + P
 
 
-def scenario_from(name, P, cfg, setup, segments=None, phase_rad=0.0, beats=None, **info):
-    link = transmit(cfg, segments, phase_rad)
+def scenario_from(name, P, cfg, setup, beats=None, **info):
+    link = channel.generate(cfg)
     generated = beats_of(link, P)
     if beats is not None:
         generated = generated[:beats]
@@ -634,7 +509,7 @@ def dead_scenario(P, seed, model_factory, dead_beats=1536, codes=(3, -2, 1, 4)):
     restart. The timeout is shortened so that it fires inside the dead time.
     """
     cfg = channel.ChannelConfig(symbols=60_000 + LOCK_TARGET, seed=seed, **PMD)
-    link = transmit(cfg)
+    link = channel.generate(cfg)
     generated = beats_of(link, P)
     window = 1 << SETTINGS["win_log2"]
     dead_at = 1000 + (seed % 4) * 37
@@ -655,9 +530,9 @@ def switch_scenario(P, seed, first=700, second=1500, beats=2300):
     beat is the first one tagged with the new format.
     """
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, snr_db=SWITCH_SNR,
-                                sections=10, dgd=0.03)
-    segments = [(0, bits.QPSK), (first * P, bits.QAM16), (second * P, bits.QPSK)]
-    scenario = scenario_from("switch", P, cfg, setup_writes(), segments=segments, beats=beats,
+                                sections=10, dgd=0.03, fmt=bits.QPSK,
+                                format_switches=((first * P, bits.QAM16), (second * P, bits.QPSK)))
+    scenario = scenario_from("switch", P, cfg, setup_writes(), beats=beats,
                              fmt=None, first=first, second=second)
     for beat, fmt in ((first, bits.QAM16), (second, bits.QPSK)):
         writes = format_switch_writes(fmt)
@@ -697,9 +572,10 @@ PHASE_SETTLE = {bits.QPSK: 8_000, bits.QAM16: 30_000}
 
 def phase_scenario(P, seed, fmt, phase_rad, symbols=None):
     symbols = symbols or PHASE_SYMBOLS[fmt]
-    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, fmt=fmt, sections=2, dgd=0.03)
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, fmt=fmt, sections=2, dgd=0.03,
+                                carrier_phase_rad=phase_rad)
     return scenario_from(f"phase_{fmt}_{phase_rad:g}", P, cfg, setup_writes(fmt=fmt),
-                         phase_rad=phase_rad, fmt=fmt, phase=phase_rad)
+                         fmt=fmt, phase=phase_rad)
 
 # -----------------------------------------------------------------------------
 # Checks
