@@ -78,9 +78,10 @@ module nnq_sup_beat
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < G; j++) begin
-      x_sel[j] <= y_i[NNQ_POL_X][pos[j]];
+      // pos is clamped to P - 1, and the guards say so to synthesis
+      x_sel[j] <= (int'(pos[j]) < P) ? y_i[NNQ_POL_X][pos[j]] : '0;
       for (int l = 0; l < Lags; l++) begin
-        y_sel[j][l] <= y_pad[int'(pos[j])+l];
+        y_sel[j][l] <= (int'(pos[j]) + l < P + 2 * MaxLag) ? y_pad[int'(pos[j])+l] : '0;
       end
     end
   end

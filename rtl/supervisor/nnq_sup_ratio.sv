@@ -187,8 +187,9 @@ module nnq_sup_ratio
     if (step_q >= StepW'(CorrIssue) && step_q < StepW'(PowIssue)) begin
       // |C_l'|^2, real square then imaginary square
       term = int'(step_q) - CorrIssue;
-      issue_a = operand_t'(corr_norm[term]);
-      issue_b = operand_t'(corr_norm[term]);
+      // The step range keeps term inside the array; the guard says so to synthesis
+      issue_a = (term < CorrValues) ? operand_t'(corr_norm[term]) : '0;
+      issue_b = issue_a;
       issue = '{
           valid: 1'b1,
           first: term[0] == 1'b0,
@@ -256,8 +257,8 @@ module nnq_sup_ratio
       };
     end else if (step_q == StepW'(SquareIssue) || step_q == StepW'(SquareIssue + 1)) begin
       term    = int'(step_q) - SquareIssue;
-      issue_a = operand_t'(det_norm[term]);
-      issue_b = operand_t'(det_norm[term]);
+      issue_a = (term < DetValues) ? operand_t'(det_norm[term]) : '0;
+      issue_b = issue_a;
       issue   = '{
           valid: 1'b1,
           first: term == 0,
