@@ -108,6 +108,8 @@ top-level test bit-exact against the reference model of `dv/model`.
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded | `make formal` |
 | Layout build (P = 4), slow corner, 1875 ps | met | 884,811 cells, 133,392 registers, met with 10 ps to spare by the synthesizer's estimate of the layout | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,899,950 cells, 796,230 registers, missed by 164 ps by the synthesizer's estimate, which cannot time paths across the borders of the slices built once | `make synth` |
+| Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,581,559 cells, 584,768 registers, missed by 56 ps by the estimate | `make synth-no16qam SYN_EFFORT=medium` |
+| Build without the PRBS checker (P = 48) | synthesizes, 1875 ps | 6,019,888 cells, 795,681 registers, missed by 60 ps by the estimate | `make synth-noprbs SYN_EFFORT=medium` |
 
 The simulator runs the default build (P = 48) at about 60 to 250 clocks per
 second under cocotb, with the model in lockstep, and the layout build at
@@ -130,7 +132,7 @@ not fail it.
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Dead input | A constant input drops lock through the power floor, but the restart comes only through the acquisition timeout (64 windows at the reset value), unless leakage decays the taps below NORM_MIN. |
 | Supervisor reset values | The lock thresholds at reset are not tuned. The tests program the values of `dv/model/study_supervisor.py`. |
-| Default build timing | The default build misses 1875 ps by 164 ps by the synthesizer's estimate after two rounds of RTL fixes. The latest path runs from the ready flop of the ports into the register file. The layout build meets the clock. |
+| Timing of the P = 48 builds | After two rounds of RTL fixes the default build misses 1875 ps by 164 ps by the synthesizer's estimate, and the two reduced builds by 56 and 60 ps (at medium effort). In all three the latest path runs from the ready flop of the ports into the register file. The layout build meets the clock. |
 | Layout, equivalence of the routed netlist, gate-level simulation | Not built or run (make pnr does not exist yet). |
 | Random start under Verilator | top_random_init_p4 fails under Verilator alone, because an assertion of the butterfly skips unknown values that a two-state random start never has. It passes on the simulator and is left out of the coverage list. |
 | Cover points | The test plan has no cover points yet, so the coverage target counts lines and branches only. |
