@@ -70,9 +70,11 @@ macro `NNQ_BUILD`.
 The test command is `make ci`. It runs lint (Verilator `-Wall` and slang on
 every build), the elaboration check (no latch, loop, undriven or multiply
 driven net, every build), the model self-tests and every unit and top-level
-test of `dv/testlist` on the simulator, and the mutants of
-`dv/mutants/table.tsv`. `.ci/run` installs the Python packages of
-`dv/requirements.txt` and calls `make ci`.
+test of the CI tier of `dv/testlist` on the simulator, line and branch
+coverage of `dv/coverlist` under Verilator, the formal proofs of `formal/`,
+and the mutants of `dv/mutants/table.tsv`. `.ci/run` installs the Python
+packages of `dv/requirements.txt`, checks that every tool is present and
+calls `make ci`, which took 40 minutes on 8 cores.
 
 | Target | What it runs |
 |---|---|
@@ -81,7 +83,8 @@ test of `dv/testlist` on the simulator, and the mutants of
 | `make test` | Model self-tests, unit tests and top-level tests (CI tier) |
 | `make test TIER=long` | The same plus the full-length top-level runs |
 | `make mutants` | Each planted test bug applied to a copy and run against its test |
-| `make coverage` | The test list under Verilator with line and branch coverage |
+| `make coverage` | The coverage list under Verilator, failing below 90% of lines or branches |
+| `make formal` | The supervisor and tap update proofs (see `formal/README.rst`) |
 | `make synth-layout` | Synthesis of the layout build |
 | `make synth` | Synthesis of the default build (a long run) |
 
