@@ -85,8 +85,9 @@ module nnq_top
       .rst_no(rst_sync_n)
   );
 
-  // Ports accept transfers from the cycle after the reset release, from a
-  // flop of their own so the reset tree stays off the port paths
+  // Beats are accepted from the cycle after the reset release, from a flop of
+  // their own so the reset tree stays off the port paths. The register file
+  // holds its own copy of this flop for the APB ports.
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       ready_q <= 1'b0;
@@ -170,10 +171,9 @@ module nnq_top
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .ready_i        (ready_q),
       .apb_i          (apb_req),
       .apb_o          (apb_rsp),
-      .adc_valid_i    (adc_beat.valid),
+      .adc_valid_i    (adc_valid_i),
       .rcfg_o         (rcfg),
       .cfg_activated_o(cfg_activated),
       .tap_bank_i     (tap_bank),

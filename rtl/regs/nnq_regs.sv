@@ -17,7 +17,6 @@ module nnq_regs
     // Assertions sample the reset on the clock
     input  logic                                             rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                             ready_i,
     // verilator lint_off UNUSEDSIGNAL
     // PPROT is ignored
     input  apb_req_t                                         apb_i,
@@ -427,6 +426,7 @@ module nnq_regs
   // Response
   // ---------------------------------------------------------------------------
 
+  logic  ready_q;
   logic  wait_q;
   logic  pslverr_q;
   word_t rdata_q;
@@ -437,8 +437,20 @@ module nnq_regs
   word_t byte_mask;
   word_t write_data;
 
+  // The ports accept transfers from the cycle after the reset release. This
+  // flop is a copy of the one that gates the beats at the top, kept here so
+  // that no net runs from one flop to both the beat path and the register file.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // A read holds pready low for one access cycle while the read mux works
-  assign pready     = ready_i && !wait_q;
+  assign pready     = ready_q && !wait_q;
   assign complete   = access_phase && pready;
   assign write_ok   = complete && write_q && !decode_q.error;
   assign write_data = wdata_q;
@@ -458,7 +470,7 @@ module nnq_regs
       pslverr_q <= 1'b0;
       rdata_q   <= '0;
     end else begin
-      wait_q <= apb_i.psel && !apb_i.pwrite && (!apb_i.penable || !ready_i);
+      wait_q <= apb_i.psel && !apb_i.pwrite && (!apb_i.penable || !ready_q);
       if (apb_i.psel) begin
         pslverr_q <= decode.error;
       end
@@ -512,6 +524,8 @@ module nnq_regs
 
   assign cmd_bits   = (write_ok && decode_q.hit[REG_CMD]) ? (write_data & byte_mask) : '0;
   assign commit     = cmd_bits[CmdCommitBit];
+  // The beat valid comes straight from the port. A commit needs a completed
+  // write, so pending_q is never set while the ports are not ready.
   assign activate   = pending_q && adc_valid_i;
   assign shadow_cfg = cfg_from_words(words_q);
 
@@ -556,49 +570,36 @@ module nnq_regs
   // Tap snapshot and load buffer
   // ---------------------------------------------------------------------------
 
-  nnq_tap_bank_t snap_taps_q;
-  logic          snap_phase_q;
-  nnq_tap_bank_t load_taps_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snap_taps_q  <= '0;
-      snap_phase_q <= 1'b0;
-    end else if (snap_now) begin
-      snap_taps_q  <= tap_bank_i.taps;
-      snap_phase_q <= tap_bank_i.phase;
-    end
-  end
-
-  typedef logic [NNQ_TAP_W-1:0] tap_part_t;
-
-  function automatic tap_part_t merge_part(tap_part_t current, tap_part_t data, tap_part_t mask);
-    return (current & ~mask) | (data & mask);
-  endfunction
+  word_t         tap_read_data;
+  nnq_tap_t      write_tap;
+  nnq_tap_t      write_tap_mask;
+  logic          snap_phase;
+  nnq_tap_bank_t load_taps;
 
   // Each tap component is split over two byte lanes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_taps_q <= '0;
-    end else if (write_ok && decode_q.load_tap) begin
-      for (int unsigned f = 0; f < NNQ_FILTERS; f++) begin
-        for (int unsigned k = 0; k < NNQ_NUM_TAPS; k++) begin
-          if (decode_q.filter == FilterIdxW'(f) && decode_q.tap == TapIdxW'(k)) begin
-            load_taps_q[f][k].re <= merge_part(
-                load_taps_q[f][k].re, write_data[0+:NNQ_TAP_W], byte_mask[0+:NNQ_TAP_W]
-            );
-            load_taps_q[f][k].im <= merge_part(
-                load_taps_q[f][k].im,
-                write_data[TapHalfW+:NNQ_TAP_W],
-                byte_mask[TapHalfW+:NNQ_TAP_W]
-            );
-          end
-        end
-      end
-    end
-  end
+  assign write_tap.re      = write_data[0+:NNQ_TAP_W];
+  assign write_tap.im      = write_data[TapHalfW+:NNQ_TAP_W];
+  assign write_tap_mask.re = byte_mask[0+:NNQ_TAP_W];
+  assign write_tap_mask.im = byte_mask[TapHalfW+:NNQ_TAP_W];
 
-  assign load_set_o.taps  = load_taps_q;
+  nnq_regs_taps u_taps (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .snap_i      (snap_now),
+      .tap_bank_i  (tap_bank_i),
+      .load_write_i(write_ok && decode_q.load_tap),
+      .filter_i    (decode_q.filter),
+      .tap_i       (decode_q.tap),
+      .write_tap_i (write_tap),
+      .write_mask_i(write_tap_mask),
+      .snap_read_i (decode_q.snap_tap),
+      .load_read_i (decode_q.load_tap),
+      .read_data_o (tap_read_data),
+      .snap_phase_o(snap_phase),
+      .load_taps_o (load_taps)
+  );
+
+  assign load_set_o.taps  = load_taps;
   assign load_set_o.phase = words_q[REG_LOAD_PHASE][0];
 
   // ---------------------------------------------------------------------------
@@ -683,15 +684,6 @@ module nnq_regs
 
   word_t reg_value[NumRegs];
 
-  function automatic word_t tap_word(nnq_tap_t tap);
-    return {
-      {(TapHalfW - NNQ_TAP_W) {tap.im[NNQ_TAP_W-1]}},
-      tap.im,
-      {(TapHalfW - NNQ_TAP_W) {tap.re[NNQ_TAP_W-1]}},
-      tap.re
-    };
-  endfunction
-
   always_comb begin
     for (int unsigned r = 0; r < NumRegs; r++) begin
       reg_value[r] = words_q[r];
@@ -705,7 +697,7 @@ module nnq_regs
     reg_value[REG_IRQ_STATUS]                                   = word_t'(irq_status);
     reg_value[REG_IRQ_RAW]                                      = word_t'(irq_raw_q);
     reg_value[REG_SUP_ERR]                                      = sup_err_i;
-    reg_value[REG_SNAP_PHASE]                                   = word_t'(snap_phase_q);
+    reg_value[REG_SNAP_PHASE]                                   = word_t'(snap_phase);
     reg_value[REG_TED_WORD]                                     = word_t'(ted_word_i);
     reg_value[REG_TED_INTEG]                                    = word_t'(ted_integ_i);
     reg_value[REG_PRBS_STATUS]                                  = word_t'(prbs_sync_i);
@@ -725,14 +717,7 @@ module nnq_regs
     for (int unsigned r = 0; r < NumRegs; r++) begin
       read_data |= decode_q.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
     end
-    for (int unsigned f = 0; f < NNQ_FILTERS; f++) begin
-      for (int unsigned k = 0; k < NNQ_NUM_TAPS; k++) begin
-        if (decode_q.filter == FilterIdxW'(f) && decode_q.tap == TapIdxW'(k)) begin
-          read_data |= decode_q.snap_tap ? tap_word(snap_taps_q[f][k]) : '0;
-          read_data |= decode_q.load_tap ? tap_word(load_taps_q[f][k]) : '0;
-        end
-      end
-    end
+    read_data |= tap_read_data;
   end
 
 
@@ -756,12 +741,12 @@ module nnq_regs
   );
 
   a_ready_from_flops : assert property (
-    @(posedge clk) apb_o.pready == (ready_i && !wait_q)
+    @(posedge clk) apb_o.pready == (ready_q && !wait_q)
   );
 
   a_write_without_wait : assert property (
     @(posedge clk) disable iff (!rst_n)
-    ready_i && setup_phase && apb_i.pwrite |=> apb_o.pready
+    ready_q && setup_phase && apb_i.pwrite |=> apb_o.pready
   );
 
   a_read_not_in_first_access : assert property (
@@ -771,7 +756,7 @@ module nnq_regs
 
   a_read_in_second_access : assert property (
     @(posedge clk) disable iff (!rst_n)
-    ready_i && setup_phase && !apb_i.pwrite |=> !apb_o.pready ##1 apb_o.pready
+    ready_q && setup_phase && !apb_i.pwrite |=> !apb_o.pready ##1 apb_o.pready
   );
 
   a_read_error_gives_zero : assert property (
@@ -810,6 +795,11 @@ module nnq_regs
     rst_n && $rose(pending_q) |-> $past(commit)
   );
 
+  a_pending_only_when_ready : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    pending_q |-> ready_q
+  );
+
   a_activation_source : assert property (
     @(posedge clk) disable iff (!rst_n)
     rst_n && cfg_activated_o |-> $past(pending_q && adc_valid_i)
@@ -818,11 +808,6 @@ module nnq_regs
   a_active_changes_on_activation : assert property (
     @(posedge clk) disable iff (!rst_n)
     rst_n && !cfg_activated_o |-> rcfg_o == $past(rcfg_o)
-  );
-
-  a_snapshot_taken : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    rst_n && snap_now |=> snap_taps_q == $past(tap_bank_i.taps) && snap_phase_q == $past(tap_bank_i.phase)
   );
 
   a_load_after_command : assert property (

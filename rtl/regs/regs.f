@@ -1,2 +1,3 @@
 rtl/regs/nnq_regs_counters.sv
+rtl/regs/nnq_regs_taps.sv
 rtl/regs/nnq_regs.sv

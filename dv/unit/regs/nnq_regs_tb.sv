@@ -119,16 +119,6 @@ module nnq_regs_tb
   nnq_rcfg_t    rcfg;
   nnq_tap_set_t bank;
   nnq_tap_set_t load_set;
-  logic         ready;
-
-  // Transfers are accepted from the cycle after the reset release, as at the top level
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready <= 1'b0;
-    end else begin
-      ready <= 1'b1;
-    end
-  end
 
   assign apb_req.paddr   = paddr;
   assign apb_req.psel    = psel;
@@ -159,7 +149,6 @@ module nnq_regs_tb
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
-      .ready_i        (ready),
       .apb_i          (apb_req),
       .apb_o          (apb_rsp),
       .adc_valid_i    (adc_valid),
