@@ -21,45 +21,94 @@ CFG_noprbs     := NNQ_CFG_NOPRBS
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-fatal --error-limit 50 rtl/lint.vlt
 SLANG_LINT     := slang --error-limit=50
 
-.PHONY: all ci lint elab test model-test mutants coverage formal formal-cover clean tools-check
+.PHONY: all ci lint elab lint-elab test model-test mutants coverage formal formal-cover clean tools-check
 
 all: ci
 
-ci: lint elab test coverage formal mutants
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+
+# Every step runs under a time-out in seconds, sized for a 2-core machine, so
+# a step that hangs fails the run with its name instead of being cut off.
+# The steps run in turn and the run fails at the end if any of them failed.
+TIMEOUT_lint-elab := 1200
+TIMEOUT_test      := 2700
+TIMEOUT_coverage  := 1500
+TIMEOUT_formal    := 1500
+TIMEOUT_mutants   := 2400
+
+define ci_step
+	@start=$$(date +%s); rc=0; \
+	timeout --kill-after=60 $(TIMEOUT_$(1)) $(MAKE) --no-print-directory $(1) || rc=$$?; \
+	echo "ci: $(1) took $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
+	  echo "ci: $(1) timed out after $(TIMEOUT_$(1)) s"; fi; \
+	if [ $$rc -ne 0 ]; then echo "ci: $(1) FAILED"; echo $(1) >> $(BUILD_DIR)/ci_failed; fi
+endef
+
+ci:
+	@mkdir -p $(BUILD_DIR); rm -f $(BUILD_DIR)/ci_failed
+	$(call ci_step,lint-elab)
+	$(call ci_step,test)
+	$(call ci_step,coverage)
+	$(call ci_step,formal)
+	$(call ci_step,mutants)
+	@if [ -s $(BUILD_DIR)/ci_failed ]; then \
+	  echo "ci: FAILED in $$(tr '\n' ' ' < $(BUILD_DIR)/ci_failed)"; exit 1; fi; \
+	echo "ci: passed"
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: $(addprefix lint-,$(BUILDS))
+# The four builds run side by side. Each check keeps its own log, -k lets
+# every check finish, and any failure fails the target.
+PARALLEL := $(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target
+
+lint:
+	@$(PARALLEL) $(addprefix verilator-lint-,$(BUILDS)) $(addprefix slang-lint-,$(BUILDS))
 
 lint-%:
+	@$(PARALLEL) verilator-lint-$* slang-lint-$*
+
+verilator-lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
-	@echo "lint $*: verilator"
 	@$(VERILATOR_LINT) --top-module nnq_top +define+NNQ_BUILD=$(CFG_$*) -f rtl/nnq.f \
 	  > $(BUILD_DIR)/lint/verilator_$*.log 2>&1; rc=$$?; \
 	  cat $(BUILD_DIR)/lint/verilator_$*.log; \
 	  if [ $$rc -ne 0 ] || grep -q '^%\(Warning\|Error\)' $(BUILD_DIR)/lint/verilator_$*.log; then \
-	    echo "lint $*: verilator FAILED"; exit 1; fi
-	@echo "lint $*: slang"
+	    echo "lint $*: verilator FAILED"; exit 1; fi; \
+	  echo "lint $*: verilator passed"
+
+slang-lint-%:
+	@mkdir -p $(BUILD_DIR)/lint
 	@$(SLANG_LINT) --top nnq_top -DNNQ_BUILD=$(CFG_$*) -f rtl/nnq.f \
 	  > $(BUILD_DIR)/lint/slang_$*.log 2>&1; rc=$$?; \
 	  cat $(BUILD_DIR)/lint/slang_$*.log; \
 	  if [ $$rc -ne 0 ] || grep -q 'warning:\|error:' $(BUILD_DIR)/lint/slang_$*.log; then \
-	    echo "lint $*: slang FAILED"; exit 1; fi
+	    echo "lint $*: slang FAILED"; exit 1; fi; \
+	  echo "lint $*: slang passed"
 
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
 
-elab: $(addprefix elab-,$(BUILDS))
+elab:
+	@$(PARALLEL) $(addprefix elab-,$(BUILDS))
+
+# Lint and elaboration together, as CI runs them
+lint-elab:
+	@$(PARALLEL) $(addprefix verilator-lint-,$(BUILDS)) $(addprefix slang-lint-,$(BUILDS)) \
+	  $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab $*"
 	@$(call ELAB_CMD,$(CFG_$*)) > $(BUILD_DIR)/elab/$*.log 2>&1; rc=$$?; \
 	  tail -n 20 $(BUILD_DIR)/elab/$*.log; \
-	  if [ $$rc -ne 0 ]; then echo "elab $*: FAILED"; exit 1; fi
+	  if [ $$rc -ne 0 ]; then echo "elab $*: FAILED"; exit 1; fi; \
+	  echo "elab $*: passed"
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -118,8 +167,13 @@ formal-cover:
 # Mutants (deliberate test bugs, each applied to a copy of the repository)
 # -----------------------------------------------------------------------------
 
+# Processes of one equivalence proof
+PROOF_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 2 ] && echo $$n || echo 2)
+
 mutants:
-	@python3 scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS)
+	@start=$$(date +%s); rc=0; \
+	python3 scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS) --proof-jobs $(PROOF_JOBS) || rc=1; \
+	echo "mutants: $$(( $$(date +%s) - start )) s"; exit $$rc
 
 clean:
 	rm -rf $(BUILD_DIR)

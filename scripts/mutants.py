@@ -34,8 +34,9 @@ EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 MAX_WAIVERS = 2
 # A row whose line no longer builds or no longer exists leaves the table
 LEAVING = ("LINE-GONE", "NO-BUILD")
-PROOF_TIMEOUT = 3600
-PROOF_JOBS = 6
+# A wall-clock time-out is never a kill: the row then counts as a survivor
+TEST_TIMEOUT = 1800
+PROOF_TIMEOUT = 900
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
 
 # Fixed operator list: (name, pattern, replacement)
@@ -66,8 +67,8 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|loc
                   r"if \(!rst_n\)|for \(|always_ff)")
 
 
-def unit_files(unit):
-    listing = os.path.join(ROOT, "rtl", unit, f"{unit}.f")
+def unit_files(unit, root=ROOT):
+    listing = os.path.join(root, "rtl", unit, f"{unit}.f")
     with open(listing) as handle:
         return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
 
@@ -155,18 +156,36 @@ def draw(options):
 # Equivalence proofs
 # -----------------------------------------------------------------------------
 
-# The proof elaborates the layout build (P = 4) to keep the partitions small.
-# That covers every build, because a mutated line is one statement whose logic
-# is the same in every build, and only the number of its copies changes with P.
-# The top can be the module that holds the line, since a module proved equal
-# on its own is equal wherever it is instanced.
-EQY_SCRIPT = """[gold]
-read_slang -DSYNTHESIS {gold} --top {top} -G CFG=nnq_pkg::NNQ_CFG_LAYOUT --unroll-limit=1000000
-prep -top {top}
+# The proof elaborates the module that holds the line, at the layout build
+# (P = 4), the smallest configuration. That covers every build, because a
+# mutated line is one statement whose logic is the same in every build, and
+# only the number of its copies changes with P. A module proved equal on its
+# own is equal wherever it is instanced.
+#
+# Registers and ports of the two copies are matched by name, so eqy cuts the
+# module at every register and each partition is the combinational cone
+# between them. Internal nets are left unmatched on purpose: matching every
+# net of a wide adder tree splits it into thousands of one-bit partitions.
+# For the same reason every bit of a register joins one partition.
+READ_MODULE = ("read_slang -DSYNTHESIS {files} --top {top} -G CFG=nnq_pkg::NNQ_CFG_LAYOUT "
+               "{parameters} --unroll-limit=1000000\n"
+               "prep -flatten -top {top}\n")
 
+NAMES_SCRIPT = READ_MODULE + """opt_clean
+tee -q -o {registers} select -list t:$*dff* %x:+[Q] t:$*dff* %d
+tee -q -o {ports} select -list x:*
+"""
+
+EQY_SCRIPT = """[gold]
+{gold}
 [gate]
-read_slang -DSYNTHESIS {gate} --top {top} -G CFG=nnq_pkg::NNQ_CFG_LAYOUT --unroll-limit=1000000
-prep -top {top}
+{gate}
+[match *]
+nodefault
+{match}
+
+[collect *]
+join *
 
 [strategy sby]
 use sby
@@ -174,45 +193,111 @@ depth 2
 engine smtbmc bitwuzla
 """
 
+EQY_ENDS = ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
+
 
 def read_equivalent():
+    """Rows of equivalent.tsv: id, module, parameters and reason. The
+    parameters are NAME=VALUE words, with sets separated by ';' when the
+    module is instanced with more than one, and '-' for its defaults."""
     claims = {}
     if os.path.exists(EQUIVALENT):
         with open(EQUIVALENT) as handle:
             for line in handle:
                 if line.strip() and not line.startswith("id\t"):
-                    ident, top, reason = line.rstrip("\n").split("\t", 2)
-                    claims[ident] = (top, reason)
+                    ident, top, parameters, reason = line.rstrip("\n").split("\t", 3)
+                    sets = [words.split() for words in parameters.split(";")] if parameters != "-" else [[]]
+                    claims[ident] = (top, sets, reason)
     return claims
 
 
-def prove(row, top, work):
-    """Runs eqy on the original unit files against the mutated copy. Only a
-    PASS counts, so a failed, broken or timed-out proof leaves a survivor."""
-    files = ["rtl/nnq_pkg.sv"] + unit_files(row["unit"])
-    gold = " ".join(os.path.join(ROOT, path) for path in files)
-    gate = " ".join(os.path.join(work, path) for path in files)
-    folder = tempfile.mkdtemp(prefix=f"eqy_{row['id']}_")
+def module_of(path):
+    with open(path) as handle:
+        for text in handle:
+            found = re.match(r"\s*module\s+(\w+)", text)
+            if found:
+                return found.group(1)
+    return None
+
+
+def eqy_name(name):
+    """eqy reads match names as shell patterns, so every character other
+    than a letter, digit or underscore is escaped."""
+    return re.sub(r"([^A-Za-z0-9_])", r"\\\1", name)
+
+
+def matched_names(read, folder):
+    script = os.path.join(folder, "names.ys")
+    registers = os.path.join(folder, "registers.txt")
+    ports = os.path.join(folder, "ports.txt")
+    with open(script, "w") as handle:
+        handle.write(NAMES_SCRIPT.format(registers=registers, ports=ports, **read))
+    result = subprocess.run(["yosys", "-q", "-l", os.path.join(folder, "names.log"), "-s", script],
+                            cwd=folder, capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+    if result.returncode != 0 or not os.path.exists(registers) or not os.path.exists(ports):
+        return None
+    names = []
+    for listing in (ports, registers):
+        with open(listing) as handle:
+            for line in handle:
+                if "/" in line and line.split("/", 1)[1].strip() not in names:
+                    names.append(line.split("/", 1)[1].strip())
+    return names
+
+
+def prove_once(files, work, top, parameters, folder, jobs):
+    gold_files = " ".join(os.path.join(ROOT, path) for path in files)
+    gate_files = " ".join(os.path.join(work, path) for path in files)
+    words = " ".join(f"-G {word}" for word in parameters)
+    gold = READ_MODULE.format(files=gold_files, top=top, parameters=words)
+    gate = READ_MODULE.format(files=gate_files, top=top, parameters=words)
+    names = matched_names(dict(files=gold_files, top=top, parameters=words), folder)
+    if not names:
+        return "ERROR"
     config = os.path.join(folder, "proof.eqy")
     with open(config, "w") as handle:
-        handle.write(EQY_SCRIPT.format(gold=gold, gate=gate, top=top))
-    start = time.time()
+        handle.write(EQY_SCRIPT.format(gold=gold, gate=gate,
+                                       match="\n".join(f"gold-match {eqy_name(name)}" for name in names)))
+    run_folder = os.path.join(folder, "run")
     try:
-        result = subprocess.run(["eqy", "-f", "-j", str(PROOF_JOBS), "-d", os.path.join(folder, "run"),
-                                 config], cwd=folder, capture_output=True, text=True, timeout=PROOF_TIMEOUT)
-        # eqy leaves its verdict as an empty file named after it
-        ends = [end for end in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
-                if os.path.exists(os.path.join(folder, "run", end))]
-        end = ends[0] if ends else "ERROR"
-        if result.returncode != 0 and end == "PASS":
-            end = "ERROR"
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", run_folder, config], cwd=folder,
+                                capture_output=True, text=True, timeout=PROOF_TIMEOUT)
     except subprocess.TimeoutExpired:
-        end = "TIMEOUT"
+        return "TIMEOUT"
+    with open(os.path.join(folder, "eqy.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    # eqy leaves its verdict as an empty file named after it
+    ends = [end for end in EQY_ENDS if os.path.exists(os.path.join(run_folder, end))]
+    end = ends[0] if ends else "ERROR"
+    if end == "PASS" and (result.returncode != 0 or "DONE (PASS, rc=0)" not in result.stdout):
+        end = "ERROR"
+    return end
+
+
+def prove(row, claim, path, work, jobs):
+    """Runs eqy on the original unit files against the mutated copy, once
+    for every parameter set of the claim. Only a PASS of every set counts,
+    so a failed, broken or timed-out proof leaves a survivor."""
+    named, sets, _ = claim
+    top = module_of(os.path.join(work, path))
+    moved = f", the line is now in {top}" if top != named else ""
+    files = ["rtl/nnq_pkg.sv"] + unit_files(row["unit"], work)
+    folder = tempfile.mkdtemp(prefix=f"eqy_{row['id']}_")
+    start = time.time()
+    ends = []
+    for index, parameters in enumerate(sets):
+        part = os.path.join(folder, f"set{index}")
+        os.makedirs(part)
+        ends.append(prove_once(files, work, top, parameters, part, jobs) if top else "ERROR")
+        if ends[-1] != "PASS":
+            break
     minutes = (time.time() - start) / 60
+    end = ends[-1]
+    label = top + "".join(f" ({' '.join(parameters)})" for parameters in sets if parameters)
     if end == "PASS":
         shutil.rmtree(folder, ignore_errors=True)
-        return True, f"{top}, PASS, {minutes:.1f} min"
-    return False, f"{top}, {end}, {minutes:.1f} min, see {folder}"
+        return True, f"{label}, PASS, {minutes:.1f} min{moved}"
+    return False, f"{label}, {end}, {minutes:.1f} min{moved}, see {folder}"
 
 
 def find_line(lines, number, text):
@@ -225,42 +310,67 @@ def find_line(lines, number, text):
     return found[0] if len(found) == 1 else None
 
 
-def run_test(row, testlist, sim, work, folder):
+def locate(row, work):
+    """The file of the row first, then the other files of its unit, since a
+    module split can carry the line into a new file. The text must be unique
+    across the unit when it has left its file."""
+    path = os.path.join(work, row["file"])
+    if os.path.exists(path):
+        with open(path) as handle:
+            lines = handle.readlines()
+        number = find_line(lines, int(row["line"]), row["old"])
+        if number is not None:
+            return row["file"], lines, number
+    try:
+        files = unit_files(row["unit"], work)
+    except OSError:
+        return None
+    hits = []
+    for other in files:
+        if other == row["file"] or not os.path.exists(os.path.join(work, other)):
+            continue
+        with open(os.path.join(work, other)) as handle:
+            lines = handle.readlines()
+        hits += [(other, lines, index + 1) for index, line in enumerate(lines) if line.strip() == row["old"]]
+    return hits[0] if len(hits) == 1 else None
+
+
+def run_test(row, options, work, folder):
     build = os.path.join(work, folder)
     result = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
-                             "--sim", os.path.join(work, os.path.relpath(sim, ROOT)),
+                             "--sim", os.path.join(work, os.path.relpath(options.sim, ROOT)),
                              "--build", build, "--jobs", "1", "--tier", "long",
-                             "--only", row["test"], os.path.join(work, testlist)],
+                             "--timeout", str(options.test_timeout),
+                             "--only", row["test"], os.path.join(work, options.testlist)],
                             cwd=work, capture_output=True, text=True)
     return result, os.path.join(build, row["test"], "results.xml")
 
 
-def run_one(row, testlist, sim, claims):
+def run_one(row, options, claims):
     work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_")
     try:
         for folder in ("rtl", "dv", "scripts", "tools", "sw"):
             if os.path.isdir(os.path.join(ROOT, folder)):
                 shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
                                 ignore=shutil.ignore_patterns("__pycache__"))
-        path = os.path.join(work, row["file"])
-        with open(path) as handle:
-            lines = handle.readlines()
-        number = find_line(lines, int(row["line"]), row["old"])
-        if number is None:
+        found = locate(row, work)
+        if found is None:
             return row, "LINE-GONE", ""
+        relative, lines, number = found
+        path = os.path.join(work, relative)
         original = list(lines)
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         with open(path, "w") as handle:
             handle.writelines(lines)
-        result, results = run_test(row, testlist, sim, work, "build")
+        result, results = run_test(row, options, work, "build")
         if "TIMEOUT" in result.stdout:
             status = "SURVIVED (time-out)"
         elif not os.path.exists(results):
             # Only the fault may stop the build, so the clean copy must still run
             with open(path, "w") as handle:
                 handle.writelines(original)
-            _, clean_results = run_test(row, testlist, sim, work, "build_clean")
+            _, clean_results = run_test(row, options, work, "build_clean")
             if not os.path.exists(clean_results):
                 return row, "ERROR", "the test does not run without the fault either"
             return row, "NO-BUILD", ""
@@ -270,7 +380,9 @@ def run_one(row, testlist, sim, claims):
             status = "SURVIVED"
         if row["id"] not in claims:
             return row, status, ""
-        passed, note = prove(row, claims[row["id"]][0], work)
+        passed, note = prove(row, claims[row["id"]], relative, work, options.proof_jobs)
+        if relative != row["file"]:
+            note += f", the line is now in {relative}"
         return row, "EQUIVALENT" if passed else status, note
     finally:
         shutil.rmtree(work, ignore_errors=True)
@@ -302,7 +414,7 @@ def run(options):
     killed = survived = other = 0
     leaving = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_one, row, options.testlist, options.sim, claims) for row in rows]
+        futures = [pool.submit(run_one, row, options, claims) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
             if status.startswith("SURVIVED") and row["id"] in waivers:
@@ -348,6 +460,8 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--sim", required=True)
     run_parser.add_argument("--testlist", default="dv/testlist")
+    run_parser.add_argument("--test-timeout", type=int, default=TEST_TIMEOUT, help="seconds")
+    run_parser.add_argument("--proof-jobs", type=int, default=2)
     options = parser.parse_args()
     if options.command == "draw":
         draw(options)
