@@ -296,6 +296,29 @@ async def test_traffic(dut):
     check_segment(dut, seg, seen, "traffic")
 
 
+# Cycles from an activation to the first beat that uses its skew set
+SET_DELAY = 128
+
+
+async def check_engine_idle(dut, cycles, label):
+    for cycle in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        busy = int(dut.u_ingest.engine_busy.value)
+        write = int(dut.u_ingest.coef_we.value) | int(dut.u_ingest.int_we.value)
+        assert not busy and not write, f"{label}: engine active in cycle {cycle} with no activation"
+    await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def test_engine_idle_after_reset(dut):
+    """No set is computed and no bank is written before the first activation."""
+    await start(dut)
+    await check_engine_idle(dut, 2 * SET_DELAY, "after power-on reset")
+    await apply_reset(dut)
+    await check_engine_idle(dut, 2 * SET_DELAY, "after a second reset")
+
+
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """Reset while the pipeline is full and the coefficient engine runs."""
