@@ -363,7 +363,14 @@ def run_one(row, options, claims):
         lines[number - 1] = indent + row["new"] + "\n"
         with open(path, "w") as handle:
             handle.writelines(lines)
+        # A claimed row is expected to survive, so its proof starts beside the test
+        proof = None
+        if row["id"] in claims:
+            proof = concurrent.futures.ThreadPoolExecutor(max_workers=1).submit(
+                prove, row, claims[row["id"]], relative, work, options.proof_jobs)
         result, results = run_test(row, options, work, "build")
+        if proof is not None and (result.returncode != 0 or not os.path.exists(results)):
+            proof.result()
         if "TIMEOUT" in result.stdout:
             status = "SURVIVED (time-out)"
         elif not os.path.exists(results):
@@ -378,9 +385,9 @@ def run_one(row, options, claims):
             return row, "KILLED", ""
         else:
             status = "SURVIVED"
-        if row["id"] not in claims:
+        if proof is None:
             return row, status, ""
-        passed, note = prove(row, claims[row["id"]], relative, work, options.proof_jobs)
+        passed, note = proof.result()
         if relative != row["file"]:
             note += f", the line is now in {relative}"
         return row, "EQUIVALENT" if passed else status, note
@@ -414,6 +421,8 @@ def run(options):
     killed = survived = other = 0
     leaving = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        # Rows with a proof take longest, so they start first
+        rows.sort(key=lambda row: row["id"] not in claims)
         futures = [pool.submit(run_one, row, options, claims) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
