@@ -6,6 +6,7 @@ ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD_DIR ?= $(ROOT)/build
 JOBS      ?= $(shell nproc)
 TIER      ?= ci
+TESTLIST  ?= dv/testlist
 
 include $(ROOT)/tools/flow.mk
 include $(ROOT)/tools/synth.mk
@@ -114,9 +115,14 @@ elab-%:
 # Tests
 # -----------------------------------------------------------------------------
 
-test: model-test
-	@python3 scripts/run_tests.py --sim "$(SIM_RUN)" --build $(BUILD_DIR)/test \
-	  --jobs $(JOBS) --tier $(TIER) dv/testlist
+# The model self-tests run beside the simulations, and both must pass
+test:
+	@mkdir -p $(BUILD_DIR)
+	@python3 -m pytest -q dv/model > $(BUILD_DIR)/model-test.log 2>&1 & model=$$!; \
+	python3 scripts/run_tests.py --sim "$(SIM_RUN)" --build $(BUILD_DIR)/test \
+	  --jobs $(JOBS) --tier $(TIER) $(TESTLIST); rc=$$?; \
+	wait $$model || rc=1; \
+	echo "model self-tests:"; tail -n 30 $(BUILD_DIR)/model-test.log; exit $$rc
 
 model-test:
 	@python3 -m pytest -q dv/model

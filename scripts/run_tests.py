@@ -80,6 +80,16 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # Top-level tests of the full-size builds run longest, then those of the
+    # layout build, then unit tests, and they start in that order so that no
+    # long test starts last
+    def weight(test):
+        if test["top"] != "nnq_top":
+            return 2
+        return 1 if "NNQ_CFG_LAYOUT" in " ".join(test["args"]) else 0
+
+    tests.sort(key=weight)
+
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run, t, options.sim, options.build, options.timeout) for t in tests]
