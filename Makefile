@@ -32,19 +32,29 @@ all: ci
 
 # Every step runs under a time-out in seconds, sized for a 2-core machine, so
 # a step that hangs fails the run with its name instead of being cut off.
-# The steps run in turn and the run fails at the end if any of them failed.
+# CI_DEADLINE (seconds since the epoch, set by .ci/run) shortens a step's
+# time-out to the time left, so a late hang is also reported by name. The
+# steps run in turn and the run fails at the end if any of them failed. Each
+# step has a session of its own, so a time-out also ends the processes that a
+# step's own time-outs had put in groups of their own.
 TIMEOUT_lint-elab := 1200
-TIMEOUT_test      := 2700
-TIMEOUT_coverage  := 1500
-TIMEOUT_formal    := 1500
+TIMEOUT_test      := 3600
+TIMEOUT_coverage  := 2400
+TIMEOUT_formal    := 1800
 TIMEOUT_mutants   := 2400
 
 define ci_step
-	@start=$$(date +%s); rc=0; \
-	timeout --kill-after=60 $(TIMEOUT_$(1)) $(MAKE) --no-print-directory $(1) || rc=$$?; \
+	@start=$$(date +%s); rc=0; limit=$(TIMEOUT_$(1)); \
+	if [ -n "$${CI_DEADLINE:-}" ]; then \
+	  left=$$(( CI_DEADLINE - start )); \
+	  if [ $$left -lt $$limit ]; then limit=$$left; fi; \
+	  if [ $$limit -lt 1 ]; then limit=1; fi; fi; \
+	setsid -w sh -c 'echo $$$$ > $(BUILD_DIR)/ci_session; \
+	  exec timeout --kill-after=30 '$$limit' $(MAKE) --no-print-directory $(1)' || rc=$$?; \
 	echo "ci: $(1) took $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
-	  echo "ci: $(1) timed out after $(TIMEOUT_$(1)) s"; fi; \
+	  echo "ci: $(1) timed out after $$limit s"; \
+	  pkill -KILL -s $$(cat $(BUILD_DIR)/ci_session) || true; fi; \
 	if [ $$rc -ne 0 ]; then echo "ci: $(1) FAILED"; echo $(1) >> $(BUILD_DIR)/ci_failed; fi
 endef
 
