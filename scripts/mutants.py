@@ -125,14 +125,15 @@ def read_table():
 def draw(options):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    taken_text = {(row["file"], row["old"]) for row in rows}
+    # Text is compared across files, since a split can move a drawn line
+    taken_text = {row["old"] for row in rows}
     files = unit_files(options.unit)
     if options.files:
         files = [f for f in files if os.path.basename(f) in options.files.split(",")]
         if not files:
             sys.exit(f"none of {options.files} is in the file list of {options.unit}")
     pool = [c for c in candidates(files)
-            if (c[0], str(c[1])) not in taken and (c[0], c[3].strip()) not in taken_text]
+            if (c[0], str(c[1])) not in taken and c[3].strip() not in taken_text]
     chosen = []
     for kind, wanted in (("control", options.control), ("data", options.data)):
         picked = [c for c in shuf([c for c in pool if c[2] == kind], options.seed)][:wanted]
@@ -357,6 +358,7 @@ def run_one(row, options, claims):
         if found is None:
             return row, "LINE-GONE", ""
         relative, lines, number = found
+        row["found"] = f"{relative}:{number}"
         path = os.path.join(work, relative)
         original = list(lines)
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
@@ -388,8 +390,6 @@ def run_one(row, options, claims):
         if proof is None:
             return row, status, ""
         passed, note = proof.result()
-        if relative != row["file"]:
-            note += f", the line is now in {relative}"
         return row, "EQUIVALENT" if passed else status, note
     finally:
         shutil.rmtree(work, ignore_errors=True)
@@ -434,7 +434,8 @@ def run(options):
                 note = f"  proof: {note}"
             if status in LEAVING:
                 note += "  leaves the table"
-            print(f"{row['id']}  {status:20s} {row['file']}:{row['line']}  {row['test']}{note}", flush=True)
+            place = row.get("found", f"{row['file']}:{row['line']}")
+            print(f"{row['id']}  {status:20s} {place}  {row['test']}{note}", flush=True)
             if status in ("KILLED", "WAIVED", "EQUIVALENT"):
                 killed += 1
             elif status.startswith("SURVIVED"):
