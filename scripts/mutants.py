@@ -6,14 +6,15 @@
 applied to a copy of the repository and run against the test named in the row.
 
     mutants.py draw --unit UNIT --control N --data N --seed S --test TEST [--files F,F]
-    mutants.py run [--only ID,ID] [--jobs N]
+    mutants.py run --sim SIM [--only ID,ID] [--jobs N] [--proof-jobs N]
 
 draw appends rows and never rewrites existing ones. Lines are drawn with shuf
 from the unit's RTL files. The fault on a drawn line is the first operator of
 OPERATORS that applies to it.
 
 A survivor listed in dv/mutants/equivalent.tsv is proved against the original
-RTL with eqy, and counts as equivalent only when the proof passes. A row whose
+RTL with eqy, on the module that now holds its line, and counts as equivalent
+only when the proof passes. A row whose
 line is gone or no longer builds leaves the table. It is listed in the summary
 and is not a failure."""
 
