@@ -159,18 +159,25 @@ coverage:
 # Formal (proofs at the layout size, see formal/README.rst)
 # -----------------------------------------------------------------------------
 
-# abc can hang with a long TMPDIR, so it runs in /tmp
+# abc can hang with a long TMPDIR, so it runs in /tmp. The two proofs run
+# side by side.
 FORMAL_DIR ?= $(BUILD_DIR)/formal
-FORMAL_SBY := TMPDIR=/tmp timeout 900 sby -f -j $(JOBS)
+FORMAL_TIMEOUT := 900
+FORMAL_SBY     := TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -j $(JOBS)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@start=$$(date +%s); rc=0; \
 	cd $(ROOT)/formal || exit 1; \
 	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/supervisor supervisor.sby prove prove_window \
-	  > $(FORMAL_DIR)/supervisor.log 2>&1 || rc=1; \
+	  > $(FORMAL_DIR)/supervisor.log 2>&1 & supervisor=$$!; \
 	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/tap_update tap_update.sby prove \
-	  > $(FORMAL_DIR)/tap_update.log 2>&1 || rc=1; \
+	  > $(FORMAL_DIR)/tap_update.log 2>&1 & tap_update=$$!; \
+	for proof in supervisor tap_update; do \
+	  eval wait \$$$$proof; code=$$?; \
+	  if [ $$code -eq 124 ]; then echo "formal: $$proof timed out after $(FORMAL_TIMEOUT) s"; fi; \
+	  if [ $$code -ne 0 ]; then rc=1; fi; \
+	done; \
 	grep -h 'DONE\|summary: Elapsed clock' $(FORMAL_DIR)/supervisor.log $(FORMAL_DIR)/tap_update.log; \
 	echo "formal: $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -ne 0 ]; then echo "formal: FAILED"; fi; exit $$rc
