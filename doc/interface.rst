@@ -578,6 +578,44 @@ so an input gap holds both the integrator and the word. ``ted_o`` is 0 after
 reset. TED_WORD reads ``ted_o`` and TED_INTEG reads I, both as in the cycle
 before the access phase (section 7.1).
 
+6.7.4 Loop gains
+~~~~~~~~~~~~~~~~
+
+The reset values KP_SHIFT 0 and KI_SHIFT 7 are chosen for the loop below.
+The loop must pull in a clock offset of 200 ppm without slipping a symbol,
+which at P = 48 takes this wide a loop, so the phase margin is moderate.
+The synthesizer is assumed to integrate the word: every word it takes moves
+the sampling phase by ``-w_b * 2^-12`` samples, and it takes the word two
+clocks after ``ted_valid_o``. With one beat per clock, the loop delay is 19
+beats (17 in the block and 2 in the synthesizer). A clock offset then gives a
+steady word of ``-S * ppm * 10^-6 * 2^12`` (about -79 at P = 48 and +200 ppm).
+
+The detector gain was measured on the test channel (DP-QPSK, roll-off 0.1,
+10 PMD sections, 20 dB SNR) at the AGC target of 1024. The loop figures at the
+reset values are listed below. A sampling-phase error is counted in samples
+from the symbol center. The loop has settled when that error, averaged over
+256 beats, stays within the band given. The residual error is the rms of the
+per-beat error from that beat on. The loop was run closed through the
+synthesizer model of the testbench at +200 and -200 ppm, with a start error of
+0.5 samples.
+
+=============================  ==============  ==============
+Figure                         P = 48          P = 4
+=============================  ==============  ==============
+Detector gain                  119 LSB/sample  158 LSB/sample
+Detector noise (rms per beat)  9 LSB           130 LSB
+Damping                        0.96            1.11
+Phase margin                   44 degrees      37 degrees
+Gain margin                    x 2.6           x 2.0
+Settling band                  0.05 samples    0.2 samples
+Settling time                  2,000 beats     2,000 beats
+Residual phase error (rms)     0.02 samples    0.1 samples
+=============================  ==============  ==============
+
+The settling time and the residual error in the table are the limits that the
+tests top_timing_loop and top_timing_loop_p4 check. The loop model and the
+measurement of the detector are in ``dv/model/study_timing.py``.
+
 6.8 Supervisor
 --------------
 
@@ -994,7 +1032,7 @@ NORM_MAX        1048576
 NORM_MIN        8192
 PWR_MIN         4096
 SNR_CTRL        10                               Windows of 1024 valid beats
-TED_CTRL        (14 << 16) | (6 << 8)            Open loop, KP_SHIFT 6, KI_SHIFT 14
+TED_CTRL        7 << 16                          Open loop, KP_SHIFT 0, KI_SHIFT 7
 PRBS_CTRL       3                                PRBS31, not inverted
 IRQ_ENABLE      0
 LOAD_TAP        0

@@ -216,7 +216,7 @@ def shadow_reset_values(P, G):
         REG_NORM_MIN:   8192,
         REG_PWR_MIN:    4096,
         REG_SNR_CTRL:   10,
-        REG_TED_CTRL:   (14 << 16) | (6 << 8),
+        REG_TED_CTRL:   (7 << 16) | (0 << 8),
         REG_PRBS_CTRL:  3,
     }
 

@@ -195,7 +195,7 @@ def reg_table(P, G, B, en_16qam=True, en_prbs=True):
         Reg("SNR_CTRL",     0x100, "RW",  10, 0xF),
         Reg("SNR_X",        0x104, "RO",  0, 0),
         Reg("SNR_Y",        0x108, "RO",  0, 0),
-        Reg("TED_CTRL",     0x110, "RW",  (14 << 16) | (6 << 8), 0x1F1F01),
+        Reg("TED_CTRL",     0x110, "RW",  (7 << 16) | (0 << 8), 0x1F1F01),
         Reg("TED_WORD",     0x114, "RO",  0, 0),
         Reg("TED_INTEG",    0x118, "RO",  0, 0),
         Reg("PRBS_CTRL",    0x120, "RW",  3 if en_prbs else 0, 0x13 if en_prbs else 0),

@@ -10,6 +10,8 @@ import bits
 import channel
 import nnq_expect as ex
 import nnq_float
+import nnq_model as nm
+import study_timing
 from nnq_env import NnqEnv, length, make_model
 
 # -----------------------------------------------------------------------------
@@ -195,74 +197,92 @@ async def prbs31_sync_and_burst(dut):
 # Timing loop closed through a synthesizer model
 # -----------------------------------------------------------------------------
 
-TIMING_PPM = 200.0
-# Sampling phase step of the synthesizer per LSB of the word, in samples
-SYNTH_GAIN = 2.0 ** -12
-KP_SHIFT = 6
-KI_SHIFT = 12
+# Beats per run, and the limits that the specification states for the loop at
+# the reset values of KP_SHIFT and KI_SHIFT
+TIMING_BEATS = {4: 6000, 48: 3000}
+SETTLE_LIMIT = {4: 2000, 48: 2000}
+RESIDUAL_LIMIT = {4: 0.1, 48: 0.02}
 
 
 class Synthesizer:
-    """Resamples a 2-sample-per-symbol record at a clock offset, shifted by ted_o."""
+    """Resamples a 2-sample-per-symbol record at a clock offset, steered by
+    ted_o, and keeps the sampling-phase error of every beat it makes."""
 
     def __init__(self, env, source, ppm):
         self.env = env
         self.source = source
         self.ratio = 1.0 / (1.0 + ppm * 1e-6)
-        self.position = 64.0
-        self.phase = 0.0
+        self.position = study_timing.RECORD_START
+        self.phase = study_timing.CENTER + study_timing.START_ERROR
         self.S = env.S
-        self.phases = []
+        self.errors = []
+        self.remaining = 0
 
     def next_beat(self):
-        times = self.position + np.arange(self.S) * self.ratio + self.phase
+        start = self.position + self.phase
+        self.errors.append(study_timing.wrap(start - study_timing.RECORD_START
+                                             - study_timing.CENTER))
+        times = start + np.arange(self.S) * self.ratio
         self.position += self.S * self.ratio
-        lanes = [channel.interpolate(self.source[lane], times, half=12) for lane in range(4)]
-        return np.clip(np.round(lanes), -128, 127).astype(np.int64)
+        return study_timing.sample_lanes(self.source, times)
 
     def __call__(self, cycle, txn, lanes, out):
+        # A word steers beats made from the cycle of ted_valid_o on, which the
+        # two queued beats put SYNTH_DELAY clocks behind it
         if out.ted_valid:
-            self.phase -= SYNTH_GAIN * ex.sext(out.ted, 16)
-        self.phases.append(self.phase)
-        if self.remaining > 0 and len(self.env.adc.items) < 2:
+            self.phase -= study_timing.SYNTH_GAIN * ex.sext(out.ted, 16)
+        if self.remaining > 0 and len(self.env.adc.items) < study_timing.SYNTH_DELAY:
             self.env.adc.play([self.next_beat()])
             self.remaining -= 1
 
 
-@cocotb.test()
-async def timing_loop_closed(dut):
-    """A sampling-clock offset with the loop closed through a synthesizer model:
-    the timing error settles and no re-center fires after convergence."""
+async def timing_loop(dut, ppm):
+    """The loop closed through the synthesizer model at the reset loop gains:
+    the sampling phase settles within the stated time and stays within the
+    stated residual error, and no re-center fires after settling."""
     env, model, scoreboard, recorder = await start(dut, 2000000)
     P = env.P
-    await env.write("TED_CTRL", (KI_SHIFT << 16) | (KP_SHIFT << 8) | 1)
+    ted_ctrl = nm.shadow_reset_values(P, 1)[nm.REG_TED_CTRL]
+    await env.write("TED_CTRL", ted_ctrl | 1)
     await env.commit()
 
-    beats = length(6000 if P == 4 else 1500, 1500 if P == 4 else 400)
-    cfg = channel.ChannelConfig(symbols=(beats + 64) * P, seed=env.seed, snr_db=20.0, **PMD)
-    synth = Synthesizer(env, channel.generate(cfg).lanes.astype(float), TIMING_PPM)
+    beats = TIMING_BEATS[P]
+    synth = Synthesizer(env, study_timing.source_record(P, beats, env.seed), ppm)
     synth.remaining = beats
     env.monitors.append(synth)
 
-    half = beats // 2
-    while len(recorder.arrivals) < half:
+    while len(recorder.arrivals) < SETTLE_LIMIT[P]:
         await env.wait_cycles(16)
-    recenter_mid = await env.read("CNT_RECENTER")
+    recenter_settled = await env.read("CNT_RECENTER")
     while synth.remaining > 0:
         await env.wait_cycles(16)
     await env.finish()
     recenter_end = await env.read("CNT_RECENTER")
-    integ = ex.sext(await env.read("TED_INTEG"), 32)
 
+    errors = np.array(synth.errors)
+    settle = study_timing.settling(errors, P)
+    mean, rms, peak = study_timing.residual(errors, settle)
     words = np.array([w for _, w in recorder.ted])
-    tail = words[len(words) // 2:]
-    env.log.info(f"{beats} beats at {TIMING_PPM} ppm: re-centers {recenter_mid} then "
-                 f"{recenter_end}, integrator {integ}, word mean {tail.mean():.1f} "
-                 f"sd {tail.std():.1f}, phase {synth.phase:.3f} samples")
+    offset = -env.S * (1.0 - synth.ratio) / study_timing.SYNTH_GAIN
+    env.log.info(f"{beats} beats at {ppm:+.0f} ppm, KP_SHIFT {ted_ctrl >> 8 & 0x1F}, "
+                 f"KI_SHIFT {ted_ctrl >> 16 & 0x1F}: settled at beat {settle}, residual "
+                 f"mean {mean:.4f} rms {rms:.4f} peak {peak:.4f} samples, word mean "
+                 f"{words[settle:].mean():.1f} for {offset:.1f}, re-centers "
+                 f"{recenter_settled} then {recenter_end}")
     assert scoreboard.beats == beats, f"{scoreboard.beats} of {beats} beats compared"
-    assert recenter_end == recenter_mid, "re-center fired after convergence"
+    assert settle <= SETTLE_LIMIT[P], f"settled at beat {settle}, limit {SETTLE_LIMIT[P]}"
+    assert rms <= RESIDUAL_LIMIT[P], \
+        f"residual phase error {rms:.4f} samples rms, limit {RESIDUAL_LIMIT[P]}"
+    assert recenter_end == recenter_settled, "re-center fired after settling"
 
-    # the word carries the clock offset, samples run early by S (1 - ratio) a beat
-    drift = -env.S * (1.0 - synth.ratio) / SYNTH_GAIN
-    assert abs(tail.mean() - drift) < 0.25 * abs(drift), \
-        f"word mean {tail.mean():.1f}, offset {drift:.1f}"
+
+@cocotb.test()
+async def timing_loop_plus_200ppm(dut):
+    """Timing loop at +200 ppm."""
+    await timing_loop(dut, 200.0)
+
+
+@cocotb.test()
+async def timing_loop_minus_200ppm(dut):
+    """Timing loop at -200 ppm."""
+    await timing_loop(dut, -200.0)

@@ -251,7 +251,7 @@
  * ----------------------------------------------------------------------------- */
 
 #define NNQ_TED_CTRL_OFFSET              0x110u
-#define NNQ_TED_CTRL_RESET               0x000E0600u
+#define NNQ_TED_CTRL_RESET               0x00070000u
 #define NNQ_TED_CTRL_TED_EN_SHIFT        0u
 #define NNQ_TED_CTRL_TED_EN_MASK         0x00000001u
 #define NNQ_TED_CTRL_KP_SHIFT_SHIFT      8u

@@ -71,7 +71,7 @@ REGS = {
     "SNR_CTRL":    (0x100, "RW", 0x0000000F, 10),
     "SNR_X":       (0x104, "RO", 0x0001FFFF, None),
     "SNR_Y":       (0x108, "RO", 0x0001FFFF, None),
-    "TED_CTRL":    (0x110, "RW", 0x001F1F01, (14 << 16) | (6 << 8)),
+    "TED_CTRL":    (0x110, "RW", 0x001F1F01, (7 << 16) | (0 << 8)),
     "TED_WORD":    (0x114, "RO", 0x0000FFFF, None),
     "TED_INTEG":   (0x118, "RO", 0xFFFFFFFF, None),
     "PRBS_CTRL":   (0x120, "RW", 0x00000013, 3),
@@ -657,8 +657,8 @@ async def test_reset_values(dut):
     assert sample["sw_restart"] == 0
 
     # Monitor and timing loop fields, PRBS31 only where the checker is built
-    assert build.reset_value("TED_CTRL") == 0x000E0600
-    monitors = {"cfg_snr_log2": 10, "cfg_ted_en": 0, "cfg_kp_shift": 6, "cfg_ki_shift": 14,
+    assert build.reset_value("TED_CTRL") == 0x00070000
+    monitors = {"cfg_snr_log2": 10, "cfg_ted_en": 0, "cfg_kp_shift": 0, "cfg_ki_shift": 7,
                 "cfg_prbs_poly": 3 if build.en_prbs else 0, "cfg_prbs_inv": 0}
     for port, value in monitors.items():
         assert sample[port] == value, f"{port} resets to {sample[port]}"
