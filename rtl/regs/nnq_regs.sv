@@ -406,7 +406,10 @@ module nnq_regs
 
   // The request is taken in the setup phase and has no reset, because a setup
   // phase presented while the block is in reset is completed after the release
+  // verilator lint_off UNUSEDSIGNAL
+  // Reads of the snapshot window take the live decode
   decode_t             decode_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic                write_q;
   logic    [StrbW-1:0] strb_q;
   word_t               wdata_q;
@@ -583,20 +586,22 @@ module nnq_regs
   assign write_tap_mask.im = byte_mask[TapHalfW+:NNQ_TAP_W];
 
   nnq_regs_taps u_taps (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .snap_i      (snap_now),
-      .tap_bank_i  (tap_bank_i),
-      .load_write_i(write_ok && decode_q.load_tap),
-      .filter_i    (decode_q.filter),
-      .tap_i       (decode_q.tap),
-      .write_tap_i (write_tap),
-      .write_mask_i(write_tap_mask),
-      .snap_read_i (decode_q.snap_tap),
-      .load_read_i (decode_q.load_tap),
-      .read_data_o (tap_read_data),
-      .snap_phase_o(snap_phase),
-      .load_taps_o (load_taps)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snap_i       (snap_now),
+      .tap_bank_i   (tap_bank_i),
+      .load_write_i (write_ok && decode_q.load_tap),
+      .filter_i     (decode_q.filter),
+      .tap_i        (decode_q.tap),
+      .write_tap_i  (write_tap),
+      .write_mask_i (write_tap_mask),
+      .read_filter_i(decode.filter),
+      .read_tap_i   (decode.tap),
+      .snap_read_i  (decode.snap_tap),
+      .load_read_i  (decode.load_tap),
+      .read_data_o  (tap_read_data),
+      .snap_phase_o (snap_phase),
+      .load_taps_o  (load_taps)
   );
 
   assign load_set_o.taps  = load_taps;
@@ -712,14 +717,38 @@ module nnq_regs
     end
   end
 
+  // Only a write changes the stored words and the tap windows, and no write
+  // completes between the setup of a read and its first access cycle. Their
+  // part of the read mux is therefore formed from the address of the bus in
+  // every selected cycle and registered, so that the access cycle adds only
+  // the live status values.
+  function automatic logic stored_register(int unsigned r);
+    return RegMap[r].access == ACC_RW || r == REG_ID || r == REG_BUILD;
+  endfunction
+
+  word_t stored_read;
+  word_t stored_read_q;
+  word_t live_read;
+
   always_comb begin
-    read_data = '0;
+    stored_read = tap_read_data;
+    live_read   = '0;
     for (int unsigned r = 0; r < NumRegs; r++) begin
-      read_data |= decode_q.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
+      if (stored_register(r)) begin
+        stored_read |= decode.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
+      end else begin
+        live_read |= decode_q.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
+      end
     end
-    read_data |= tap_read_data;
   end
 
+  always_ff @(posedge clk) begin
+    if (apb_i.psel) begin
+      stored_read_q <= stored_read;
+    end
+  end
+
+  assign read_data = stored_read_q | live_read;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -757,6 +786,11 @@ module nnq_regs
   a_read_in_second_access : assert property (
     @(posedge clk) disable iff (!rst_n)
     ready_q && setup_phase && !apb_i.pwrite |=> !apb_o.pready ##1 apb_o.pready
+  );
+
+  a_stored_read_current : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && access_phase && !apb_i.pwrite |-> stored_read_q == stored_read
   );
 
   a_read_error_gives_zero : assert property (

@@ -21,6 +21,8 @@ module nnq_regs_taps
     input  logic          [   TAP_IDX_W-1:0] tap_i,
     input  nnq_tap_t                         write_tap_i,
     input  nnq_tap_t                         write_mask_i,
+    input  logic          [FILTER_IDX_W-1:0] read_filter_i,
+    input  logic          [   TAP_IDX_W-1:0] read_tap_i,
     input  logic                             snap_read_i,
     input  logic                             load_read_i,
     output logic          [      DATA_W-1:0] read_data_o,
@@ -37,10 +39,12 @@ module nnq_regs_taps
   // ---------------------------------------------------------------------------
 
   logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0] selected;
+  logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0] read_selected;
 
   for (genvar f = 0; f < NNQ_FILTERS; f++) begin : g_filter_select
     for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_tap_select
       assign selected[f][k] = filter_i == FILTER_IDX_W'(f) && tap_i == TAP_IDX_W'(k);
+      assign read_selected[f][k] = read_filter_i == FILTER_IDX_W'(f) && read_tap_i == TAP_IDX_W'(k);
     end
   end
 
@@ -104,7 +108,7 @@ module nnq_regs_taps
     read_data_o = '0;
     for (int unsigned f = 0; f < NNQ_FILTERS; f++) begin
       for (int unsigned k = 0; k < NNQ_NUM_TAPS; k++) begin
-        if (selected[f][k]) begin
+        if (read_selected[f][k]) begin
           read_data_o |= snap_read_i ? tap_word(snap_taps_q[f][k]) : '0;
           read_data_o |= load_read_i ? tap_word(load_taps_q[f][k]) : '0;
         end
