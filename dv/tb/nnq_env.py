@@ -179,6 +179,13 @@ class ApbDriver:
         dut.pstrb_i.value = txn.strb if txn.write else 0
         dut.pprot_i.value = txn.prot
 
+    def abandon(self):
+        """Drops the transfer in flight, as a master reset with the block would."""
+        txn = self.current
+        self.current = None
+        self.phase = "idle"
+        return txn
+
     def sample(self, cycle, pready):
         """Complete the access phase of this cycle if pready is high."""
         if self.phase != "access" or not pready:
@@ -602,6 +609,26 @@ class NnqEnv:
                        f"pslverr {txn.slverr}")
         self.check()
         return txn
+
+    async def reset_in(self, cycle, hold=4, during=None):
+        """Assert rst_n in the given cycle and release it hold cycles later.
+
+        Transfers and beats in flight run on into the reset, so a test can
+        place the assertion against them. during, if given, is called in the
+        first cycle of the reset. Returns the first cycle out of reset, which
+        lies three cycles ahead of the return.
+        """
+        if cycle <= self.cycle:
+            raise TbError(f"reset wanted in cycle {cycle}, already in cycle {self.cycle}")
+        await self.wait_until(cycle - 1)
+        self.rst_n = 0
+        await self.wait_cycles(1)
+        if during is not None:
+            during()
+        await self.wait_cycles(hold - 1)
+        self.rst_n = 1
+        await self.wait_cycles(1)
+        return self.first_cycle
 
     async def _at_next_cycle(self):
         await self.tick.wait()
