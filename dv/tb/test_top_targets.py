@@ -4,9 +4,15 @@
 
 import time
 
+import numpy as np
+
 import cocotb
 
+import bits
 import nnq_channel_stim as cs
+import nnq_expect as ex
+import nnq_float
+import nnq_model_monitor as mon
 from nnq_env import ApbTxn, NnqEnv, TbError, make_model, seed, setting
 
 # Cycles between STATUS reads, and the bus time kept clear for scheduled writes
@@ -92,14 +98,21 @@ async def run_scenario(dut, build, env=None):
     capture = cs.Capture(model=env.model_sb.model)
     collector = OutputCapture(env, capture)
     env.monitors.append(collector)
+    probe = scenario.info.get("probe")
+    if probe is not None:
+        probe.attach(env)
 
     # watchdog over the whole scenario
     env.max_cycles = env.cycle + 64 + 4 * len(scenario.setup) + len(scenario.entries) + 4000
     await play(env, scenario, capture)
     env.monitors.remove(collector)
+    if probe is not None:
+        probe.detach()
     env.check()
 
     verdict = cs.evaluate(scenario, capture)
+    if probe is not None:
+        probe.check(scenario, capture, verdict)
     elapsed = time.time() - started
     env.log.info(f"{scenario.name} seed {env.seed}: {scenario.beats} beats, {env.model_sb.beats} "
                  f"compared with the model, {elapsed:.0f} s")
@@ -118,6 +131,119 @@ def finish(verdicts):
         raise TbError("\n".join(failures))
 
 
+# -----------------------------------------------------------------------------
+# SNR estimate against the float estimator after convergence
+# -----------------------------------------------------------------------------
+
+SNR_CTRL = 0x100
+SNR_X = 0x104
+SNR_Y = 0x108
+
+# SNR windows of 2^SNR_LOG2 beats, 3,072 symbols at P = 48
+SNR_LOG2 = {4: 8, 48: 6}
+
+# Largest difference between SNR_X or SNR_Y and the float estimate, dB
+SNR_TOLERANCE_DB = 0.3
+
+# Symbols from lock to the first window that is compared
+SNR_SETTLE = cs.BER_SETTLE
+
+
+class SnrProbe:
+    """Reads SNR_X and SNR_Y once per SNR window, between its update and the
+    next, and compares them with the float estimator on the soft outputs of
+    the window's beats."""
+
+    def __init__(self):
+        self.env = None
+        self.seen = 0
+        self.due = []
+        self.readings = []
+
+    def attach(self, env):
+        self.env = env
+        env.monitors.append(self)
+
+    def detach(self):
+        self.env.monitors.remove(self)
+
+    def __call__(self, cycle, txn, lanes, out):
+        sb = self.env.model_sb
+        if not sb.active:
+            return
+        windows = sb.model.snr_windows
+        while self.seen < len(windows):
+            record = windows[self.seen]
+            self.seen += 1
+            self.due.append((sb.first_cycle + record["update"], record))
+        # reads set up in the cycle of the update or later see the new value
+        while self.due and self.due[0][0] <= cycle + 1:
+            _, record = self.due.pop(0)
+            reads = (ApbTxn(SNR_X, False), ApbTxn(SNR_Y, False))
+            for read in reads:
+                self.env.apb.start(read)
+            self.readings.append((record, reads))
+
+    def check(self, scenario, capture, verdict):
+        lock_cycle, _ = cs.lock_symbol(scenario, capture)
+        if lock_cycle is None:
+            verdict.fail("SNR: no lock, so no window after convergence")
+            return
+        start = lock_cycle + SNR_SETTLE // scenario.P
+        cycles = np.asarray(capture.cycles)
+        compared = 0
+        worst = 0.0
+        for record, reads in self.readings:
+            if record["first_beat"] < start:
+                continue
+            if not all(read.done.is_set() for read in reads):
+                verdict.fail(f"SNR: window from cycle {record['first_beat']} not read")
+                continue
+            beats = 1 << record["win_log2"]
+            first = record["first_beat"] + ex.LATENCY
+            last = record["last_beat"] + ex.LATENCY
+            index = np.flatnonzero((cycles >= first) & (cycles <= last))
+            if index.size != beats:
+                verdict.fail(f"SNR: window from cycle {record['first_beat']} has {index.size} "
+                             f"output beats, expected {beats}")
+                continue
+            soft = np.concatenate([capture.soft[i] for i in index], axis=1)
+            for pol, read in enumerate(reads):
+                word = mon.snr_register(record["snr"][pol], True)
+                if read.rdata != word:
+                    verdict.fail(f"SNR: {'XY'[pol]} read 0x{read.rdata:05x} in cycle {read.cycle} "
+                                 f"is not the value of the window from cycle {record['first_beat']}")
+                    continue
+                seen = snr_db(read.rdata)
+                want = nnq_float.window_snr_db(soft[pol], bits.QPSK, cs.QAM_SCALE)
+                worst = max(worst, abs(seen - want))
+                if abs(seen - want) > SNR_TOLERANCE_DB:
+                    verdict.fail(f"SNR: window from cycle {record['first_beat']} "
+                                 f"{'XY'[pol]}: {seen:.3f} dB against float {want:.3f} dB")
+            compared += 1
+        if not compared:
+            verdict.fail(f"SNR: no window began {SNR_SETTLE} symbols after lock")
+        else:
+            verdict.note(f"SNR: {compared} windows of {scenario.P << self.readings[0][0]['win_log2']} "
+                         f"symbols after lock, largest difference from the float estimate "
+                         f"{worst:.3f} dB")
+
+
+def snr_db(word):
+    return ex.sext(word & 0xFFFF, 16) / 256.0
+
+
+def lock_with_snr(P, factory):
+    """The lock case with the SNR window shortened, so that several windows
+    fall after convergence."""
+    scenario = cs.lock_scenario(P, seed())
+    commit = (cs.REG["CMD"], cs.CMD_COMMIT)
+    tail = [] if scenario.setup and scenario.setup[-1] == commit else [commit]
+    scenario.setup = [(SNR_CTRL, SNR_LOG2.get(P, 6))] + scenario.setup + tail
+    scenario.info["probe"] = SnrProbe()
+    return scenario
+
+
 def case_name():
     name = setting("NNQ_CASE", "")
     if not name:
@@ -126,7 +252,7 @@ def case_name():
 
 
 CASES = {
-    "lock": lambda P, factory: cs.lock_scenario(P, seed()),
+    "lock": lock_with_snr,
     "singular": lambda P, factory: cs.singular_scenario(P, seed()),
     "step1": lambda P, factory: cs.step_scenario(P, seed(), 1.0, factory),
     "step10": lambda P, factory: cs.step_scenario(P, seed(), 10.0, factory),
