@@ -125,7 +125,8 @@ async def check_snapshot_bank_zero(env):
 def run_ahead(env, kinds, horizon=HORIZON):
     """The next action of the given kinds, found by stepping a copy of the
     model over the queued beats with no further register writes. Returns
-    the action record (its cycle in model cycles) and the actions before it."""
+    the action record (its cycle in model cycles), the actions before it and
+    the decisions of the copy."""
     model = copy.deepcopy(env.model)
     known = len(model.actions)
     zero = np.zeros(env.S, dtype=np.int64)
@@ -138,11 +139,8 @@ def run_ahead(env, kinds, horizon=HORIZON):
             model.step(1, *entry)
         for action in model.actions[known:]:
             if action["kind"] in kinds:
-                return action, model.actions[known:-1]
-    for record in model.decisions[-4:]:
-        env.log.info(f"decision in model cycle {record.get('cycle')}: action {record.get('action')}, "
-                     f"{record.get('conditions')}")
-    return None, model.actions[known:]
+                return action, model.actions[known:-1], model.decisions
+    return None, model.actions[known:], model.decisions
 
 
 def made(env, kind, model_cycle):
@@ -336,11 +334,12 @@ async def provoke(env, case):
     """Provokes the action of the case; returns its predicted model cycle."""
     if "taps" in case:
         await env.load_taps(case["taps"](), 0)
-    action, before = run_ahead(env, (case["kind"],))
+    action, before, decisions = run_ahead(env, (case["kind"],))
     before = [a for a in before if a["kind"] != "load"]
-    if before:
-        run_ahead(env, ("none",))
     if action is None or before:
+        for record in decisions[-4:]:
+            env.log.info(f"decision in model cycle {record.get('cycle')}: action "
+                         f"{record.get('action')}, {record.get('conditions')}")
         raise TbError(f"no {case['kind']} ahead of the model, or other actions first: "
                       f"{[(a['kind'], a['cycle']) for a in before]}")
     if "event" in case and action.get("event") != case["event"]:
