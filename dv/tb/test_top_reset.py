@@ -22,10 +22,10 @@ IRQ_ALL = 0xFF
 # Cycles of model run-ahead when looking for the next action
 HORIZON = 8 << WIN_LOG2
 
-# Reset placement against an action made in cycle a: during the window that
-# leads to it, in the decision cycle, in the cycle of the action, just after
-# its tap write and while stale updates are still being discarded
-ACTION_OFFSETS = (-40, -1, 0, 1, 2, 9)
+# Reset placement against an action made in cycle a: in the window that leads
+# to it, during its evaluation, in the decision cycle, in the cycle of the
+# action, just after its tap write and while stale updates are discarded
+ACTION_OFFSETS = (-100, -40, -1, 0, 1, 2, 9)
 
 # Reset placement against a command completed in cycle c, which acts in c + 1
 COMMAND_OFFSETS = (0, 1, 2, 6)
@@ -177,10 +177,11 @@ async def reset_idle(dut):
 @cocotb.test()
 async def reset_traffic(dut):
     """Resets with the beat stream running into and out of them, loops
-    adapting and a tap load in force. Every output after each release is
-    bit-exact with the model from power-up, a beat in the first cycle out
-    of reset is accepted, and accesses set up in that cycle complete one
-    cycle later (write) and two later (read)."""
+    adapting and a tap load in force, some asserted again between the
+    release and the first cycle out of reset. Every output after each
+    release is bit-exact with the model from power-up, a beat in the first
+    cycle out of reset is accepted, and accesses set up in that cycle
+    complete one cycle later (write) and two later (read)."""
     env, sb = await start(dut)
     rng = np.random.default_rng(env.seed + 403)
     play_stream(env, rng, length(8000, 5000))
@@ -197,6 +198,9 @@ async def reset_traffic(dut):
         # rounds and a read in odd ones
         hold = int(rng.integers(1, 7))
         first = await env.reset_in(env.cycle + 1, hold)
+        if round_index % 2:
+            # asserted again before the block has left reset
+            first = await env.reset_in(first - int(rng.integers(1, 3)), int(rng.integers(1, 4)))
         if round_index % 2:
             txn = env.apb.start(ApbTxn(ex.ADDR["ID"], False), at_cycle=first)
         else:
