@@ -71,13 +71,13 @@ class FloatConfig:
     agc_en: bool = True
     freq_en: bool = True
 
-    dc_shift: int = 10
-    agc_shift: int = 12
+    dc_shift: int = 12
+    agc_shift: int = 9
     agc_gain: int = 256
     agc_target: int = 1024
     skew: tuple = (0, 0, 0, 0)
 
-    step_acq: int = 8
+    step_acq: int = 6
     step_trk: int = 11
     leak_shift: int = 16
 
@@ -90,7 +90,7 @@ class FloatConfig:
     rde_th23: int = 11469
 
     grad_pos: tuple = None
-    freq_shift: int = 4
+    freq_shift: int = 8
 
     track_from: int = None
     taps: np.ndarray = None

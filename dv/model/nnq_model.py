@@ -191,13 +191,13 @@ def shadow_reset_values(P, G):
     pos1 = pos[4] | (pos[5] << 8) | (pos[6] << 16) | (pos[7] << 24)
     return {
         REG_CTRL:       0x70,
-        REG_INGEST:     (256 << 16) | (12 << 8) | 10,
+        REG_INGEST:     (256 << 16) | (9 << 8) | 12,
         REG_AGC_TARGET: 1024,
         REG_SKEW_XI:    0,
         REG_SKEW_XQ:    0,
         REG_SKEW_YI:    0,
         REG_SKEW_YQ:    0,
-        REG_STEP:       (16 << 16) | (11 << 8) | 8,
+        REG_STEP:       (16 << 16) | (11 << 8) | 6,
         REG_R2_QPSK:    8192,
         REG_R2_16QAM:   10813,
         REG_RDE_R1:     1638,
@@ -207,14 +207,14 @@ def shadow_reset_values(P, G):
         REG_RDE_TH23:   11469,
         REG_GRAD_POS0:  pos0,
         REG_GRAD_POS1:  pos1,
-        REG_CR:         (57 << 8) | 4,
+        REG_CR:         (57 << 8) | 8,
         REG_SUP_CTRL:   (64 << 16) | (3 << 8) | 0x17,
-        REG_LOCK_TH:    2000000,
-        REG_UNLOCK_TH:  4000000,
+        REG_LOCK_TH:    1200000,
+        REG_UNLOCK_TH:  2000000,
         REG_SUP_TH:     (24 << 16) | (16 << 8) | 128,
-        REG_NORM_MAX:   1048576,
-        REG_NORM_MIN:   8192,
-        REG_PWR_MIN:    4096,
+        REG_NORM_MAX:   524288,
+        REG_NORM_MIN:   32768,
+        REG_PWR_MIN:    16384,
         REG_SNR_CTRL:   10,
         REG_TED_CTRL:   (14 << 16) | (6 << 8),
         REG_PRBS_CTRL:  3,
@@ -512,6 +512,7 @@ class NnqModel:
         self._shadow = shadow_reset_values(P, G)
         self._staging = dict(self._shadow)
         self._cfg = Config(self._shadow)
+        self._cfg_last = self._cfg
         self._pending = False
         self._commit_ops = []
         self._irq_raw = 0
@@ -907,7 +908,7 @@ class NnqModel:
         self._events_now = 0
 
         # decision of this cycle and software requests, for the next cycle
-        decision = self._decide(t, cfg)
+        decision = self._decide(t, cfg, self._cfg_last)
         for bits, _ in ops:
             if bits & CMD_TAP_LOAD:
                 self._sw_request = ("load", self._load_taps << ACC_FRAC, self._load_d)
@@ -925,6 +926,7 @@ class NnqModel:
             if bits & CMD_COMMIT:
                 self._staging = shadow
                 self._pending = True
+        self._cfg_last = cfg
         if activate is not None:
             self._cfg = Config(activate)
 
@@ -977,7 +979,7 @@ class NnqModel:
 
     def _window_clear(self):
         self._window = {"count": 0, "first": None, "E": 0, "PX": 0, "PY": 0,
-                        "C": [[0, 0] for _ in sup.LAGS]}
+                        "QX": 0, "QY": 0, "qam": False, "C": [[0, 0] for _ in sup.LAGS]}
 
     def _abort(self, t):
         self._window_from = t - OFS_ACTION_W
@@ -995,9 +997,12 @@ class NnqModel:
         if window["first"] is None:
             window["first"] = beat.t
         window["E"] += beat.errpow
-        px, py, corr = sup.beat_sums(beat.y, beat.pos, self.P)
+        px, py, qx, qy, corr = sup.beat_sums(beat.y, beat.pos, self.P)
         window["PX"] += px
         window["PY"] += py
+        window["QX"] += qx
+        window["QY"] += qy
+        window["qam"] = window["qam"] or bool(beat.fmt)
         for total, (re, im) in zip(window["C"], corr):
             total[0] += re
             total[1] += im
@@ -1011,6 +1016,7 @@ class NnqModel:
             "window_end": t, "first_beat": window["first"], "last_beat": beat.t,
             "beats": window["count"], "win_log2": win_log2,
             "E": window["E"] >> win_log2, "PX": window["PX"], "PY": window["PY"],
+            "QX": window["QX"], "QY": window["QY"], "qam": window["qam"],
             "C": [tuple(c) for c in window["C"]], "taps": taps, "d": self._d,
         }
         record.update(sup.tap_metrics(taps))
@@ -1021,12 +1027,13 @@ class NnqModel:
     # Supervisor decisions and actions
     # -------------------------------------------------------------------------
 
-    def _decide(self, t, cfg):
+    def _decide(self, t, cfg, cfg_last):
+        """Decision of cycle t; the threshold compares were registered in t - 1 with cfg_last."""
         record = self._decisions_due.pop(t, None)
         if record is None:
             return None
         state = self._state
-        cond = sup.conditions(record, record, cfg, record["win_log2"])
+        cond = sup.conditions(record, record, cfg, record["win_log2"], self.G, cfg_last)
 
         # recovery actions come first
         request = None
@@ -1050,11 +1057,11 @@ class NnqModel:
             elif state == sup.TRACK and cond["bad"]:
                 lost = True
 
-        # acquisition timeout
-        if state == sup.ACQUIRE and not enter:
+        # acquisition timeout, counted from a window lost for want of power too
+        if (state == sup.ACQUIRE and not enter) or (lost and cond["quiet"]):
             self._acq_count = min(self._acq_count + 1, sup.COUNT_MAX)
-            if (cfg.auto_en and request is None and cfg.acq_timeout
-                    and self._acq_count >= cfg.acq_timeout):
+            if (cfg.auto_en and request is None and cfg_last.acq_timeout
+                    and self._acq_count >= cfg_last.acq_timeout):
                 request = ("restart", sup.EVT_RESTART_TMO)
         if enter:
             self._good_count = 0

@@ -38,6 +38,14 @@ WIN_LOG2_MIN    = 6
 COUNT_MAX       = 0xFFFF
 SUP_ERR_MAX     = 0xFFFFFFFF
 
+# Dispersion test: square of |y|^2 >> DISP_SHIFT, limits in 1/64 to count a
+# good window and to keep lock, for QPSK and for a window with 16QAM beats
+DISP_SHIFT      = 5
+DISP_NUM_BITS   = 40
+DISP_MEAN_MAX   = 0xFFFFFFFF
+DISP_GOOD       = {False: 77, True: 94}
+DISP_KEEP       = {False: 84, True: 100}
+
 
 def sat_acc(x):
     limit = 1 << (ACC_WIDTH - 1)
@@ -89,6 +97,28 @@ def tap_metrics(taps):
     }
 
 
+def dispersion_count(q_sum, p_sum, win_log2, G):
+    """Thresholds t in 0 to 255 with t p'^2 below the dispersion numerator.
+
+    The window means q = Q >> W and p = P >> W (saturated to 32 bits) give
+    kappa = G 2^(2 DISP_SHIFT) q / p^2. The test 64 kappa > t is made on
+    p' = p >> s, s = max(0, L - 15), against (q << (6 + log2 G + 2 DISP_SHIFT)) >> 2s
+    saturated to DISP_NUM_BITS, so a limit T is exceeded when T < count.
+    """
+    q = min(q_sum >> win_log2, DISP_MEAN_MAX)
+    p = min(p_sum >> win_log2, DISP_MEAN_MAX)
+    s = norm_shift([p])
+    p_n = p >> s
+    lift = 6 + (G.bit_length() - 1) + 2 * DISP_SHIFT
+    num = min((q << lift) >> (2 * s), (1 << DISP_NUM_BITS) - 1)
+    den = p_n * p_n
+    if num == 0:
+        return 0
+    if den == 0 or (num >> 8) >= den:
+        return 256
+    return -(-num // den)
+
+
 def rebuild_point(sx0, sx1):
     """Reversal point r, twice the X filters' centroid rounded into 12 to 16."""
     if sx0 == 0:
@@ -100,8 +130,14 @@ def rebuild_point(sx0, sx1):
 # =============================================================================
 
 
-def conditions(window, taps, cfg, win_log2):
-    """Conditions of a closed window from its sums and tap metrics."""
+def conditions(window, taps, cfg, win_log2, G=8, compare_cfg=None):
+    """Conditions of a closed window from its sums and tap metrics.
+
+    The ratio tests read cfg; the threshold compares (NORM_MAX, NORM_MIN,
+    PWR_MIN, LOCK_TH, UNLOCK_TH) read compare_cfg, the configuration of the
+    cycle before the decision, which defaults to cfg.
+    """
+    th = cfg if compare_cfg is None else compare_cfg
     px = window["PX"]
     py = window["PY"]
     corr = window["C"]
@@ -124,10 +160,14 @@ def conditions(window, taps, cfg, win_log2):
     s0 = taps["S0"]
     s1 = taps["S1"]
     error = window["E"]
-    quiet = (px >> win_log2) < cfg.pwr_min or (py >> win_log2) < cfg.pwr_min
+    quiet = min(px >> win_log2, SUP_ERR_MAX) < th.pwr_min or min(py >> win_log2, SUP_ERR_MAX) < th.pwr_min
     singular = corr_hit or det_hit
+    disp = max(dispersion_count(window["QX"], px, win_log2, G),
+               dispersion_count(window["QY"], py, win_log2, G))
+    mixed = disp > DISP_GOOD[window["qam"]]
+    mixed_keep = disp > DISP_KEEP[window["qam"]]
     return {
-        "diverged": nrm > cfg.norm_max or nrm < cfg.norm_min,
+        "diverged": nrm > th.norm_max or nrm < th.norm_min,
         "singular": singular,
         "corr": corr_hit,
         "det": det_hit,
@@ -135,8 +175,10 @@ def conditions(window, taps, cfg, win_log2):
         "det_shift": det_shift,
         "walked": 16 * abs(s1) > cfg.t_walk * s0,
         "quiet": quiet,
-        "good": error < cfg.lock_th and not quiet and not singular,
-        "bad": error >= cfg.unlock_th or quiet,
+        "mixed": mixed,
+        "mixed_keep": mixed_keep,
+        "good": error < th.lock_th and not quiet and not singular and not mixed,
+        "bad": error >= th.unlock_th or quiet or mixed_keep,
     }
 
 # =============================================================================
@@ -145,13 +187,17 @@ def conditions(window, taps, cfg, win_log2):
 
 
 def beat_sums(y, pos, P):
-    """Output powers and lagged X-Y correlations over the gradient positions."""
+    """Output powers, their squares and lagged X-Y correlations over the gradient positions."""
     # plain integers beat numpy on a handful of positions
     x = y[0].tolist()
     v = y[1].tolist()
     pos = [int(n) for n in pos]
-    px = sum(x[n][0] * x[n][0] + x[n][1] * x[n][1] for n in pos)
-    py = sum(v[n][0] * v[n][0] + v[n][1] * v[n][1] for n in pos)
+    power_x = [x[n][0] * x[n][0] + x[n][1] * x[n][1] for n in pos]
+    power_y = [v[n][0] * v[n][0] + v[n][1] * v[n][1] for n in pos]
+    px = sum(power_x)
+    py = sum(power_y)
+    qx = sum((m >> DISP_SHIFT) ** 2 for m in power_x)
+    qy = sum((m >> DISP_SHIFT) ** 2 for m in power_y)
     corr = []
     for lag in LAGS:
         re = im = 0
@@ -163,7 +209,7 @@ def beat_sums(y, pos, P):
                 re += xr * yr + xi * yi
                 im += xi * yr - xr * yi
         corr.append((re, im))
-    return px, py, corr
+    return px, py, qx, qy, corr
 
 # =============================================================================
 # Tap writes of the recovery actions

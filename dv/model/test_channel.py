@@ -352,13 +352,13 @@ def test_default_config_is_reset_state():
     writes = dict(nnq_float.register_writes(nnq_float.FloatConfig()))
     reg = nnq_float.REG
     assert writes[reg["CTRL"]] == 0x70
-    assert writes[reg["INGEST"]] == (256 << 16) | (12 << 8) | 10
+    assert writes[reg["INGEST"]] == (256 << 16) | (9 << 8) | 12
     assert writes[reg["AGC_TARGET"]] == 1024
-    assert writes[reg["STEP"]] == (16 << 16) | (11 << 8) | 8
+    assert writes[reg["STEP"]] == (16 << 16) | (11 << 8) | 6
     assert writes[reg["R2_QPSK"]] == 8192
     assert writes[reg["GRAD_POS0"]] == 0 | 6 << 8 | 12 << 16 | 18 << 24
     assert writes[reg["GRAD_POS1"]] == 24 | 30 << 8 | 36 << 16 | 42 << 24
-    assert writes[reg["CR"]] == 4
+    assert writes[reg["CR"]] == 8
     assert writes[reg["CMD"]] == 1
 
 

@@ -171,9 +171,9 @@ def test_register_reset_values():
         nm.REG_IRQ_ENABLE: 0,
         nm.REG_IRQ_RAW: 0,
         nm.REG_CTRL: 0x70,
-        nm.REG_INGEST: (256 << 16) | (12 << 8) | 10,
+        nm.REG_INGEST: (256 << 16) | (9 << 8) | 12,
         nm.REG_AGC_TARGET: 1024,
-        nm.REG_STEP: (16 << 16) | (11 << 8) | 8,
+        nm.REG_STEP: (16 << 16) | (11 << 8) | 6,
         nm.REG_R2_QPSK: 8192,
         nm.REG_R2_16QAM: 10813,
         nm.REG_RDE_R1: 1638,
@@ -183,14 +183,14 @@ def test_register_reset_values():
         nm.REG_RDE_TH23: 11469,
         nm.REG_GRAD_POS0: 0 | (6 << 8) | (12 << 16) | (18 << 24),
         nm.REG_GRAD_POS1: 24 | (30 << 8) | (36 << 16) | (42 << 24),
-        nm.REG_CR: (57 << 8) | 4,
+        nm.REG_CR: (57 << 8) | 8,
         nm.REG_SUP_CTRL: (64 << 16) | (3 << 8) | 0x17,
-        nm.REG_LOCK_TH: 2000000,
-        nm.REG_UNLOCK_TH: 4000000,
+        nm.REG_LOCK_TH: 1200000,
+        nm.REG_UNLOCK_TH: 2000000,
         nm.REG_SUP_TH: (24 << 16) | (16 << 8) | 128,
-        nm.REG_NORM_MAX: 1048576,
-        nm.REG_NORM_MIN: 8192,
-        nm.REG_PWR_MIN: 4096,
+        nm.REG_NORM_MAX: 524288,
+        nm.REG_NORM_MIN: 32768,
+        nm.REG_PWR_MIN: 16384,
         nm.REG_CNT_LOCK: 0,
         nm.REG_CNT_RST_SW: 0,
         nm.REG_SUP_ERR: 0,
@@ -221,7 +221,7 @@ def test_register_access_rules():
 
     # byte strobes and field masks
     assert not write(model, nm.REG_INGEST, 0xFFFFFFFF, strb=0b0010)
-    assert read(model, nm.REG_INGEST) == ((256 << 16) | (0x1F << 8) | 10, False)
+    assert read(model, nm.REG_INGEST) == ((256 << 16) | (0x1F << 8) | 12, False)
     assert not write(model, nm.REG_R2_QPSK, 0xFFFFFFFF)
     assert read(model, nm.REG_R2_QPSK) == (0xFFFFF, False)
 
@@ -305,9 +305,9 @@ def test_dc_update_by_hand():
         model.step(True, tens, zeros, zeros, zeros)
         if model.cycle <= t0 + 4:
             assert model.dc_state[0] == 0
-    # updates at t0 + 4 and t0 + 5: 20480 >> 10 = 20, then 20 + (20480 - 160) >> 10 = 39
+    # updates at t0 + 4 and t0 + 5: 20480 >> 12 = 5, then 5 + (20480 - 40) >> 12 = 9
     assert model.cycle == t0 + 6
-    assert list(model.dc_state) == [39, 0, 0, 0]
+    assert list(model.dc_state) == [9, 0, 0, 0]
 
     # DC_EN low zeroes D from the cycle after the first cycle it is active
     write(model, nm.REG_CTRL, 0x60)
@@ -329,8 +329,8 @@ def test_gain_update_by_hand():
     while model.cycle < t0 + 8:
         assert list(model.gain_state) == [65536] * 4
         idle(model)
-    # (1024 * 8 - 0) >> 12 = 2, made in cycle t0 + 7
-    assert list(model.gain_state) == [65538] * 4
+    # (1024 * 8 - 0) >> 9 = 16, made in cycle t0 + 7
+    assert list(model.gain_state) == [65552] * 4
 
 
 def pure_delay_setup(model, extra=()):
@@ -539,10 +539,10 @@ def test_single_tap_update_by_hand():
     assert [tuple(v) for v in model.log[t1]["e"][0]] == [(0, 0), (-177, 0), (0, 0), (0, 0)]
     assert not model.log[t1]["e"][1].any()
 
-    # g_xx[7] = -177 * 50 = -8850, delta = (-8850 + 128) >> 8 = -35
+    # g_xx[7] = -177 * 50 = -8850, delta = (-8850 + 32) >> 6 = -138
     acc = model.accumulators()
     expect = np.zeros((4, 15, 2), dtype=int)
-    expect[0, 7, 0] = 262144 - 35
+    expect[0, 7, 0] = 262144 - 138
     expect[3, 7, 0] = 262144
     assert np.array_equal(acc, expect)
     assert model.taps(t1 + 15)[0][0][7][0] == 256
@@ -867,7 +867,7 @@ import nnq_model_sup as sup  # noqa: E402
 
 
 class SupConfig:
-    """Decision thresholds at their reset values."""
+    """Decision thresholds of the hand cases below."""
 
     t_corr = 128
     t_det = 16
@@ -879,9 +879,9 @@ class SupConfig:
     unlock_th = 4000000
 
 
-def window_of(px, py, corr=None, error=0):
+def window_of(px, py, corr=None, error=0, qx=0, qy=0, qam=False):
     corr = corr or [(0, 0)] * 5
-    return {"PX": px, "PY": py, "C": corr, "E": error}
+    return {"PX": px, "PY": py, "C": corr, "E": error, "QX": qx, "QY": qy, "qam": qam}
 
 
 def test_normalization_shift_by_hand():
@@ -948,6 +948,34 @@ def test_quiet_good_bad_and_walked_by_hand():
     for nrm, diverged in ((8192, False), (8191, True), (1048576, False), (1048577, True)):
         taps["NRM"] = nrm
         assert sup.conditions(window_of(1 << 30, 1 << 30), taps, SupConfig, 7)["diverged"] == diverged
+
+
+def test_dispersion_test_by_hand():
+    # W = 7, G = 8: p = 56000 is 16 bits, so s = 1, p' = 28000 and the
+    # numerator is (q << 19) >> 2; the limits are 77 and 84 for QPSK, 94 and
+    # 100 for a window with 16QAM beats
+    taps = {"NRM": 131072, "DET": (65536, 0), "S0": 131072, "S1": 0}
+    den = 28000 * 28000
+    for limit, qam, key in ((77, False, "mixed"), (84, False, "mixed_keep"),
+                            (94, True, "mixed"), (100, True, "mixed_keep")):
+        q = (limit * den) >> 17
+        below = window_of(56000 * 128, 56000 * 128, qx=q * 128, qy=0, qam=qam)
+        above = window_of(56000 * 128, 56000 * 128, qx=(q + 1) * 128, qy=0, qam=qam)
+        assert not sup.conditions(below, taps, SupConfig, 7)[key]
+        assert sup.conditions(above, taps, SupConfig, 7)[key]
+        assert sup.dispersion_count((q + 1) * 128, 56000 * 128, 7, 8) == limit + 1
+
+    # a window with no output power is not mixed, one with power and no
+    # squared power counts no threshold
+    assert sup.dispersion_count(0, 0, 7, 8) == 0
+    assert sup.dispersion_count(128, 0, 7, 8) == 256
+    assert sup.dispersion_count(0, 56000 * 128, 7, 8) == 0
+
+    # a mixed window is neither good nor kept in lock at the keep limit
+    q = (84 * den) >> 17
+    cond = sup.conditions(window_of(56000 * 128, 56000 * 128, qx=(q + 1) * 128, error=10),
+                          taps, SupConfig, 7)
+    assert cond["mixed"] and cond["mixed_keep"] and cond["bad"] and not cond["good"]
 
 
 def test_reversal_point_for_centroids():
@@ -1166,11 +1194,16 @@ def supervisor_setup(model, ctrl=CTRL_FREEZE | CTRL_CR_BYPASS, sup_ctrl=0x16, ex
                    (nm.REG_UNLOCK_TH, 0xFFFFFFFF)] + list(extra))
 
 
-def run_beats(model, count, rng, spread=60):
+def run_beats(model, count, rng, spread=60, modulus=False):
+    """Beats of random samples, or of constant-modulus samples, which pass the
+    dispersion test."""
     arrivals = []
     for _ in range(count):
         arrivals.append(model.cycle)
-        model.step(True, *random_lanes(rng, model.S, -spread, spread))
+        if modulus:
+            model.step(True, *[rng.choice((-spread, spread), model.S) for _ in range(4)])
+        else:
+            model.step(True, *random_lanes(rng, model.S, -spread, spread))
     return arrivals
 
 
@@ -1302,7 +1335,7 @@ def test_window_abort_after_software_load():
     rng = np.random.default_rng(32)
     load_taps(model, SPIKE, 0)
     t0 = model.cycle
-    run_beats(model, 200, rng)
+    run_beats(model, 200, rng, modulus=True)
 
     # without AUTO_EN the first good window locks: decision at t0 + 63 + 64
     first = model.decisions[0]
@@ -1314,10 +1347,10 @@ def test_window_abort_after_software_load():
     # a load made in c + 1 aborts the decision due at c + 30 and clears lock
     c = model.cycle
     while (c + 1 - t0) % 64 != 34:
-        run_beats(model, 1, rng)
+        run_beats(model, 1, rng, modulus=True)
         c = model.cycle
     issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
-    run_beats(model, 200, rng)
+    run_beats(model, 200, rng, modulus=True)
     aborted = [d for d in model.decisions if "aborted_in" in d]
     assert [(d["cycle"], d["aborted_in"]) for d in aborted] == [(c + 30, c + 1)]
     assert model.state_at(c + 1) == (sup.ACQUIRE, 0) and model.state_at(c) == (sup.TRACK, 1)

@@ -6,6 +6,7 @@ import time
 
 import cocotb
 
+import bits
 import nnq_channel_stim as cs
 from nnq_env import ApbTxn, NnqEnv, TbError, make_model, seed, setting
 
@@ -125,13 +126,34 @@ def case_name():
     return name
 
 
+# Settings of the one target run that programs values other than the reset
+# values, with the step word written beside them
+PROGRAMMED = dict(win_log2=6, lock_count=4, timeout=128, lock_th=1_100_000, unlock_th=1_800_000,
+                  pwr_min=8192, norm_max=786_432, norm_min=16_384)
+PROGRAMMED_STEP = (16 << 16) | (10 << 8) | 7
+
+
+def at_reset(scenario, taps=()):
+    """Only the format (and any tap load) is written, so every other register
+    keeps its reset value."""
+    scenario.setup = list(taps) + cs.format_switch_writes(bits.QPSK)
+    return scenario
+
+
+def programmed(scenario):
+    writes = cs.setup_writes(**PROGRAMMED)
+    scenario.setup = writes[:-1] + [(cs.REG["STEP"], PROGRAMMED_STEP)] + writes[-1:]
+    return scenario
+
+
 CASES = {
-    "lock": lambda P, factory: cs.lock_scenario(P, seed()),
-    "singular": lambda P, factory: cs.singular_scenario(P, seed()),
-    "step1": lambda P, factory: cs.step_scenario(P, seed(), 1.0, factory),
-    "step10": lambda P, factory: cs.step_scenario(P, seed(), 10.0, factory),
-    "step20": lambda P, factory: cs.step_scenario(P, seed(), 20.0, factory),
-    "step35": lambda P, factory: cs.step_scenario(P, seed(), 35.0, factory),
+    "lock": lambda P, factory: at_reset(cs.lock_scenario(P, seed())),
+    "singular": lambda P, factory: at_reset(cs.singular_scenario(P, seed()), cs.singular_load_writes()),
+    "step1": lambda P, factory: at_reset(cs.step_scenario(P, seed(), 1.0, factory)),
+    "step10": lambda P, factory: at_reset(cs.step_scenario(P, seed(), 10.0, factory)),
+    "step20": lambda P, factory: at_reset(cs.step_scenario(P, seed(), 20.0, factory)),
+    "step35": lambda P, factory: at_reset(cs.step_scenario(P, seed(), 35.0, factory)),
+    "programmed": lambda P, factory: programmed(cs.lock_scenario(P, seed())),
 }
 
 

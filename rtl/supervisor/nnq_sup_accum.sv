@@ -12,7 +12,9 @@ module nnq_sup_accum
     localparam int unsigned BeatPowW = 2 * NNQ_Y_W + $clog2(G),
     localparam int unsigned BeatCorrW = BeatPowW + 1,
     localparam int unsigned WinPowW = BeatPowW + MaxWinLog2,
-    localparam int unsigned WinCorrW = BeatCorrW + MaxWinLog2
+    localparam int unsigned WinCorrW = BeatCorrW + MaxWinLog2,
+    parameter int unsigned BEAT_QUAD_W = 33,
+    localparam int unsigned WinQuadW = BEAT_QUAD_W + MaxWinLog2
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -29,6 +31,11 @@ module nnq_sup_accum
     input logic [        Lags-1:0][BeatCorrW-1:0] corr_im_i,
     input logic                                   beat_valid_i,
 
+    // Squared powers and format of the beat, one cycle after its other sums
+    input logic [BEAT_QUAD_W-1:0] qx_i,
+    input logic [BEAT_QUAD_W-1:0] qy_i,
+    input logic                   qam_i,
+
     input logic [3:0] win_log2_i,
     input logic       act_i,
 
@@ -42,7 +49,10 @@ module nnq_sup_accum
     // Means over the window, saturated, valid from three cycles after the close
     output logic [31:0] err_mean_o,
     output logic [31:0] px_mean_o,
-    output logic [31:0] py_mean_o
+    output logic [31:0] py_mean_o,
+    output logic [31:0] qx_mean_o,
+    output logic [31:0] qy_mean_o,
+    output logic        qam_o
 );
 
   // ---------------------------------------------------------------------------
@@ -51,6 +61,7 @@ module nnq_sup_accum
 
   localparam int unsigned MinWinLog2 = 6;
   localparam int unsigned WinErrW = NNQ_ERRPOW_W + MaxWinLog2;
+  localparam int unsigned MeanInW = (WinQuadW > WinErrW) ? WinQuadW : WinErrW;
   localparam int unsigned CountW = MaxWinLog2;
   localparam int unsigned ErrPowDelay = 2;
 
@@ -118,7 +129,8 @@ module nnq_sup_accum
   // ---------------------------------------------------------------------------
 
   // The error power comes straight from a port, so its sum runs one cycle
-  // behind the window count on a registered copy
+  // behind the window count on a registered copy. The squared powers arrive
+  // one cycle late and run with it.
   logic [NNQ_ERRPOW_W-1:0]               err_pow_q;
   logic                                  err_beat_q;
   logic                                  err_first_q;
@@ -135,6 +147,13 @@ module nnq_sup_accum
   logic [     WinPowW-1:0]               py_acc_q;
   logic [        Lags-1:0][WinCorrW-1:0] corr_re_acc_q;
   logic [        Lags-1:0][WinCorrW-1:0] corr_im_acc_q;
+
+  logic [    WinQuadW-1:0]               qx_sum;
+  logic [    WinQuadW-1:0]               qy_sum;
+  logic                                  qam_sum;
+  logic [    WinQuadW-1:0]               qx_acc_q;
+  logic [    WinQuadW-1:0]               qy_acc_q;
+  logic                                  qam_acc_q;
 
   always_ff @(posedge clk) begin
     err_pow_q   <= err_pow_i;
@@ -153,6 +172,9 @@ module nnq_sup_accum
 
   always_comb begin
     err_sum = (err_first_q ? '0 : err_acc_q) + WinErrW'(err_pow_q);
+    qx_sum  = (err_first_q ? '0 : qx_acc_q) + WinQuadW'(qx_i);
+    qy_sum  = (err_first_q ? '0 : qy_acc_q) + WinQuadW'(qy_i);
+    qam_sum = (err_first_q ? 1'b0 : qam_acc_q) || qam_i;
     px_sum  = (first ? '0 : px_acc_q) + WinPowW'(px_i);
     py_sum  = (first ? '0 : py_acc_q) + WinPowW'(py_i);
     for (int l = 0; l < Lags; l++) begin
@@ -164,6 +186,9 @@ module nnq_sup_accum
   always_ff @(posedge clk) begin
     if (err_beat_q) begin
       err_acc_q <= err_sum;
+      qx_acc_q  <= qx_sum;
+      qy_acc_q  <= qy_sum;
+      qam_acc_q <= qam_sum;
     end
     if (count_beat) begin
       px_acc_q      <= px_sum;
@@ -177,12 +202,18 @@ module nnq_sup_accum
   // Window snapshot
   // ---------------------------------------------------------------------------
 
-  logic [WinErrW-1:0] win_err_q;
-  logic [        3:0] win_log2_q;
+  logic [ WinErrW-1:0] win_err_q;
+  logic [WinQuadW-1:0] win_qx_q;
+  logic [WinQuadW-1:0] win_qy_q;
+  logic                win_qam_q;
+  logic [         3:0] win_log2_q;
 
   always_ff @(posedge clk) begin
     if (close_q) begin
       win_err_q <= err_sum;
+      win_qx_q  <= qx_sum;
+      win_qy_q  <= qy_sum;
+      win_qam_q <= qam_sum;
     end
     if (close) begin
       win_px_o      <= px_sum;
@@ -212,17 +243,20 @@ module nnq_sup_accum
   // A window whose length was lowered in its course holds more than 2^W
   // beats, so a mean can exceed the largest beat value. Saturation at 32 bits
   // keeps every compare against a 32-bit threshold exact.
-  function automatic logic [31:0] mean(input logic [WinErrW-1:0] sum, input logic [3:0] shift);
-    logic [WinErrW-1:0] shifted;
+  function automatic logic [31:0] mean(input logic [MeanInW-1:0] sum, input logic [3:0] shift);
+    logic [MeanInW-1:0] shifted;
     shifted = sum >> shift;
-    return (shifted > WinErrW'(32'hFFFF_FFFF)) ? 32'hFFFF_FFFF : shifted[31:0];
+    return (shifted > MeanInW'(32'hFFFF_FFFF)) ? 32'hFFFF_FFFF : shifted[31:0];
   endfunction
 
   always_ff @(posedge clk) begin
     if (close_q2) begin
-      err_mean_o <= mean(win_err_q, win_log2_q);
-      px_mean_o  <= mean(WinErrW'(win_px_o), win_log2_q);
-      py_mean_o  <= mean(WinErrW'(win_py_o), win_log2_q);
+      err_mean_o <= mean(MeanInW'(win_err_q), win_log2_q);
+      px_mean_o  <= mean(MeanInW'(win_px_o), win_log2_q);
+      py_mean_o  <= mean(MeanInW'(win_py_o), win_log2_q);
+      qx_mean_o  <= mean(MeanInW'(win_qx_q), win_log2_q);
+      qy_mean_o  <= mean(MeanInW'(win_qy_q), win_log2_q);
+      qam_o      <= win_qam_q;
     end
   end
 

@@ -6,11 +6,13 @@ module nnq_sup_beat
   import nnq_pkg::*;
 #(
     parameter nnq_cfg_t CFG = NNQ_CFG_DEFAULT,
+    parameter int unsigned DISP_SHIFT = 5,
     localparam int unsigned P = CFG.SYMS_PER_CLK,
     localparam int unsigned G = CFG.GRAD_SYMS,
     localparam int unsigned Lags = 5,
     localparam int unsigned PowW = 2 * NNQ_Y_W + $clog2(G),
-    localparam int unsigned CorrW = 2 * NNQ_Y_W + 1 + $clog2(G)
+    localparam int unsigned CorrW = 2 * NNQ_Y_W + 1 + $clog2(G),
+    localparam int unsigned QuadW = 2 * (2 * NNQ_Y_W - DISP_SHIFT) + $clog2(G)
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -20,7 +22,7 @@ module nnq_sup_beat
 
     input nnq_y_t   [NNQ_POLS-1:0][P-1:0] y_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the gradient positions and the valid are read
+    // Only the gradient positions, the format and the valid are read
     input nnq_tag_t                       y_tag_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -28,7 +30,12 @@ module nnq_sup_beat
     output logic [PowW-1:0]            py_o,
     output logic [Lags-1:0][CorrW-1:0] corr_re_o,
     output logic [Lags-1:0][CorrW-1:0] corr_im_o,
-    output logic                       valid_o
+    output logic                       valid_o,
+
+    // Squared powers and the format, one cycle after the other sums
+    output logic [QuadW-1:0] qx_o,
+    output logic [QuadW-1:0] qy_o,
+    output logic             qam_o
 );
 
   // ---------------------------------------------------------------------------
@@ -45,6 +52,8 @@ module nnq_sup_beat
   localparam int unsigned Depth = NNQ_SUP_SEEN - NNQ_LAT_ING - NNQ_LAT_BF;
   localparam int unsigned Pad = Depth - 3 - TreeLat;
   localparam int unsigned PadW = 2 * PowW + 2 * Lags * CorrW;
+  localparam int unsigned ScaledW = TermPowW - DISP_SHIFT;
+  localparam int unsigned TermQuadW = 2 * ScaledW;
 
   localparam logic [NNQ_POS_W-1:0] PosLast = NNQ_POS_W'(P - 1);
 
@@ -191,6 +200,54 @@ module nnq_sup_beat
   end
 
   // ---------------------------------------------------------------------------
+  // Stage 4: squared powers
+  // ---------------------------------------------------------------------------
+
+  logic [      G-1:0][TermQuadW-1:0] qx_term;
+  logic [      G-1:0][TermQuadW-1:0] qy_term;
+  logic [ScaledW-1:0]                px_scaled[G];
+  logic [ScaledW-1:0]                py_scaled[G];
+
+  always_comb begin
+    for (int j = 0; j < G; j++) begin
+      px_scaled[j] = ScaledW'(px_term[j] >> DISP_SHIFT);
+      py_scaled[j] = ScaledW'(py_term[j] >> DISP_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < G; j++) begin
+      qx_term[j] <= px_scaled[j] * px_scaled[j];
+      qy_term[j] <= py_scaled[j] * py_scaled[j];
+    end
+  end
+
+  logic [QuadW-1:0] qx_sum;
+  logic [QuadW-1:0] qy_sum;
+
+  nnq_sup_tree #(
+      .N     (G),
+      .IN_W  (TermQuadW),
+      .OUT_W (QuadW),
+      .SIGNED(1'b0)
+  ) u_qx_tree (
+      .clk  (clk),
+      .in_i (qx_term),
+      .sum_o(qx_sum)
+  );
+
+  nnq_sup_tree #(
+      .N     (G),
+      .IN_W  (TermQuadW),
+      .OUT_W (QuadW),
+      .SIGNED(1'b0)
+  ) u_qy_tree (
+      .clk  (clk),
+      .in_i (qy_term),
+      .sum_o(qy_sum)
+  );
+
+  // ---------------------------------------------------------------------------
   // Alignment to the error power
   // ---------------------------------------------------------------------------
 
@@ -211,6 +268,35 @@ module nnq_sup_beat
 
     assign {px_o, py_o, corr_re_o, corr_im_o} = pad_q[Pad-1];
   end
+
+  if (Pad == 0) begin : g_no_quad_pad
+    assign qx_o = qx_sum;
+    assign qy_o = qy_sum;
+  end else begin : g_quad_pad
+    logic [2*QuadW-1:0] quad_pad_q[Pad];
+
+    always_ff @(posedge clk) begin
+      quad_pad_q[0] <= {qx_sum, qy_sum};
+      for (int i = 1; i < Pad; i++) begin
+        quad_pad_q[i] <= quad_pad_q[i-1];
+      end
+    end
+
+    assign {qx_o, qy_o} = quad_pad_q[Pad-1];
+  end
+
+  // The format travels with the beat to its squared powers
+  logic [Depth:0] qam_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qam_q <= '0;
+    end else begin
+      qam_q <= {qam_q[Depth-1:0], y_tag_i.fmt == NNQ_FMT_16QAM};
+    end
+  end
+
+  assign qam_o = qam_q[Depth];
 
   logic [Depth-1:0] valid_q;
 
@@ -237,6 +323,13 @@ module nnq_sup_beat
   a_sums_known :
   assert property (@(posedge clk) disable iff (!rst_n) valid_o |-> !$isunknown(
       {px_o, py_o, corr_re_o, corr_im_o}
+  ));
+
+  a_quads_known :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      valid_o
+  ) |-> !$isunknown(
+      {qx_o, qy_o}
   ));
 `endif
 

@@ -33,6 +33,9 @@ module nnq_sup_fsm
     input logic [CountW-1:0] corr_count_i,
     input logic [CountW-1:0] det_count_i,
     input logic [CountW-1:0] walk_count_i,
+    input logic [CountW-1:0] disp_x_count_i,
+    input logic [CountW-1:0] disp_y_count_i,
+    input logic              qam_i,
 
     input logic load_req_i,
     input logic sw_restart_i,
@@ -53,7 +56,14 @@ module nnq_sup_fsm
   localparam int unsigned EvalW = $clog2(DecideStep + 1);
   localparam int unsigned GoodW = 4;
   localparam int unsigned AcqW = 16;
-  localparam int unsigned CompareW = 32;
+
+  // Dispersion limits in 1/64 to count a good window and to keep lock, for
+  // QPSK and for a window with 16QAM beats
+  localparam logic [CountW-1:0] DispGoodQpsk = CountW'(77);
+  localparam logic [CountW-1:0] DispKeepQpsk = CountW'(84);
+  localparam logic [CountW-1:0] DispGood16qam = CountW'(94);
+  localparam logic [CountW-1:0] DispKeep16qam = CountW'(100);
+  localparam int unsigned NormCmpW = $bits(rcfg_i.norm_max);
 
   // ---------------------------------------------------------------------------
   // Evaluation timer
@@ -94,6 +104,44 @@ module nnq_sup_fsm
   assign corr_high = CountW'(rcfg_i.t_corr) < corr_count_i;
   assign det_low   = CountW'(rcfg_i.t_det) >= det_count_i;
 
+  // The threshold compares are registered one cycle ahead of the decision,
+  // so they read the configuration of that cycle. The window means, the tap
+  // metrics and the acquisition count hold through it.
+  logic [AcqW-1:0] acq_next;
+  logic            diverged_q;
+  logic            quiet_q;
+  logic            err_low_q;
+  logic            err_high_q;
+  logic            timeout_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diverged_q <= 1'b0;
+      quiet_q    <= 1'b0;
+      err_low_q  <= 1'b0;
+      err_high_q <= 1'b0;
+      timeout_q  <= 1'b0;
+    end else begin
+      diverged_q <= (NormCmpW'(norm_i) > rcfg_i.norm_max) || (NormCmpW'(norm_i) < rcfg_i.norm_min);
+      quiet_q    <= (px_mean_i < rcfg_i.pwr_min) || (py_mean_i < rcfg_i.pwr_min);
+      err_low_q  <= err_mean_i < rcfg_i.lock_th;
+      err_high_q <= err_mean_i >= rcfg_i.unlock_th;
+      timeout_q  <= (rcfg_i.acq_timeout != '0) && (acq_next >= rcfg_i.acq_timeout);
+    end
+  end
+
+  logic [CountW-1:0] disp_count;
+  logic [CountW-1:0] disp_good;
+  logic [CountW-1:0] disp_keep;
+  logic              mixed;
+  logic              mixed_keep;
+
+  assign disp_count = (disp_x_count_i > disp_y_count_i) ? disp_x_count_i : disp_y_count_i;
+  assign disp_good  = qam_i ? DispGood16qam : DispGoodQpsk;
+  assign disp_keep  = qam_i ? DispKeep16qam : DispKeepQpsk;
+  assign mixed      = disp_good < disp_count;
+  assign mixed_keep = disp_keep < disp_count;
+
   logic diverged;
   logic singular;
   logic walked;
@@ -101,32 +149,12 @@ module nnq_sup_fsm
   logic good;
   logic bad;
 
-  // Compares against a threshold read in the decision cycle are built as a
-  // tree, because the ripple compare that synthesis infers misses the clock
-  function automatic logic below(input logic [CompareW-1:0] a, input logic [CompareW-1:0] b);
-    logic [CompareW-1:0] lt;
-    logic [CompareW-1:0] eq;
-    lt = ~a & b;
-    eq = ~(a ^ b);
-    for (int span = 1; span < CompareW; span = 2 * span) begin
-      for (int i = 0; i + span < CompareW; i = i + 2 * span) begin
-        lt[i] = lt[i+span] | (eq[i+span] & lt[i]);
-        eq[i] = eq[i+span] & eq[i];
-      end
-    end
-    return lt[0];
-  endfunction
-
-  assign diverged = below(
-      CompareW'(rcfg_i.norm_max), CompareW'(28'(norm_i))
-  ) || below(
-      CompareW'(28'(norm_i)), CompareW'(rcfg_i.norm_min)
-  );
+  assign diverged = diverged_q;
   assign singular = corr_high || det_low;
-  assign walked = CountW'(rcfg_i.t_walk) < walk_count_i;
-  assign quiet = below(px_mean_i, rcfg_i.pwr_min) || below(py_mean_i, rcfg_i.pwr_min);
-  assign good = below(err_mean_i, rcfg_i.lock_th) && !quiet && !singular;
-  assign bad = !below(err_mean_i, rcfg_i.unlock_th) || quiet;
+  assign walked   = CountW'(rcfg_i.t_walk) < walk_count_i;
+  assign quiet    = quiet_q;
+  assign good     = err_low_q && !quiet && !singular && !mixed;
+  assign bad      = err_high_q || quiet || mixed_keep;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -147,7 +175,6 @@ module nnq_sup_fsm
   logic                           recovery;
   logic           [      GoodW:0] good_next;
   logic           [      GoodW:0] good_need;
-  logic           [     AcqW-1:0] acq_next;
   logic                           gain;
   logic                           lose;
   logic                           timeout;
@@ -163,11 +190,12 @@ module nnq_sup_fsm
 
   assign gain = !lock_q && !recovery && good && (good_next >= good_need);
   assign lose = lock_q && !recovery && bad;
-  assign timeout     = !lock_q && rcfg_i.auto_en && !recovery && !gain
-                    && (rcfg_i.acq_timeout != '0)
-                    && !below(
-      CompareW'(acq_next), CompareW'(rcfg_i.acq_timeout)
-  );
+  // A window lost for want of input power starts the acquisition count, so
+  // a dead input restarts ACQ_TIMEOUT windows after it is first seen
+  logic acq_counts;
+
+  assign acq_counts = !lock_q || (lose && quiet);
+  assign timeout = acq_counts && rcfg_i.auto_en && !recovery && !gain && timeout_q;
 
   // ---------------------------------------------------------------------------
   // State
@@ -217,7 +245,9 @@ module nnq_sup_fsm
 
       if (!lock_q) begin
         good_q <= (good && !recovery && !gain) ? good_next[GoodW-1:0] : '0;
-        acq_q  <= gain ? '0 : acq_next;
+      end
+      if (acq_counts) begin
+        acq_q <= gain ? '0 : acq_next;
       end
     end
   end

@@ -51,19 +51,27 @@ module nnq_supervisor
   localparam int unsigned CorrTestW = RatioW + 8;
   localparam int unsigned WalkTestW = MomentW + 4;
   localparam int unsigned CountW = 9;
+  localparam int unsigned DispShift = 5;
+  localparam int unsigned BeatQuadW = 2 * (2 * NNQ_Y_W - DispShift) + $clog2(G);
+  localparam int unsigned DispLift = 6 + $clog2(G) + 2 * DispShift;
+  localparam int unsigned MeanDelay = 3;
 
   // ---------------------------------------------------------------------------
   // Beat sums
   // ---------------------------------------------------------------------------
 
-  logic [BeatPowW-1:0]                beat_px;
-  logic [BeatPowW-1:0]                beat_py;
-  logic [    Lags-1:0][BeatCorrW-1:0] beat_corr_re;
-  logic [    Lags-1:0][BeatCorrW-1:0] beat_corr_im;
-  logic                               beat_valid;
+  logic [ BeatPowW-1:0]                beat_px;
+  logic [ BeatPowW-1:0]                beat_py;
+  logic [     Lags-1:0][BeatCorrW-1:0] beat_corr_re;
+  logic [     Lags-1:0][BeatCorrW-1:0] beat_corr_im;
+  logic                                beat_valid;
+  logic [BeatQuadW-1:0]                beat_qx;
+  logic [BeatQuadW-1:0]                beat_qy;
+  logic                                beat_qam;
 
   nnq_sup_beat #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .DISP_SHIFT(DispShift)
   ) u_beat (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -73,7 +81,10 @@ module nnq_supervisor
       .py_o     (beat_py),
       .corr_re_o(beat_corr_re),
       .corr_im_o(beat_corr_im),
-      .valid_o  (beat_valid)
+      .valid_o  (beat_valid),
+      .qx_o     (beat_qx),
+      .qy_o     (beat_qy),
+      .qam_o    (beat_qam)
   );
 
   // ---------------------------------------------------------------------------
@@ -89,9 +100,13 @@ module nnq_supervisor
   logic [       31:0]               err_mean;
   logic [       31:0]               px_mean;
   logic [       31:0]               py_mean;
+  logic [       31:0]               qx_mean;
+  logic [       31:0]               qy_mean;
+  logic                             win_qam;
 
   nnq_sup_accum #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .BEAT_QUAD_W(BeatQuadW)
   ) u_accum (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -102,6 +117,9 @@ module nnq_supervisor
       .corr_re_i    (beat_corr_re),
       .corr_im_i    (beat_corr_im),
       .beat_valid_i (beat_valid),
+      .qx_i         (beat_qx),
+      .qy_i         (beat_qy),
+      .qam_i        (beat_qam),
       .win_log2_i   (rcfg_i.win_log2),
       .act_i        (act_any),
       .close_o      (close),
@@ -111,7 +129,10 @@ module nnq_supervisor
       .win_corr_im_o(win_corr_im),
       .err_mean_o   (err_mean),
       .px_mean_o    (px_mean),
-      .py_mean_o    (py_mean)
+      .py_mean_o    (py_mean),
+      .qx_mean_o    (qx_mean),
+      .qy_mean_o    (qy_mean),
+      .qam_o        (win_qam)
   );
 
   // ---------------------------------------------------------------------------
@@ -232,6 +253,51 @@ module nnq_supervisor
   );
 
   // ---------------------------------------------------------------------------
+  // Dispersion tests
+  // ---------------------------------------------------------------------------
+
+  logic [MeanDelay-1:0] means_q;
+  logic [   CountW-1:0] disp_x_count;
+  logic [   CountW-1:0] disp_y_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the assertions only
+  logic [          1:0] disp_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The window means are settled three cycles after the close
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      means_q <= '0;
+    end else begin
+      means_q <= {means_q[MeanDelay-2:0], close};
+    end
+  end
+
+  nnq_sup_disp #(
+      .LIFT(DispLift)
+  ) u_disp_x (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start_i (means_q[MeanDelay-1]),
+      .p_mean_i(px_mean),
+      .q_mean_i(qx_mean),
+      .count_o (disp_x_count),
+      .busy_o  (disp_busy[0])
+  );
+
+  nnq_sup_disp #(
+      .LIFT(DispLift)
+  ) u_disp_y (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start_i (means_q[MeanDelay-1]),
+      .p_mean_i(py_mean),
+      .q_mean_i(qy_mean),
+      .count_o (disp_y_count),
+      .busy_o  (disp_busy[1])
+  );
+
+  // ---------------------------------------------------------------------------
   // Decisions and actions
   // ---------------------------------------------------------------------------
 
@@ -239,27 +305,30 @@ module nnq_supervisor
       .NORM_W  (NormW),
       .MOMENT_W(MomentW)
   ) u_fsm (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rcfg_i      (rcfg_i),
-      .close_i     (close),
-      .err_mean_i  (err_mean),
-      .px_mean_i   (px_mean),
-      .py_mean_i   (py_mean),
-      .norm_i      (norm),
-      .moment_i    (moment),
-      .rebuild_r_i (rebuild_r),
-      .corr_count_i(corr_count),
-      .det_count_i (det_count),
-      .walk_count_i(walk_count),
-      .load_req_i  (load_req_i),
-      .sw_restart_i(sw_restart_i),
-      .act_o       (act_o),
-      .act_any_o   (act_any),
-      .sup_state_o (sup_state_o),
-      .lock_o      (lock_o),
-      .events_o    (events_o),
-      .sup_err_o   (sup_err_o)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rcfg_i        (rcfg_i),
+      .close_i       (close),
+      .err_mean_i    (err_mean),
+      .px_mean_i     (px_mean),
+      .py_mean_i     (py_mean),
+      .norm_i        (norm),
+      .moment_i      (moment),
+      .rebuild_r_i   (rebuild_r),
+      .corr_count_i  (corr_count),
+      .det_count_i   (det_count),
+      .walk_count_i  (walk_count),
+      .disp_x_count_i(disp_x_count),
+      .disp_y_count_i(disp_y_count),
+      .qam_i         (win_qam),
+      .load_req_i    (load_req_i),
+      .sw_restart_i  (sw_restart_i),
+      .act_o         (act_o),
+      .act_any_o     (act_any),
+      .sup_state_o   (sup_state_o),
+      .lock_o        (lock_o),
+      .events_o      (events_o),
+      .sup_err_o     (sup_err_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -268,7 +337,7 @@ module nnq_supervisor
 
 `ifndef SYNTHESIS
   a_counts_before_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) u_fsm.decide |-> count_busy == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) u_fsm.decide |-> count_busy == '0 && disp_busy == '0);
 
   a_prbs_not_driven :
   assert property (@(posedge clk) disable iff (!rst_n) !events_o[NNQ_EVT_PRBS_ERR]);

@@ -97,7 +97,7 @@
 #define NNQ_CTRL_FREQ_EN_MASK            0x00000040u
 
 #define NNQ_INGEST_OFFSET                0x044u
-#define NNQ_INGEST_RESET                 0x01000C0Au
+#define NNQ_INGEST_RESET                 0x0100090Cu
 #define NNQ_INGEST_DC_SHIFT_SHIFT        0u
 #define NNQ_INGEST_DC_SHIFT_MASK         0x0000001Fu
 #define NNQ_INGEST_AGC_SHIFT_SHIFT       8u
@@ -122,7 +122,7 @@
 #define NNQ_SKEW_INT_MASK                0x00001F00u
 
 #define NNQ_STEP_OFFSET                  0x060u
-#define NNQ_STEP_RESET                   0x00100B08u
+#define NNQ_STEP_RESET                   0x00100B06u
 #define NNQ_STEP_STEP_ACQ_SHIFT          0u
 #define NNQ_STEP_STEP_ACQ_MASK           0x0000001Fu
 #define NNQ_STEP_STEP_TRK_SHIFT          8u
@@ -160,7 +160,7 @@
 #define NNQ_GRAD_POS_RESET(j, p, g)      (((j) < (g)) * (j) * ((p) / (g)))
 
 #define NNQ_CR_OFFSET                    0x088u
-#define NNQ_CR_RESET                     0x00003904u
+#define NNQ_CR_RESET                     0x00003908u
 #define NNQ_CR_FREQ_SHIFT_SHIFT          0u
 #define NNQ_CR_FREQ_SHIFT_MASK           0x0000000Fu
 #define NNQ_CR_QAM_SCALE_SHIFT           8u
@@ -183,9 +183,9 @@
 #define NNQ_SUP_CTRL_ACQ_TIMEOUT_MASK    0xFFFF0000u
 
 #define NNQ_LOCK_TH_OFFSET               0x0A4u
-#define NNQ_LOCK_TH_RESET                2000000u
+#define NNQ_LOCK_TH_RESET                1200000u
 #define NNQ_UNLOCK_TH_OFFSET             0x0A8u
-#define NNQ_UNLOCK_TH_RESET              4000000u
+#define NNQ_UNLOCK_TH_RESET              2000000u
 
 #define NNQ_SUP_TH_OFFSET                0x0ACu
 #define NNQ_SUP_TH_RESET                 0x00181080u
@@ -198,14 +198,14 @@
 
 /* Tap norm limits are 28-bit values in bits 27:0 */
 #define NNQ_NORM_MAX_OFFSET              0x0B0u
-#define NNQ_NORM_MAX_RESET               1048576u
+#define NNQ_NORM_MAX_RESET               524288u
 #define NNQ_NORM_MIN_OFFSET              0x0B4u
-#define NNQ_NORM_MIN_RESET               8192u
+#define NNQ_NORM_MIN_RESET               32768u
 #define NNQ_NORM_VALUE_SHIFT             0u
 #define NNQ_NORM_VALUE_MASK              0x0FFFFFFFu
 
 #define NNQ_PWR_MIN_OFFSET               0x0B8u
-#define NNQ_PWR_MIN_RESET                4096u
+#define NNQ_PWR_MIN_RESET                16384u
 
 /* -----------------------------------------------------------------------------
  * Event counters and supervisor error

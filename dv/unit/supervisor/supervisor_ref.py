@@ -15,6 +15,14 @@ DECIDE = 64
 WRITE_LEAD = 7
 ACQ_MAX = 0xFFFF
 SUP_ERR_MAX = 0xFFFFFFFF
+MEAN_MAX = 0xFFFFFFFF
+
+# Dispersion test: |y|^2 >> DISP_SHIFT squared, numerator of NUM_BITS, limits
+# in 1/64 (to count a good window, to keep lock) per format
+DISP_SHIFT = 5
+NUM_BITS = 40
+DISP_GOOD = {0: 77, 1: 94}
+DISP_KEEP = {0: 84, 1: 100}
 
 ACQUIRE, TRACK, REBUILD, RECENTER, RESTART = range(5)
 EVT_LOCK_GAINED, EVT_LOCK_LOST, EVT_REBUILD, EVT_RECENTER = 0, 1, 2, 3
@@ -35,8 +43,8 @@ def normalize(values):
 
 
 def beat_sums(yx, yy, positions, p):
-    """PX, PY and C_l of one beat over its gradient positions."""
-    px = py = 0
+    """PX, PY, QX, QY and C_l of one beat over its gradient positions."""
+    px = py = qx = qy = 0
     corr = {lag: 0 for lag in LAGS}
     for pos in positions:
         n = min(pos, p - 1)
@@ -44,11 +52,13 @@ def beat_sums(yx, yy, positions, p):
         yr, yi = yy[n]
         px += xr * xr + xi * xi
         py += yr * yr + yi * yi
+        qx += ((xr * xr + xi * xi) >> DISP_SHIFT) ** 2
+        qy += ((yr * yr + yi * yi) >> DISP_SHIFT) ** 2
         for lag in LAGS:
             if 0 <= n + lag < p:
                 vr, vi = yy[n + lag]
                 corr[lag] += complex(xr * vr + xi * vi, xi * vr - xr * vi)
-    return px, py, corr
+    return px, py, qx, qy, corr
 
 
 def cmul(a, b):
@@ -82,7 +92,22 @@ def reversal_point(sx0, sx1):
     return 12 + sum(1 for r in range(12, 16) if 4 * sx1 >= (2 * r + 1) * sx0)
 
 
-def window_metrics(e_sum, px, py, corr, win_log2, taps):
+def dispersion_count(q_sum, p_sum, win_log2, g):
+    """Thresholds t of 0 to 255 with t p'^2 below the dispersion numerator, 256 past them."""
+    q = min(q_sum >> win_log2, MEAN_MAX)
+    p = min(p_sum >> win_log2, MEAN_MAX)
+    shift = max(0, p.bit_length() - KEEP_BITS)
+    den = (p >> shift) ** 2
+    lift = 6 + (g.bit_length() - 1) + 2 * DISP_SHIFT
+    num = min((q << lift) >> (2 * shift), (1 << NUM_BITS) - 1)
+    if num == 0:
+        return 0
+    if num > 255 * den:
+        return 256
+    return sum(1 for t in range(256) if t * den < num)
+
+
+def window_metrics(e_sum, px, py, corr, win_log2, taps, qx=0, qy=0, qam=0, g=8):
     """Everything a decision needs that does not depend on the thresholds."""
     tm = tap_metrics(taps)
     corr_vals = []
@@ -104,20 +129,28 @@ def window_metrics(e_sum, px, py, corr, win_log2, taps):
         "s0": tm["s0"],
         "s1": tm["s1"],
         "r": reversal_point(tm["sx0"], tm["sx1"]),
+        "disp": max(dispersion_count(qx, px, win_log2, g), dispersion_count(qy, py, win_log2, g)),
+        "qam": qam,
     }
 
 
-def conditions(m, cfg):
+def conditions(m, cfg, compare):
+    """Conditions of a window; compare is the configuration one cycle before the decision."""
     singular = (256 * m["corr_mag"] > cfg["t_corr"] * m["corr_pow"]
                 or 256 * m["det_mag"] < cfg["t_det"] * m["nrm_sq"])
-    quiet = m["px_mean"] < cfg["pwr_min"] or m["py_mean"] < cfg["pwr_min"]
+    px_mean = min(m["px_mean"], MEAN_MAX)
+    py_mean = min(m["py_mean"], MEAN_MAX)
+    quiet = px_mean < compare["pwr_min"] or py_mean < compare["pwr_min"]
+    mixed = m["disp"] > DISP_GOOD[m["qam"]]
+    mixed_keep = m["disp"] > DISP_KEEP[m["qam"]]
     return {
-        "diverged": m["nrm"] > cfg["norm_max"] or m["nrm"] < cfg["norm_min"],
+        "diverged": m["nrm"] > compare["norm_max"] or m["nrm"] < compare["norm_min"],
         "singular": singular,
         "walked": 16 * abs(m["s1"]) > cfg["t_walk"] * m["s0"],
         "quiet": quiet,
-        "good": m["e"] < cfg["lock_th"] and not quiet and not singular,
-        "bad": m["e"] >= cfg["unlock_th"] or quiet,
+        "mixed": mixed,
+        "good": min(m["e"], MEAN_MAX) < compare["lock_th"] and not quiet and not singular and not mixed,
+        "bad": min(m["e"], MEAN_MAX) >= compare["unlock_th"] or quiet or mixed_keep,
     }
 
 
@@ -146,6 +179,7 @@ class Supervisor:
         self.evaluation = None
         self.decisions = 0
         self.last_conditions = None
+        self.cfg_last = None
 
     def outputs(self, load, sw_restart):
         pend = self.pending or {}
@@ -186,6 +220,8 @@ class Supervisor:
         out = self.outputs(load, sw_restart)
         action = sw_restart or load or self.pending is not None
         self.lock_shown = self.lock
+        compare = self.cfg_last if self.cfg_last is not None else cfg
+        self.cfg_last = dict(cfg)
 
         if action:
             self.lock = out["act"]["recenter"] and self.lock
@@ -200,7 +236,7 @@ class Supervisor:
             return out
 
         if self.evaluation is not None and t == self.evaluation["close"] + DECIDE - SEEN:
-            self.decide(self.evaluation["metrics"], cfg)
+            self.decide(self.evaluation["metrics"], cfg, compare)
             self.evaluation = None
 
         if seen is not None and (self.skip_until is None or t >= self.skip_until):
@@ -208,13 +244,16 @@ class Supervisor:
         return out
 
     def count_beat(self, t, beat, bank, cfg):
-        px, py, corr = beat_sums(beat["yx"], beat["yy"], beat["pos"][:self.g], self.p)
+        px, py, qx, qy, corr = beat_sums(beat["yx"], beat["yy"], beat["pos"][:self.g], self.p)
         if self.count == 0:
-            self.sums = [0, 0, 0, {lag: 0 for lag in LAGS}]
+            self.sums = [0, 0, 0, {lag: 0 for lag in LAGS}, 0, 0, 0]
         s = self.sums
         s[0] += beat["err_pow"]
         s[1] += px
         s[2] += py
+        s[4] += qx
+        s[5] += qy
+        s[6] |= beat.get("qam", 0)
         for lag in LAGS:
             s[3][lag] += corr[lag]
         self.count += 1
@@ -224,11 +263,12 @@ class Supervisor:
             assert self.evaluation is None
             self.evaluation = {
                 "close": t,
-                "metrics": window_metrics(s[0], s[1], s[2], s[3], win_log2, bank),
+                "metrics": window_metrics(s[0], s[1], s[2], s[3], win_log2, bank,
+                                          s[4], s[5], s[6], self.g),
             }
 
-    def decide(self, m, cfg):
-        c = conditions(m, cfg)
+    def decide(self, m, cfg, compare):
+        c = conditions(m, cfg, compare)
         self.last_conditions = c
         self.decisions += 1
         self.sup_err = min(m["e"], SUP_ERR_MAX)
@@ -250,12 +290,22 @@ class Supervisor:
                 self.acq = 0
             else:
                 self.good = self.good + 1 if (c["good"] and action is None) else 0
-                self.acq = min(ACQ_MAX, self.acq + 1)
-                if (action is None and auto and cfg["acq_timeout"] != 0
-                        and self.acq >= cfg["acq_timeout"]):
-                    action = {"kind": "restart", "div": False}
+                self.acq_count()
+                action = self.acq_timeout(action, auto, compare)
         elif action is None and c["bad"]:
             self.lock = False
+            # a window lost for want of input power starts the acquisition count
+            if c["quiet"]:
+                self.acq_count()
+                action = self.acq_timeout(action, auto, compare)
         elif action is not None and action["kind"] != "recenter":
             self.lock = False
         self.pending = action
+
+    def acq_count(self):
+        self.acq = min(ACQ_MAX, self.acq + 1)
+
+    def acq_timeout(self, action, auto, compare):
+        if action is None and auto and compare["acq_timeout"] != 0 and self.acq >= compare["acq_timeout"]:
+            return {"kind": "restart", "div": False}
+        return action

@@ -121,7 +121,7 @@ class Stimulus:
 
     BANKS = ["spike"] * 4 + ["random"] * 2 + ["singular", "walk_down", "walk_up", "walk_down",
                                              "walk_up", "large", "tiny", "extreme"]
-    Y_KINDS = ["random"] * 5 + ["same", "lagged", "quiet", "full"]
+    Y_KINDS = ["random"] * 3 + ["qpsk"] * 3 + ["same", "lagged", "quiet", "full"]
     ERR_KINDS = ["low"] * 4 + ["high", "mid", "max"]
 
     def __init__(self, rng, p, g):
@@ -172,8 +172,15 @@ class Stimulus:
         def sym(scale):
             return (rng.randint(-scale, scale - 1), rng.randint(-scale, scale - 1))
 
+        def qpsk():
+            return (rng.choice((-212, 212)) + rng.randint(-24, 24),
+                    rng.choice((-212, 212)) + rng.randint(-24, 24))
+
         kind = self.y_kind
-        if kind == "quiet":
+        if kind == "qpsk":
+            yx = [qpsk() for _ in range(p)]
+            yy = [qpsk() for _ in range(p)]
+        elif kind == "quiet":
             yx = [sym(2) for _ in range(p)]
             yy = [sym(2) for _ in range(p)]
         elif kind == "full":
@@ -317,7 +324,10 @@ class Bench:
             dut.y_valid_i.value = 0
         dut.e_valid_i.value = int(e_beat is not None and e_beat["valid"])
         dut.err_pow_i.value = seen["err_pow"] if seen is not None else rng.getrandbits(ERRPOW_W)
-        dut.tag_rest_i.value = rng.getrandbits(4)
+        tag_rest = rng.getrandbits(4)
+        dut.tag_rest_i.value = tag_rest
+        if y_beat is not None:
+            y_beat["qam"] = (tag_rest >> 1) & 1
 
         if pulse_rate > 0:
             if rng.random() < 0.002:
@@ -404,7 +414,7 @@ async def test_spike_locks(dut):
     bench = await start(dut, 2)
     stim = bench.stim
     stim.cfg.update(win_log2=6, lock_count=2, acq_timeout=0)
-    stim.y_kind, stim.err_kind, stim.valid_rate = "random", "low", 1.0
+    stim.y_kind, stim.err_kind, stim.valid_rate = "qpsk", "low", 1.0
     for _ in range(700):
         await bench.cycle(pulse_rate=0)
     assert bench.counts.get("lock gained", 0) >= 1, bench.counts
@@ -416,7 +426,7 @@ async def test_recoveries(dut):
     bench = await start(dut, 3)
     stim = bench.stim
     stim.cfg.update(win_log2=6, lock_count=1, acq_timeout=0)
-    stim.y_kind, stim.err_kind, stim.valid_rate = "random", "low", 1.0
+    stim.y_kind, stim.err_kind, stim.valid_rate = "qpsk", "low", 1.0
     for kind in ["spike", "singular", "spike", "walk_down", "walk_up", "large", "tiny", "spike"]:
         stim.bank_kind = kind
         stim.bank = make_bank(bench.rng, kind)
@@ -438,7 +448,7 @@ async def test_boundaries(dut):
     for block in range(48):
         stim.bank_kind = kinds[block % len(kinds)]
         stim.bank = make_bank(bench.rng, stim.bank_kind)
-        stim.y_kind = bench.rng.choice(["random", "random", "same", "lagged"])
+        stim.y_kind = bench.rng.choice(["random", "qpsk", "qpsk", "same", "lagged"])
         stim.err_kind = bench.rng.choice(["low", "mid"])
         for _ in range(150):
             await bench.cycle(pulse_rate=0, boundary=True)
