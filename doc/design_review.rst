@@ -163,3 +163,58 @@ for them then.
      - The positions travel in the beat tag, and both units select by the
        tag.
      - top_model (positions changed under traffic, bit-exact), top_update.
+
+1.3 Dispersion test in the lock condition
+-----------------------------------------
+
+The dispersion test of the supervisor (section 6.8 of the specification) was
+added after the block was built, and the change was reviewed in the same way.
+The case that led to it and the findings of that review are listed below.
+
+.. list-table:: Dispersion test findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - 45-degree equal-power coupling behind sections whose angles sum to
+       zero. The center spike sits on the maximum of the CMA cost of both
+       rows, the error power of the mixed state is below LOCK_TH because the
+       CMA lowers the output gain, lock is reported after 27,648 symbols on
+       mixed outputs and the tracking step holds them there (bit error ratio
+       0.2 to 0.3).
+     - high
+     - Lock also requires the dispersion ratio of both outputs below a fixed
+       limit per format, and a window above a higher limit drops lock.
+       STEP_ACQ resets to 6, so the outputs leave the saddle within the
+       100,000-symbol target.
+     - top_corner_coupling45 (seeds 1 to 4 on the bit-exact model, seed 1 on
+       the RTL), unit_supervisor, unit_supervisor_p4.
+   * - 2
+     - A partly mixed state measures 1.24 to 1.31 against a single QPSK limit
+       of 1.25, so a run of windows on either side of the limit can gain lock
+       and drop it again.
+     - medium
+     - Hysteresis: a good window needs D at or below 77 (1.20), lock is kept
+       up to 84 (1.31), and 94 and 100 for a window with 16QAM beats. The
+       largest separated window measured is 1.14 (QPSK, 12 dB) and 1.39
+       (16QAM, 22 dB).
+     - top_target_lock (no loss after lock), top_qam, top_corner_switch.
+   * - 3
+     - The limits are fixed, so a user below about 8 dB or with more residual
+       ISI cannot move them.
+     - low
+     - None in this revision. The limits are stated in the specification
+       with the SNR below which a separated QPSK output cannot gain lock.
+     - None (limitation stated).
+   * - 4
+     - The squared-power sums could wrap at the largest window, and the
+       truncation of ``|y|^2 >> 5`` biases the ratio at small output power.
+     - low
+     - QX and QY hold 48 bits at W = 15. The power at which the truncation
+       matters (``|y|^2`` below 32) lies far below PWR_MIN, which is stated.
+     - test_nnq_model (dispersion boundary cases by hand).

@@ -175,9 +175,10 @@ uses the value active in cycle t_b + offset.
    QAM_SCALE                            14      Phase search of beat b
    QAM_SCALE                            50      Slicer of beat b
    WIN_LOG2                             20      Window length check at beat b
-   AUTO_EN, LOCK_COUNT, ACQ_TIMEOUT,    64      Decision of the window that beat b
-   LOCK_TH, UNLOCK_TH, SUP_TH,                  closes
-   NORM_MAX, NORM_MIN, PWR_MIN
+   AUTO_EN, LOCK_COUNT, SUP_TH          64      Decision of the window that beat b
+                                                closes
+   ACQ_TIMEOUT, LOCK_TH, UNLOCK_TH,     63      Threshold compares of the window that
+   NORM_MAX, NORM_MIN, PWR_MIN                  beat b closes
    TED_EN, KP_SHIFT, KI_SHIFT           13      Loop filter of beat b
    QAM_SCALE                            51      SNR decision levels of beat b
    SNR_LOG2                             56      Length of the window that beat b opens
@@ -605,6 +606,8 @@ Metric      Definition
 ==========  ================================================================
 E           Sum of the beats' error powers (section 6.3), then ``E >>> W``
 PX, PY      Sum of ``|yx[n]|^2`` and of ``|yy[n]|^2``
+QX, QY      Sum of ``(|yx[n]|^2 >> 5)^2`` and of ``(|yy[n]|^2 >> 5)^2``
+Q16         Set when any beat of the window carries the 16QAM format in its tag
 C_l         Sum of ``yx[n] * conj(yy[n + l])`` for l = -2 to 2, the terms
             with n + l outside 0 to P - 1 left out
 H_f         Sum over k of the taps w_f[k] of one filter (complex)
@@ -621,6 +624,33 @@ test are first shifted right by ``s = max(0, L - 15)``, where L is the bit
 length of the largest magnitude among them (for a signed value, the bit
 length of its absolute value), and the products are then formed exactly.
 
+**Dispersion.** The dispersion ratio of an output, ``kappa = G * 2^W * Q /
+P^2`` scaled by 2^10 for the shift of Q, is near 1.1 for a separated QPSK
+output at 12 dB, near 1.35 for a separated 16QAM output at 22 dB, and between
+1.5 and 1.7 for an output that carries both polarizations in equal parts. The
+equalizer can sit on such a mixed state with an error power below LOCK_TH,
+because the CMA lowers the output gain there, so lock also tests kappa. Per
+output, with the window means ``p = min(P >>> W, 2^32 - 1)`` and ``q = min(Q
+>>> W, 2^32 - 1)``, ``s = max(0, L - 15)`` for the bit length L of p, ``p' = p
+>> s``, ``lift = 6 + log2(G) + 10`` and ``num = min((q << lift) >> 2s, 2^40 -
+1)``, the dispersion count is the number of thresholds t from 0 to 255 with
+``t * p'^2 < num``, or 256 when ``num >= 256 * p'^2`` and num is not 0. D is
+the larger count of the two outputs. The limits are fixed, in units of 1/64.
+
+==========  ============  ============  ==========================================
+Window      DISP_GOOD     DISP_KEEP     Separated state measured (12 dB, 22 dB)
+==========  ============  ============  ==========================================
+QPSK only   77 (1.20)     84 (1.31)     1.10 to 1.14 (QPSK, 12 dB)
+Q16 set     94 (1.47)     100 (1.56)    1.34 to 1.39 (16QAM, 22 dB)
+==========  ============  ============  ==========================================
+
+The measured ranges are those of every decided window of the runs of
+``top_target_lock`` and ``top_qam`` on the bit-exact model, seeds 1 to 4 and 1
+to 2. Below about 8 dB a separated QPSK output reaches 1.20 and cannot gain
+lock. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power whose
+``|y|^2`` stays below 32 has Q = 0 and counts as not mixed, which lies far
+below PWR_MIN at its reset value.
+
 **Conditions.** The conditions of a window are listed below. T_CORR, T_DET
 and T_WALK are fields of SUP_TH.
 
@@ -634,14 +664,18 @@ singular       for some l, ``256 * |C_l'|^2 > T_CORR * PX' * PY'`` on the
                (DET re, DET im, NRM)
 walked         ``16 * |S1| > T_WALK * S0``, toward the side of the sign of S1
 quiet          ``PX >>> W < PWR_MIN`` or ``PY >>> W < PWR_MIN``
-good           ``E < LOCK_TH``, not quiet, not singular
-bad            ``E >= UNLOCK_TH``, or quiet
+mixed          ``D > DISP_GOOD``
+mixed_keep     ``D > DISP_KEEP``
+good           ``E < LOCK_TH``, not quiet, not singular, not mixed
+bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep
 =============  ================================================================
 
 **Decisions.** The decision of a window is made in cycle t_bN + 64 with the
-configuration of that cycle. When AUTO_EN is 0, only the lock decisions are
-made and no action is requested. Otherwise the first of these that holds is
-taken:
+configuration of that cycle, except that the compares against LOCK_TH,
+UNLOCK_TH, NORM_MAX, NORM_MIN, PWR_MIN and ACQ_TIMEOUT are registered in cycle
+t_bN + 63 with the configuration of that cycle. When AUTO_EN is 0, only the
+lock decisions are made and no action is requested. Otherwise the first of
+these that holds is taken:
 
 1. diverged: restart (RESTART_DIV).
 2. singular: rebuild.
@@ -653,8 +687,9 @@ taken:
    so the tap update returns to STEP_ACQ with the taps unchanged.
 
 In ACQUIRE, every decision that does not enter TRACK also increments the
-acquisition count, whichever of the above it takes. When the count reaches
-ACQ_TIMEOUT and no other action is taken, a restart is requested
+acquisition count, whichever of the above it takes, and so does a decision
+in TRACK that returns to ACQUIRE because the window is quiet. When the count
+reaches ACQ_TIMEOUT and no other action is taken, a restart is requested
 (RESTART_TMO). ACQ_TIMEOUT = 0 disables the timeout. LOCK (STATUS) is set on
 entering TRACK and stays set through a re-center made in TRACK.
 
@@ -688,6 +723,17 @@ beats of P symbols per polarization, the worst relock time from the step is
 equalizer at STEP_ACQ, with the evaluation offset of 64 cycles added once.
 At the reset values (W = 7, LOCK_COUNT = 3, P = 48) the bound is 30,720
 symbols plus the settling time.
+
+**Dead input.** A constant input is removed by the DC estimate, so the
+outputs fall to zero and the first window that is quiet drops lock
+(LOCK_LOST). The taps are left as they are, so no other test fires, and the
+acquisition count runs from that window. The restart (RESTART_TMO) is made
+in the decision of the ACQ_TIMEOUT-th quiet window, at most ``(ACQ_TIMEOUT +
+1) * 2^W * P`` symbols plus 64 cycles after the input went dead. At the reset
+values this is 65 * 6,144 = 399,360 symbols (16.0 us at 25 GBd), which is the
+acquisition timeout of 64 windows plus the one window in which the input
+died. The restart repeats every ACQ_TIMEOUT windows while the input stays
+dead, and lock returns as after any restart once the signal is back.
 
 **Recovery bound.** Every recovery state lasts exactly one cycle, so the
 supervisor is back in ACQUIRE (or TRACK after a re-center under lock) in the
@@ -970,10 +1016,10 @@ The configuration registers reset to the values below.
 Register        Reset value                      Meaning
 ==============  ===============================  ===================================
 CTRL            0x70                             QPSK, DC, AGC and frequency on
-INGEST          (256 << 16) | (12 << 8) | 10     Gain 1.0, AGC shift 12, DC shift 10
+INGEST          (256 << 16) | (9 << 8) | 12      Gain 1.0, AGC shift 9, DC shift 12
 AGC_TARGET      1024                             Mean square per sample
 SKEW_*          0
-STEP            (16 << 16) | (11 << 8) | 8
+STEP            (16 << 16) | (11 << 8) | 6       LEAK_SHIFT 16, STEP_TRK 11, STEP_ACQ 6
 R2_QPSK         8192
 R2_16QAM        10813
 RDE_R1          1638
@@ -983,16 +1029,16 @@ RDE_TH12        4915
 RDE_TH23        11469
 GRAD_POS0/1     pos_j = j * (P / G) for j < G,
                 0 for j >= G
-CR              (57 << 8) | 4                    QAM_SCALE 57, FREQ_SHIFT 4
+CR              (57 << 8) | 8                    QAM_SCALE 57, FREQ_SHIFT 8
 SUP_CTRL        (64 << 16) | (3 << 8) | 0x17     Timeout 64, LOCK_COUNT 3, AUTO_EN,
                                                  WIN_LOG2 7
-LOCK_TH         2000000
-UNLOCK_TH       4000000
+LOCK_TH         1200000
+UNLOCK_TH       2000000
 SUP_TH          (24 << 16) | (16 << 8) | 128     T_WALK 1.5 taps, T_DET 1/16,
                                                  T_CORR 1/2
-NORM_MAX        1048576
-NORM_MIN        8192
-PWR_MIN         4096
+NORM_MAX        524288
+NORM_MIN        32768
+PWR_MIN         16384
 SNR_CTRL        10                               Windows of 1024 valid beats
 TED_CTRL        (14 << 16) | (6 << 8)            Open loop, KP_SHIFT 6, KI_SHIFT 14
 PRBS_CTRL       3                                PRBS31, not inverted
@@ -1002,6 +1048,22 @@ LOAD_PHASE      0
 SNAP_TAP        0
 SNAP_PHASE      0
 ==============  ===============================  ===================================
+
+The loop, step and supervisor values above are tuned for the acquisition
+channel of the targets (DP-QPSK at 12 dB through 10 sections of 0.03-sample
+DGD). With them and no write other than CTRL, the block meets the lock,
+singular-start and rotation-step targets (``top_target_lock``,
+``top_target_singular`` and ``top_target_step35``, which write nothing
+else). DP-16QAM needs no other value: writing FMT = 1 in CTRL is enough, and
+the lock test of the supervisor uses its 16QAM dispersion limits (section 6.8)
+for every window that holds a 16QAM beat. ``top_qam`` and
+``top_corner_switch`` run 16QAM with these values at 22 dB.
+
+The acquisition timeout must exceed the time the equalizer needs to leave
+the worst start state, because a restart reloads the same center spike. At
+the reset values it is 64 windows (393,216 symbols), against a separation
+time, lock included, of at most 58,368 symbols at 45-degree equal-power coupling
+(``top_corner_coupling45`` on the bit-exact model, seeds 1 to 4).
 
 7.4 Shadowed configuration
 --------------------------

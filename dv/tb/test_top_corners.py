@@ -18,11 +18,33 @@ CASES = {
 }
 
 
+def check_never_mixed(verdict):
+    """Lock is never reported over a window in which an output carries no
+    single transmitted polarization."""
+    scenario, capture = verdict.scenario, verdict.capture
+    locks = cs.window_locks(scenario, capture)
+    mixed = [w for w in verdict.windows if min(w.carried) < 0
+             and locks[w.first:w.first + cs.POL_WINDOW].any()]
+    verdict.note(f"{len([w for w in verdict.windows if min(w.carried) < 0])} windows with a mixed "
+                 f"output, {len(mixed)} of them under lock")
+    if mixed:
+        verdict.fail(f"lock reported on mixed outputs in {len(mixed)} windows, first at output "
+                     f"symbol {mixed[0].first} (rho {mixed[0].rho.round(2).tolist()})")
+
+
+# Corners whose outputs must never be locked while mixed
+NEVER_MIXED = ("coupling45",)
+
+
 @cocotb.test()
 async def corner(dut):
     """The corner named by +NNQ_CASE, bit-exact with the model."""
     name = case_name()
     if name not in CASES:
         raise TbError(f"unknown case {name}")
-    _, verdict = await run_scenario(dut, CASES[name])
+    env, verdict = await run_scenario(dut, CASES[name])
+    if name in NEVER_MIXED:
+        check_never_mixed(verdict)
+        for failure in verdict.failures:
+            env.log.error(f"  {failure}")
     finish([verdict])
