@@ -30,13 +30,14 @@ CHANNEL = dict(snr_db=12.0, sections=10, dgd=0.03)
 INGEST = (256 << 16) | (9 << 8) | 12
 CR = (57 << 8) | 8
 
-RESET_THRESHOLDS = dict(lock_th=2000000, unlock_th=4000000, pwr_min=4096, t_corr=128,
-                        t_det=16, t_walk=24, norm_max=1048576, norm_min=8192)
+RESET_THRESHOLDS = dict(lock_th=1200000, unlock_th=2000000, pwr_min=16384, t_corr=128,
+                        t_det=16, t_walk=24, norm_max=524288, norm_min=32768)
 
-PROPOSED = dict(lock_th=1200000, unlock_th=2000000, pwr_min=16384, t_corr=128,
-                t_det=16, t_walk=24, norm_max=524288, norm_min=32768)
+# Looser error and norm limits, for comparison
+LOOSE = dict(lock_th=2000000, unlock_th=4000000, pwr_min=4096, t_corr=128,
+             t_det=16, t_walk=24, norm_max=1048576, norm_min=8192)
 
-THRESHOLDS = {"reset": RESET_THRESHOLDS, "proposed": PROPOSED}
+THRESHOLDS = {"reset": RESET_THRESHOLDS, "loose": LOOSE}
 
 
 def register_writes(thresholds, auto_en=True, win_log2=7, lock_count=3, timeout=64):
@@ -69,6 +70,7 @@ def window_row(d):
     """Printable metrics of one decided window, ratios in threshold units."""
     w = d["win_log2"]
     px, py = d["PX"], d["PY"]
+    disp = max(sup.dispersion_count(d["QX"], px, w, 8), sup.dispersion_count(d["QY"], py, w, 8))
     corr = max(c[0] * c[0] + c[1] * c[1] for c in d["C"])
     det = d["DET"][0] ** 2 + d["DET"][1] ** 2
     return {
@@ -76,6 +78,7 @@ def window_row(d):
         "corr": 256.0 * corr / (px * py) if px and py else float("inf"),
         "det": 256.0 * det / d["NRM"] ** 2 if d["NRM"] else 0.0,
         "walk": 16.0 * abs(d["S1"]) / d["S0"] if d["S0"] else 0.0,
+        "disp": disp,
         "NRM": d["NRM"], "state": sup.STATE_NAMES[d["state"]][:3],
         "action": d["action"][0] if d["action"] else ("lock" if d["enter"] else ("lost" if d["lost"] else "")),
     }
@@ -135,10 +138,11 @@ def print_windows(result, limit):
     print(f"seed {result['seed']} {result['name']} singular={result['singular']} "
           f"auto={result['auto_en']}: actions {result['actions']}")
     print(f"{'cycle':>6s} {'E':>9s} {'PX':>7s} {'PY':>7s} {'corr':>7s} {'det':>7s} "
-          f"{'walk':>6s} {'NRM':>8s} {'state':>5s} {'outcome':>8s}")
+          f"{'walk':>6s} {'disp':>5s} {'NRM':>8s} {'state':>5s} {'outcome':>8s}")
     for row in result["rows"][:limit]:
         print(f"{row['cycle']:6d} {row['E']:9d} {row['PX']:7d} {row['PY']:7d} {row['corr']:7.1f} "
-              f"{row['det']:7.1f} {row['walk']:6.1f} {row['NRM']:8d} {row['state']:>5s} {row['action']:>8s}")
+              f"{row['det']:7.1f} {row['walk']:6.1f} {row['disp']:5d} {row['NRM']:8d} {row['state']:>5s} "
+              f"{row['action']:>8s}")
 
 
 def summary(results):
@@ -155,7 +159,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n\n")[0])
     parser.add_argument("--seeds", type=int, default=4)
     parser.add_argument("--symbols", type=int, default=200_000)
-    parser.add_argument("--thresholds", nargs="+", default=["reset", "proposed"], choices=sorted(THRESHOLDS))
+    parser.add_argument("--thresholds", nargs="+", default=["reset", "loose"], choices=sorted(THRESHOLDS))
     parser.add_argument("--windows", type=int, default=16, help="windows printed for seed 1")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
