@@ -142,16 +142,18 @@ module nnq_sup_fsm
   assign mixed      = disp_good < disp_count;
   assign mixed_keep = disp_keep < disp_count;
 
+  logic walked;
+
+  assign walked = CountW'(rcfg_i.t_walk) < walk_count_i;
+
   logic diverged;
   logic singular;
-  logic walked;
   logic quiet;
   logic good;
   logic bad;
 
   assign diverged = diverged_q;
   assign singular = corr_high || det_low;
-  assign walked   = CountW'(rcfg_i.t_walk) < walk_count_i;
   assign quiet    = quiet_q;
   assign good     = err_low_q && !quiet && !singular && !mixed;
   assign bad      = err_high_q || quiet || mixed_keep;
