@@ -44,7 +44,9 @@ async def corner(dut):
         raise TbError(f"unknown case {name}")
     env, verdict = await run_scenario(dut, CASES[name])
     if name in NEVER_MIXED:
+        failures = len(verdict.failures)
         check_never_mixed(verdict)
-        for failure in verdict.failures:
+        env.log.info(f"  {verdict.notes[-1]}")
+        for failure in verdict.failures[failures:]:
             env.log.error(f"  {failure}")
     finish([verdict])
