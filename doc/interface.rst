@@ -1059,6 +1059,11 @@ the lock test of the supervisor uses its 16QAM dispersion limits (section 6.8)
 for every window that holds a 16QAM beat. ``top_qam`` and
 ``top_corner_switch`` run 16QAM with these values at 22 dB.
 
+E and the output power means sum over the G gradient positions of a beat,
+so LOCK_TH, UNLOCK_TH and PWR_MIN above hold for G = 8. A build with G = 4
+(the layout build) halves them to keep the same margins. The dispersion test
+takes G into account and needs no change.
+
 The acquisition timeout must exceed the time the equalizer needs to leave
 the worst start state, because a restart reloads the same center spike. At
 the reset values it is 64 windows (393,216 symbols), against a separation
