@@ -201,8 +201,8 @@ The case that led to it and the findings of that review are listed below.
      - medium
      - Hysteresis: a good window needs D at or below 77 (1.20), lock is kept
        up to 84 (1.31), and 94 and 100 for a window with 16QAM beats. The
-       largest separated window measured is 1.14 (QPSK, 12 dB) and 1.39
-       (16QAM, 22 dB).
+       largest separated window measured in TRACK is 1.14 (QPSK, 12 dB,
+       coupling corner included) and 1.39 (16QAM, 22 dB).
      - top_target_lock (no loss after lock), top_qam, top_corner_switch.
    * - 3
      - The limits are fixed, so a user below about 8 dB or with more residual

@@ -640,13 +640,12 @@ the larger count of the two outputs. The limits are fixed, in units of 1/64.
 ==========  ============  ============  ==========================================
 Window      DISP_GOOD     DISP_KEEP     Separated state measured (12 dB, 22 dB)
 ==========  ============  ============  ==========================================
-QPSK only   77 (1.20)     84 (1.31)     1.10 to 1.14 (QPSK, 12 dB)
-Q16 set     94 (1.47)     100 (1.56)    1.34 to 1.39 (16QAM, 22 dB)
+QPSK only   77 (1.20)     84 (1.31)     1.10 to 1.13 (QPSK, 12 dB)
+Q16 set     94 (1.47)     100 (1.56)    1.31 to 1.39 (16QAM, 22 dB)
 ==========  ============  ============  ==========================================
 
 The measured ranges are those of every window decided in TRACK in the runs
-of ``top_target_lock`` (seeds 1 to 4) and ``top_qam`` (seeds 1 and 2) on the
-bit-exact model. Below about 8 dB a separated QPSK output reaches 1.20 and cannot gain
+of ``top_target_lock`` and ``top_qam`` on the bit-exact model, seeds 1 to 4. Below about 8 dB a separated QPSK output reaches 1.20 and cannot gain
 lock. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power whose
 ``|y|^2`` stays below 32 has Q = 0 and counts as not mixed, which lies far
 below PWR_MIN at its reset value.
