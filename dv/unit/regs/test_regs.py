@@ -638,8 +638,8 @@ async def test_reset_values(dut):
                 assert (data, err) == (0, 0)
 
     # Spot values typed from the reset table
-    assert build.reset_value("INGEST") == 0x01000C0A
-    assert build.reset_value("STEP") == 0x00100B08
+    assert build.reset_value("INGEST") == 0x0100090C
+    assert build.reset_value("STEP") == 0x00100B06
     expected_pos = [j * (build.p // build.g) if j < build.g else 0 for j in range(GRAD_MAX)]
     sample = bench.history[-1]
     for j in range(GRAD_MAX):
@@ -647,10 +647,10 @@ async def test_reset_values(dut):
     assert sample["cfg_dc_en"] == 1 and sample["cfg_agc_en"] == 1 and sample["cfg_freq_en"] == 1
     assert sample["cfg_fmt"] == 0 and sample["cfg_agc_gain"] == 256
     supervisor = {
-        "cfg_qam_scale": 57, "cfg_freq_shift": 4, "cfg_win_log2": 7, "cfg_auto_en": 1,
-        "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 2000000,
-        "cfg_unlock_th": 4000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 24,
-        "cfg_norm_max": 1048576, "cfg_norm_min": 8192, "cfg_pwr_min": 4096,
+        "cfg_qam_scale": 57, "cfg_freq_shift": 8, "cfg_win_log2": 7, "cfg_auto_en": 1,
+        "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 1200000,
+        "cfg_unlock_th": 2000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 24,
+        "cfg_norm_max": 524288, "cfg_norm_min": 32768, "cfg_pwr_min": 16384,
     }
     for port, value in supervisor.items():
         assert sample[port] == value, f"{port} resets to {sample[port]}"
@@ -784,7 +784,7 @@ async def test_commit_activation(dut):
     while bench.cycle < gap_end - 3:
         await bench.tick()
     assert all(h["cfg_activated"] == 0 for h in hist[c:])
-    assert hist[-1]["cfg_step_acq"] == 8
+    assert hist[-1]["cfg_step_acq"] == 6
     status, _ = await bench.read(offset("STATUS"))
     assert status & 1
     await bench.idle(4)
