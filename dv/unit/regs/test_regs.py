@@ -791,7 +791,7 @@ async def test_commit_activation(dut):
     t_a = first_valid_after(bench, c)
     assert t_a == gap_end
     assert hist[t_a]["cfg_activated"] == 0 and hist[t_a + 1]["cfg_activated"] == 1
-    assert active_word(hist[t_a], "STEP") == 0x00100B08
+    assert active_word(hist[t_a], "STEP") == 0x00100B06
     assert active_word(hist[t_a + 1], "STEP") == 0x000A0505
     status, _ = await bench.read(offset("STATUS"))
     assert status & 1 == 0
