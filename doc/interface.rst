@@ -455,16 +455,18 @@ stays continuous across a slip.
 The frequency-corrected symbol is ``y1[n] = rot(y[n], phi[n])``.
 
 **Restart.** A restart made in cycle a (section 6.4) also clears F, phi0,
-the unwrap state psi_prev and th_prev, and y[-1] of both polarizations at the
-end of cycle a, after the updates of that cycle, as reset does. Each of these
-states is read and written by beat b in one fixed cycle, listed below, so
-the beats that see the cleared value follow from the table.
+the search history, the unwrap state psi_prev and th_prev, and y[-1] of both
+polarizations at the end of cycle a, after the updates of that cycle, as
+reset does. Each of these states is read and written by beat b in one fixed
+cycle, listed below, so the beats that see the cleared value follow from the
+table.
 
 ==================  =====================================  ======================
 State               Read and written by beat b in cycle    First beat cleared
 ==================  =====================================  ======================
 y[-1]               t_b + 15                               t_b = a - 14
 phi0                t_b + 16                               t_b = a - 15
+Search history      t_b + 28                               t_b = a - 27
 psi_prev, th_prev   t_b + 42                               t_b = a - 41
 F                   written in t_b + 23                    update of t_b = a - 22
 ==================  =====================================  ======================
@@ -490,9 +492,24 @@ search over a quarter turn with 16 test phases ``ph_i = (i - 8) * 1024``
 
 where nearest(x) is the nearest of -3 QS, -QS, QS, 3 QS (QS is QAM_SCALE,
 and x = 2QS or x = 0 or x = -2QS take the larger point), so the points sit at
-plus or minus QS/2 and 3QS/2. The estimate is th_s = ph_i of the smallest
-D_i,s, the lowest i on a tie. The unwrap and second rotation are the same as
-for QPSK. The two estimators have the same latency.
+plus or minus QS/2 and 3QS/2. The costs are summed over a window of 16
+symbols, the sub-block itself and the K - 1 sub-blocks before it
+(K = 16 / SUBBLOCK, 2 in the default build and 4 in the layout build)::
+
+   E_i,s = sum over k = 0 .. K-1 of D_i,s-k
+
+The estimate is th_s = ph_i of the smallest E_i,s, the lowest i on a tie. The
+unwrap and second rotation are the same as for QPSK. The two estimators have
+the same latency.
+
+A sub-block before the first of the beat is taken from the search history,
+which holds the costs D of the last K - 1 sub-blocks of earlier valid beats
+and is 0 after reset. Every valid beat writes its last K - 1 sub-blocks into
+the history, in either format, and a gap holds it. A window of 8 symbols is
+not used because the middle ring of 16QAM maps onto itself under a rotation
+of 36.87 degrees: when all 8 symbols of a sub-block lie on one of its two
+classes of four points, a phase 37 degrees away fits as well as the carrier
+phase, and the unwrap passes a step of that size.
 
 **Unwrap.** Per polarization, the sub-block phases are unwrapped in time
 order, across the beat and from the last sub-block of the previous valid

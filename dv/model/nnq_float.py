@@ -43,6 +43,10 @@ ANGLE_OF_ZERO = sum(CORDIC_TABLE)
 # Rotation table amplitude, 1023 against a divisor of 1024
 ROT_GAIN = 1023.0 / 1024.0
 
+# 16QAM phase search: test phases over a quarter turn and the window in symbols
+SEARCH_PHASES = (np.arange(16) - 8) * 1024.0
+SEARCH_SPAN = 16
+
 # Register offsets
 REG = {
     "CMD": 0x008, "CTRL": 0x040, "INGEST": 0x044, "AGC_TARGET": 0x048,
@@ -91,6 +95,7 @@ class FloatConfig:
 
     grad_pos: tuple = None
     freq_shift: int = 4
+    qam_scale: int = 57
 
     track_from: int = None
     taps: np.ndarray = None
@@ -125,7 +130,7 @@ def register_writes(cfg):
         (REG["RDE_TH23"], cfg.rde_th23),
         (REG["GRAD_POS0"], pos[0] | pos[1] << 8 | pos[2] << 16 | pos[3] << 24),
         (REG["GRAD_POS1"], pos[4] | pos[5] << 8 | pos[6] << 16 | pos[7] << 24),
-        (REG["CR"], cfg.freq_shift),
+        (REG["CR"], (cfg.qam_scale << 8) | cfg.freq_shift),
     ]
     for lane, name in enumerate(("SKEW_XI", "SKEW_XQ", "SKEW_YI", "SKEW_YQ")):
         writes.append((REG[name], cfg.skew[lane]))
@@ -319,12 +324,28 @@ def equalize(c, cfg):
 # Carrier recovery and decision
 # -----------------------------------------------------------------------------
 
+def nearest_level(x, qs):
+    """Nearest of -3QS, -QS, QS, 3QS, the larger one on a tie."""
+    return np.where(x >= 2 * qs, 3 * qs, np.where(x >= 0, qs, np.where(x >= -2 * qs, -qs, -3 * qs)))
+
+
+def search_costs(y1, B, qs):
+    """16QAM cost of each test phase per sub-block, (phases, 2, P / B)."""
+    u = rot(y1[None], SEARCH_PHASES[:, None, None])
+    dr = 2.0 * u.real - nearest_level(2.0 * u.real, qs)
+    di = 2.0 * u.imag - nearest_level(2.0 * u.imag, qs)
+    cost = dr * dr + di * di
+    return cost.reshape(len(SEARCH_PHASES), 2, -1, B).sum(axis=3)
+
+
 def recover(y, cfg):
     """Frequency and phase removal of the equalized symbols, (2, beats, P)."""
     _, beats, P = y.shape
     B = cfg.B
     blocks = P // B
     n = np.arange(P)
+    qam = cfg.fmt == bits.QAM16
+    history = np.zeros((len(SEARCH_PHASES), 2, SEARCH_SPAN // B - 1))
 
     y1 = np.zeros_like(y)
     y2 = np.zeros_like(y)
@@ -357,11 +378,18 @@ def recover(y, cfg):
             freq = 0j
         freq_after[b] = freq
 
-        # Phase estimate per sub-block
+        # Phase estimate per sub-block, the 16QAM one over a window of sub-blocks
         y1[:, b] = rot(y[:, b], phi)
-        v1 = y1[:, b] ** 2 / 2.0 ** 6
-        v = -np.sum((v1 ** 2).reshape(2, blocks, B), axis=2)
-        th = angle(v) / 4.0
+        if qam:
+            full = np.concatenate((history, search_costs(y1[:, b], B, cfg.qam_scale)), axis=2)
+            span = history.shape[2] + 1
+            window = sum(full[:, :, k:k + blocks] for k in range(span))
+            th = SEARCH_PHASES[np.argmin(window, axis=0)]
+            history = full[:, :, full.shape[2] - history.shape[2]:]
+        else:
+            v1 = y1[:, b] ** 2 / 2.0 ** 6
+            v = -np.sum((v1 ** 2).reshape(2, blocks, B), axis=2)
+            th = angle(v) / 4.0
         diffs = wrapq(np.diff(np.concatenate((th_prev[:, None], th), axis=1), axis=1))
         psi[:, b] = psi_prev[:, None] + np.cumsum(diffs, axis=1)
         psi_prev = np.mod(psi[:, b, -1], TURN)
@@ -375,14 +403,9 @@ def recover(y, cfg):
     return y1, y2, dphi, psi
 
 
-def qam16_threshold(cfg):
-    """Inner 16QAM decision level for the radius scale of AGC_TARGET."""
-    return 2.0 * np.sqrt(8.0 * cfg.agc_target / 10.0)
-
-
 def decide(soft, cfg):
     """Hard bits of both polarizations, differential across beats."""
-    threshold = qam16_threshold(cfg)
+    threshold = float(cfg.qam_scale)
     out = np.zeros(soft.shape, dtype=np.int64)
     for pol in range(2):
         values, _ = bits.decide(soft[pol].reshape(-1), cfg.fmt, 0, threshold)

@@ -40,6 +40,7 @@ OFS_BUTTERFLY   = 7
 OFS_ERROR       = 14
 OFS_Y_LAST      = 15
 OFS_NCO         = 16
+OFS_SEARCH      = 28
 OFS_UNWRAP      = 42
 OFS_TED_CFG     = 13
 OFS_TED_INTEG   = 14
@@ -69,6 +70,9 @@ ROT_SIN = np.array([round(1023 * math.sin(2 * math.pi * i / 1024)) for i in rang
 
 # Test phases of the 16QAM search, a sixteenth of a quarter turn apart
 SEARCH_PHASES   = (np.arange(16, dtype=np.int64) - 8) * 1024
+
+# Symbols in the window of one 16QAM phase estimate
+SEARCH_SPAN     = 16
 
 # NCO symbol offset of a beat by its slip (none, skip, repeat)
 SLIP_STEP       = (0, 1, -1)
@@ -330,14 +334,26 @@ def nearest_level(x, qs):
                     np.where(x >= 0, qs, np.where(x >= -2 * qs, -qs, -3 * qs)))
 
 
-def search_phase(y1r, y1i, B, qs):
-    """16QAM sub-block phases by the 16-phase search over a quarter turn."""
+def search_costs(y1r, y1i, B, qs):
+    """Cost of each test phase per sub-block, (phases, pols, sub-blocks)."""
     pols, P = y1r.shape
     ur, ui = rotate(y1r[None], y1i[None], SEARCH_PHASES[:, None, None])
     dr = 2 * ur - nearest_level(2 * ur, qs)
     di = 2 * ui - nearest_level(2 * ui, qs)
-    cost = (dr * dr + di * di).reshape(len(SEARCH_PHASES), pols, P // B, B).sum(axis=3)
-    return SEARCH_PHASES[np.argmin(cost, axis=0)]
+    return (dr * dr + di * di).reshape(len(SEARCH_PHASES), pols, P // B, B).sum(axis=3)
+
+
+def search_window(history, costs):
+    """16QAM sub-block phases from window sums over the history and the beat.
+
+    history holds the costs of the K - 1 sub-blocks before the beat, oldest
+    first, so each sub-block's window is itself and the K - 1 before it.
+    """
+    span = history.shape[2] + 1
+    full = np.concatenate((history, costs), axis=2)
+    count = costs.shape[2]
+    window = sum(full[:, :, k:k + count] for k in range(span))
+    return SEARCH_PHASES[np.argmin(window, axis=0)]
 
 
 def quarter_turn(sr, si, quad):
@@ -450,7 +466,7 @@ class Beat:
                  "freq_source", "a_dc", "bsamp", "power", "c", "window", "taps", "d",
                  "y", "e", "errpow", "freq_term", "soft", "bits", "dphi", "theta", "psi",
                  "dc_shift", "agc_shift", "agc_target", "slip", "quad", "tap_cfg",
-                 "freq_shift", "cr_cfg", "y1", "ted_u", "ted_cfg", "ted_word")
+                 "freq_shift", "cr_cfg", "y1", "cost", "ted_u", "ted_cfg", "ted_word")
 
     def __init__(self, t, valid):
         self.t = t
@@ -543,6 +559,7 @@ class NnqModel:
         self._y_last = np.zeros((2, 2), dtype=np.int64)
         self._theta_prev = np.zeros(2, dtype=np.int64)
         self._psi_prev = np.zeros(2, dtype=np.int64)
+        self._search_hist = self._search_history_reset()
         self._quad_last = np.zeros(2, dtype=np.int64)
 
         # timing detector
@@ -855,6 +872,9 @@ class NnqModel:
         beat = beats.get(t - OFS_NCO)
         if beat is not None and beat.valid:
             self._carrier_nco(beat)
+        beat = beats.get(t - OFS_SEARCH)
+        if beat is not None and beat.valid and self.en_16qam:
+            self._carrier_search(beat)
         beat = beats.get(t - OFS_UNWRAP)
         if beat is not None and beat.valid:
             self._carrier_unwrap(beat)
@@ -1354,15 +1374,34 @@ class NnqModel:
         y1r, y1i = rotate(beat.y[:, :, 0], beat.y[:, :, 1], phi[None, :])
         beat.y1 = (y1r, y1i, phi0)
 
-        # phase per sub-block
+        # phase per sub-block; a QPSK beat still leaves its last search costs
         if beat.fmt == 0:
             beat.theta = viterbi_phase(y1r, y1i, B)
+            if self.en_16qam:
+                keep = min(self._search_hist.shape[2], P // B) * B
+                beat.cost = search_costs(y1r[:, P - keep:], y1i[:, P - keep:], B, cfg.qam_scale)
         else:
-            beat.theta = search_phase(y1r, y1i, B, cfg.qam_scale)
+            beat.cost = search_costs(y1r, y1i, B, cfg.qam_scale)
         entry = self.log.get(beat.t) if self.log_enabled else None
         if entry is not None:
             entry["phi0"] = phi0
-            entry["theta"] = beat.theta
+            if beat.fmt == 0:
+                entry["theta"] = beat.theta
+
+    def _carrier_search(self, beat):
+        hist = self._search_hist
+        if beat.fmt == 1:
+            beat.theta = search_window(hist, beat.cost)
+            entry = self.log.get(beat.t) if self.log_enabled else None
+            if entry is not None:
+                entry["theta"] = beat.theta
+        keep = hist.shape[2]
+        if keep:
+            self._search_hist = np.concatenate((hist, beat.cost), axis=2)[:, :, -keep:]
+        beat.cost = None
+
+    def _search_history_reset(self):
+        return np.zeros((len(SEARCH_PHASES), 2, SEARCH_SPAN // self.B - 1), dtype=np.int64)
 
     def _carrier_unwrap(self, beat):
         P, B = self.P, self.B
@@ -1417,6 +1456,7 @@ class NnqModel:
         self._phi0 = 0
         self._psi_prev = np.zeros(2, dtype=np.int64)
         self._theta_prev = np.zeros(2, dtype=np.int64)
+        self._search_hist = self._search_history_reset()
         self._y_last = np.zeros((2, 2), dtype=np.int64)
 
     def _update_freq(self, beat, cfg):

@@ -358,7 +358,7 @@ def test_default_config_is_reset_state():
     assert writes[reg["R2_QPSK"]] == 8192
     assert writes[reg["GRAD_POS0"]] == 0 | 6 << 8 | 12 << 16 | 18 << 24
     assert writes[reg["GRAD_POS1"]] == 24 | 30 << 8 | 36 << 16 | 42 << 24
-    assert writes[reg["CR"]] == 4
+    assert writes[reg["CR"]] == (57 << 8) | 4
     assert writes[reg["CMD"]] == 1
 
 

@@ -1050,6 +1050,10 @@ def spec_search(y1, qs):
     return best[1]
 
 
+def no_history():
+    return np.zeros((16, 2, 0), dtype=np.int64)
+
+
 def test_nearest_level_ties():
     qs = 57
     got = [int(nm.nearest_level(np.int64(x), qs)) for x in (114, 113, 0, -1, -114, -115, 500, -500)]
@@ -1070,7 +1074,7 @@ def test_search_exact_on_rotated_16qam():
             turned = points * np.exp(1j * angle_rad)
             y1r = np.round(turned.real).astype(np.int64)
             y1i = np.round(turned.imag).astype(np.int64)
-            theta = nm.search_phase(y1r, y1i, 8, qs)
+            theta = nm.search_window(no_history(), nm.search_costs(y1r, y1i, 8, qs))
             assert list(theta) == [ph, ph], (i0, turns)
 
 
@@ -1082,7 +1086,7 @@ def test_search_against_literal_rendering():
         y1i = rng.integers(-512, 512, (2, 8))
         y1r[1, 4:] = 0
         y1i[1, 4:] = 0
-        theta = nm.search_phase(y1r, y1i, B, qs)
+        theta = nm.search_window(no_history(), nm.search_costs(y1r, y1i, B, qs))
         for pol in range(2):
             for s in range(2):
                 block = [(int(y1r[pol, n]), int(y1i[pol, n])) for n in range(s * B, (s + 1) * B)]
