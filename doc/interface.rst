@@ -505,11 +505,20 @@ the same latency.
 A sub-block before the first of the beat is taken from the search history,
 which holds the costs D of the last K - 1 sub-blocks of earlier valid beats
 and is 0 after reset. Every valid beat writes its last K - 1 sub-blocks into
-the history, in either format, and a gap holds it. A window of 8 symbols is
-not used because the middle ring of 16QAM maps onto itself under a rotation
-of 36.87 degrees: when all 8 symbols of a sub-block lie on one of its two
-classes of four points, a phase 37 degrees away fits as well as the carrier
-phase, and the unwrap passes a step of that size.
+the history, in either format. The first valid beat after a gap, that is
+a valid beat whose arrival cycle follows a cycle without a valid beat or is
+the first cycle after reset, takes the history as 0, so its windows hold its
+own sub-blocks only and the window fills again over the next beats.
+SUBBLOCK must divide 16, which the build checks at elaboration.
+
+The window is causal, so its center lies (16 - SUBBLOCK) / 2 symbols before
+the center of the sub-block (4 symbols in the default build and 6 in the
+layout build). A residual frequency of f turns per symbol after the NCO
+biases the estimate by that many times f. A window of 8 symbols is not used
+because the middle ring of 16QAM maps onto itself under a rotation of 36.87
+degrees. When all 8 symbols of a sub-block lie on one of its two classes of
+four points, a phase 37 degrees away fits as well as the carrier phase, and
+the unwrap passes a step of that size.
 
 **Unwrap.** Per polarization, the sub-block phases are unwrapped in time
 order, across the beat and from the last sub-block of the previous valid

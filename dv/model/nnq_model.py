@@ -462,7 +462,7 @@ class Config:
 
 
 class Beat:
-    __slots__ = ("t", "valid", "raw", "sum", "fmt", "pos", "skew_int", "skew_coef",
+    __slots__ = ("t", "valid", "first", "raw", "sum", "fmt", "pos", "skew_int", "skew_coef",
                  "freq_source", "a_dc", "bsamp", "power", "c", "window", "taps", "d",
                  "y", "e", "errpow", "freq_term", "soft", "bits", "dphi", "theta", "psi",
                  "dc_shift", "agc_shift", "agc_target", "slip", "quad", "tap_cfg",
@@ -484,7 +484,7 @@ class Beat:
 class NnqModel:
 
     def __init__(self, P=48, G=8, B=8, en_16qam=True, en_prbs=True):
-        if P % B or P > 63 or G > GRAD_MAX or G > P:
+        if P % B or P > 63 or G > GRAD_MAX or G > P or SEARCH_SPAN % B:
             raise ValueError("unsupported build")
         self.P = P
         self.S = 2 * P
@@ -582,6 +582,7 @@ class NnqModel:
         self.snr_windows = []
 
         self._beats = {}
+        self._prev_valid = False
         self._taps_log = {}
 
         # supervisor
@@ -1177,6 +1178,8 @@ class NnqModel:
 
     def _arrive(self, t, valid, xi, xq, yi, yq):
         beat = Beat(t, bool(valid))
+        beat.first = beat.valid and not self._prev_valid
+        self._prev_valid = beat.valid
         self._beats[t] = beat
 
         if self._skew_pending is not None and t >= self._skew_pending[0]:
@@ -1389,7 +1392,10 @@ class NnqModel:
                 entry["theta"] = beat.theta
 
     def _carrier_search(self, beat):
+        # the first beat after a gap or reset windows over its own sub-blocks only
         hist = self._search_hist
+        if beat.first:
+            hist = np.zeros_like(hist)
         if beat.fmt == 1:
             beat.theta = search_window(hist, beat.cost)
             entry = self.log.get(beat.t) if self.log_enabled else None

@@ -209,11 +209,14 @@ module nnq_carrier
           .CFG    (CFG),
           .LATENCY(PhaseEstLat)
       ) u_phase_bps (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .y_i    (y1[pol]),
-          .scale_i(scale_q[StageY1]),
-          .theta_o(theta_bps[pol])
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .y_i      (y1[pol]),
+          .valid_i  (tag_q[StageY1].valid),
+          .first_i  (tag_q[StageY1].first),
+          .restart_i(restart_i),
+          .scale_i  (scale_q[StageY1]),
+          .theta_o  (theta_bps[pol])
       );
     end
 

@@ -18,6 +18,9 @@ module nnq_phase_bps
     input  logic                              rst_n,
     // verilator lint_on SYNCASYNCNET
     input  nnq_y_t [      P-1:0]              y_i,
+    input  logic                              valid_i,
+    input  logic                              first_i,
+    input  logic                              restart_i,
     input  logic   [SCALE_W-1:0]              scale_i,
     output logic   [NUM_SUB-1:0][THETA_W-1:0] theta_o
 );
@@ -83,14 +86,31 @@ module nnq_phase_bps
   localparam int unsigned CostW = SquareW + $clog2(Terms);
   localparam int unsigned SumLevels = $clog2(Terms);
   localparam int unsigned MinLevels = IndexW;
-  localparam int unsigned CoreLat = 3 + SumLevels + MinLevels;
+
+  // Window of 16 symbols: the sub-block and the Span - 1 before it
+  localparam int unsigned WindowSyms = 16;
+  localparam int unsigned Span = WindowSyms / B;
+  localparam int unsigned Held = Span - 1;
+  localparam int unsigned SeqLen = Held + NUM_SUB;
+  localparam int unsigned WinLevels = $clog2(Span);
+  localparam int unsigned WinW = CostW + WinLevels;
+
+  // The sums are padded to the depth of an 8-symbol sub-block, so the
+  // history is read and written in one cycle for every sub-block length
+  localparam int unsigned MaxSumLevels = 4;
+  localparam int unsigned SumPad = MaxSumLevels - SumLevels;
+  localparam int unsigned HistoryStage = 3 + MaxSumLevels;
+  localparam int unsigned CoreLat = HistoryStage + 1 + WinLevels + MinLevels;
 
   localparam int YMax = 2 ** (NNQ_Y_W - 1) - 1;
   localparam int YMin = -(2 ** (NNQ_Y_W - 1));
 
   typedef logic signed [DistW-1:0] dist_t;
   typedef logic [CostW-1:0] cost_t;
+  typedef logic [WinW-1:0] win_t;
   typedef logic [IndexW-1:0] index_t;
+  typedef cost_t [Tests-1:0] phase_cost_t;
+  typedef phase_cost_t [NUM_SUB-1:0] beat_cost_t;
 
   typedef struct packed {
     dist_t re;
@@ -98,7 +118,7 @@ module nnq_phase_bps
   } dist_pair_t;
 
   typedef struct packed {
-    cost_t  cost;
+    win_t   cost;
     index_t index;
   } best_t;
 
@@ -209,6 +229,119 @@ module nnq_phase_bps
   end
 
   // ---------------------------------------------------------------------------
+  // Beat control
+  // ---------------------------------------------------------------------------
+
+  logic valid_q[1:HistoryStage];
+  logic first_q[1:HistoryStage];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= HistoryStage; k++) begin
+        valid_q[k] <= 1'b0;
+        first_q[k] <= 1'b0;
+      end
+    end else begin
+      valid_q[1] <= valid_i;
+      first_q[1] <= first_i;
+      for (int k = 2; k <= HistoryStage; k++) begin
+        valid_q[k] <= valid_q[k-1];
+        first_q[k] <= first_q[k-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Search history
+  // ---------------------------------------------------------------------------
+
+  beat_cost_t beat_cost;
+  beat_cost_t beat_cost_late;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUB; s++) begin
+      for (int i = 0; i < Tests; i++) begin
+        beat_cost[s][i] = sum_q[SumLevels][s][i][0];
+      end
+    end
+  end
+
+  nnq_carrier_delay #(
+      .data_t(beat_cost_t),
+      .DEPTH (SumPad),
+      .RESET (1'b0)
+  ) u_sum_pad (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .data_i(beat_cost),
+      .data_o(beat_cost_late)
+  );
+
+  // The sequence is the Held sub-blocks before the beat, oldest first, then
+  // the beat's own. The first beat after a gap reads the history as zero.
+  phase_cost_t [  Held-1:0] history_q;
+  phase_cost_t [SeqLen-1:0] seq_d;
+  phase_cost_t [SeqLen-1:0] seq_q;
+
+  always_comb begin
+    for (int j = 0; j < Held; j++) begin
+      seq_d[j] = first_q[HistoryStage] ? '0 : history_q[j];
+    end
+    for (int s = 0; s < NUM_SUB; s++) begin
+      seq_d[Held+s] = beat_cost_late[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= '0;
+    end else if (restart_i) begin
+      history_q <= '0;
+    end else if (valid_q[HistoryStage]) begin
+      for (int j = 0; j < Held; j++) begin
+        history_q[j] <= seq_d[NUM_SUB+j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    seq_q <= seq_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window sums
+  // ---------------------------------------------------------------------------
+
+  // Entry j of level l sums the 2^l sequence entries from j, and is zero
+  // where they run past the end, so entry s of the last level is the window
+  // of sub-block s
+  win_t win_q[1:WinLevels][SeqLen][Tests];
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < SeqLen; j++) begin
+      for (int i = 0; i < Tests; i++) begin
+        if (j + 1 < SeqLen) begin
+          win_q[1][j][i] <= WinW'(seq_q[j][i]) + WinW'(seq_q[j+1][i]);
+        end else begin
+          win_q[1][j][i] <= '0;
+        end
+      end
+    end
+
+    for (int l = 2; l <= WinLevels; l++) begin
+      for (int j = 0; j < SeqLen; j++) begin
+        for (int i = 0; i < Tests; i++) begin
+          if (j + (2 ** l) <= SeqLen) begin
+            win_q[l][j][i] <= win_q[l-1][j][i] + win_q[l-1][j+(2**(l-1))][i];
+          end else begin
+            win_q[l][j][i] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Smallest cost
   // ---------------------------------------------------------------------------
 
@@ -219,10 +352,10 @@ module nnq_phase_bps
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SUB; s++) begin
       for (int k = 0; k < Tests / 2; k++) begin
-        if (sum_q[SumLevels][s][2*k+1][0] < sum_q[SumLevels][s][2*k][0]) begin
-          best_q[1][s][k] <= '{cost: sum_q[SumLevels][s][2*k+1][0], index: index_t'(2 * k + 1)};
+        if (win_q[WinLevels][s][2*k+1] < win_q[WinLevels][s][2*k]) begin
+          best_q[1][s][k] <= '{cost: win_q[WinLevels][s][2*k+1], index: index_t'(2 * k + 1)};
         end else begin
-          best_q[1][s][k] <= '{cost: sum_q[SumLevels][s][2*k][0], index: index_t'(2 * k)};
+          best_q[1][s][k] <= '{cost: win_q[WinLevels][s][2*k], index: index_t'(2 * k)};
         end
       end
     end
@@ -278,9 +411,26 @@ module nnq_phase_bps
   initial begin
     assert (P % B == 0 && Terms == 2 ** SumLevels)
     else $fatal(1, "sub-block length %0d must be a power of two dividing %0d", B, P);
+    assert (WindowSyms % B == 0 && SumLevels <= MaxSumLevels)
+    else $fatal(1, "sub-block length %0d must divide the %0d-symbol window", B, WindowSyms);
     assert (LATENCY >= CoreLat)
     else $fatal(1, "search latency %0d is below its core latency %0d", LATENCY, CoreLat);
   end
+
+  a_history_holds : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !valid_q[HistoryStage] && !restart_i |=> $stable(history_q)
+  );
+
+  a_history_cleared : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    restart_i |=> history_q == '0
+  );
+
+  a_first_is_valid : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    first_q[HistoryStage] |-> valid_q[HistoryStage]
+  );
 
   a_theta_known : assert property (
     @(posedge clk) disable iff (!rst_n)

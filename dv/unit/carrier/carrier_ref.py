@@ -23,6 +23,7 @@ LATENCY = 36
 # psi_prev with th_prev. A restart clears them at the end of its cycle.
 LAST_OFFSET = 15
 PHASE_BASE_OFFSET = 16
+SEARCH_OFFSET = 28
 UNWRAP_OFFSET = 42
 
 SLIP_NONE = 0
@@ -31,6 +32,7 @@ SLIP_REPEAT = 2
 FMT_QPSK = 0
 FMT_16QAM = 1
 TEST_PHASES = 16
+SEARCH_SPAN = 16
 
 ANGLE_STEPS = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 
@@ -124,16 +126,32 @@ def dist(v, scale):
     return (twice - nearest_point(twice, scale)) ** 2
 
 
-def phase_search(y1r, y1i, subblock, scale):
-    """16QAM sub-block phases of one beat, shape (pols, sub-blocks)."""
+def search_costs(y1r, y1i, subblock, scale):
+    """16QAM cost D of every test phase and sub-block of one beat, shape
+    (test phases, pols, sub-blocks)."""
     pols, syms = y1r.shape
     costs = np.zeros((TEST_PHASES, pols, syms // subblock), dtype=np.int64)
     for i in range(TEST_PHASES):
         ur, ui = rot(y1r, y1i, (i - 8) * 1024)
         d = dist(ur, scale) + dist(ui, scale)
         costs[i] = d.reshape(pols, syms // subblock, subblock).sum(axis=2)
-    # argmin returns the first of equal minima, the lowest test phase
-    return (np.argmin(costs, axis=0) - 8) * 1024
+    return costs
+
+
+def phase_search(history, costs):
+    """16QAM sub-block phases of one beat, shape (pols, sub-blocks), from the
+    window sums of each sub-block and the ones before it. history holds the
+    costs of the earlier sub-blocks of the window, oldest first."""
+    pols, n_sub = costs.shape[1], costs.shape[2]
+    earlier = history.shape[2]
+    full = np.concatenate([history, costs], axis=2)
+    theta = np.zeros((pols, n_sub), dtype=np.int64)
+    for pol in range(pols):
+        for s in range(n_sub):
+            window = full[:, pol, s : s + earlier + 1].sum(axis=1)
+            # argmin returns the first of equal minima, the lowest test phase
+            theta[pol, s] = (int(np.argmin(window)) - 8) * 1024
+    return theta
 
 
 def vv_phase(y1r, y1i, subblock):
@@ -252,10 +270,25 @@ class CarrierRef:
             phi = wrap(phi0 + (n_idx + m) * dphi, PHASE_W)
             phi0 = int(wrap(phi0 + (p + m) * dphi, PHASE_W))
             y1r[c], y1i[c] = rot(yr[c], yi[c], phi[None, :])
-            if self.en_16qam and stim.fmt[c] == FMT_16QAM:
-                theta[c] = phase_search(y1r[c], y1i[c], b, int(stim.qam_scale[c]))
-            else:
-                theta[c] = vv_phase(y1r[c], y1i[c], b)
+            theta[c] = vv_phase(y1r[c], y1i[c], b)
+
+        # 16QAM search over the window, with the history of earlier beats.
+        # Every valid beat writes the history, in either format, and the
+        # first beat after a gap reads it as zero.
+        if self.en_16qam:
+            earlier = SEARCH_SPAN // b - 1
+            kept = np.zeros((TEST_PHASES, 2, earlier), dtype=np.int64)
+            for event, c in cycle_order(valid, restart, SEARCH_OFFSET - INPUT_OFFSET):
+                if event == "restart":
+                    kept[:] = 0
+                    continue
+                if stim.first[c]:
+                    kept[:] = 0
+                costs = search_costs(y1r[c], y1i[c], b, int(stim.qam_scale[c]))
+                if stim.fmt[c] == FMT_16QAM:
+                    theta[c] = phase_search(kept, costs)
+                if earlier:
+                    kept = np.concatenate([kept, costs], axis=2)[:, :, -earlier:]
 
         # Unwrap
         psi = np.zeros((n_cycles, 2, n_sub), dtype=np.int64)

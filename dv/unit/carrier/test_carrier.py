@@ -7,7 +7,19 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from carrier_ref import FMT_16QAM, LATENCY, SLIP_REPEAT, SLIP_SKIP, SOFT_W, Y_W, CarrierRef, rot
+from carrier_ref import (
+    FMT_16QAM,
+    INPUT_OFFSET,
+    LATENCY,
+    SEARCH_OFFSET,
+    SEARCH_SPAN,
+    SLIP_REPEAT,
+    SLIP_SKIP,
+    SOFT_W,
+    Y_W,
+    CarrierRef,
+    rot,
+)
 
 POLS = 2
 CLOCK_NS = 2
@@ -34,6 +46,7 @@ class Stimulus:
         self.qam_scale = np.full(n_cycles, 57, dtype=np.int64)
         self.fmt = np.zeros(n_cycles, dtype=np.int64)
         self.slip = np.zeros(n_cycles, dtype=np.int64)
+        self.first = rng.random(n_cycles) < 0.1
         self.tag_rest = rng.integers(0, 1 << 50, size=n_cycles, dtype=np.int64)
 
     def random_symbols(self, rng):
@@ -99,11 +112,12 @@ class Stimulus:
 
     def tag(self, c, tag_w):
         """valid, first, fmt, phase, slip and the gradient positions, from
-        the top bit down. first, phase and the positions are random."""
+        the top bit down. phase and the positions are random, and first is
+        only ever set on a valid beat."""
         rest = int(self.tag_rest[c])
         low = tag_w - 6
         value = int(self.valid[c])
-        value = (value << 1) | ((rest >> low) & 1)
+        value = (value << 1) | int(self.first[c] and self.valid[c])
         value = (value << 1) | int(self.fmt[c])
         value = (value << 1) | ((rest >> (low + 1)) & 1)
         value = (value << 2) | int(self.slip[c])
@@ -437,8 +451,10 @@ async def test_16qam_fixed_phase(dut):
         stim.yr[span] = np.round(z.real).astype(np.int64)
         stim.yi[span] = np.round(z.imag).astype(np.int64)
         expected_theta[span] = step * 1024
-        # A restart before each offset, so the unwrap starts from zero
-        stim.restart[k * per_offset] = k > 0
+        # A restart between offsets, in the cycle in which the last beat of
+        # the old offset writes the search history, so the window of the
+        # first beat of the new one holds no old costs
+        stim.restart[k * per_offset + SEARCH_OFFSET - INPUT_OFFSET - 1] = k > 0
     await bench.run_segment(stim, name="16qam fixed phase")
     bench.finish()
 
@@ -497,3 +513,145 @@ async def test_restart_under_traffic(dut):
             stim.restart[c + 1] = True
     await bench.run_segment(stim, name="restart")
     bench.finish()
+
+
+# Middle-ring points of 16QAM, in level units, that a rotation by 36.87
+# degrees maps onto the other four middle-ring points
+MIDDLE_RING_CLASS = ((3, -1), (1, 3), (-3, 1), (-1, -3))
+
+
+def qam16_stream(rng, count, forced_every=None, forced_from=0, forced_len=8):
+    """Level indices (0 to 3 for -3, -1, 1, 3) of a 16QAM symbol stream per
+    polarization, with runs of forced_len symbols drawn from one class of the
+    middle ring every forced_every symbols."""
+    sent_r = rng.integers(0, 4, size=(POLS, count))
+    sent_i = rng.integers(0, 4, size=(POLS, count))
+    if forced_every:
+        for start in range(forced_from, count - forced_len + 1, forced_every):
+            pick = rng.integers(0, len(MIDDLE_RING_CLASS), size=(POLS, forced_len))
+            for pol in range(POLS):
+                for j in range(forced_len):
+                    re_level, im_level = MIDDLE_RING_CLASS[pick[pol, j]]
+                    sent_r[pol, start + j] = (re_level + 3) // 2
+                    sent_i[pol, start + j] = (im_level + 3) // 2
+    return sent_r, sent_i
+
+
+def place_stream(stim, sent_r, sent_i, scale, phase_units, noise_rms, rng):
+    """Puts the symbols of the stream on the valid beats, rotated by
+    phase_units (2^16 per turn), one value per symbol."""
+    levels = np.array([-3, -1, 1, 3]) * scale / 2
+    z = (levels[sent_r] + 1j * levels[sent_i]) * np.exp(2j * np.pi * np.asarray(phase_units) / 65536)
+    z = z + noise_rms * (rng.standard_normal(z.shape) + 1j * rng.standard_normal(z.shape))
+    half = 1 << (Y_W - 1)
+    re = np.clip(np.round(z.real), -half, half - 1).astype(np.int64)
+    im = np.clip(np.round(z.imag), -half, half - 1).astype(np.int64)
+    beats = np.flatnonzero(stim.valid)
+    index = np.zeros(stim.n, dtype=np.int64)
+    for k, c in enumerate(beats):
+        stim.yr[c] = re[:, k * stim.p : (k + 1) * stim.p]
+        stim.yi[c] = im[:, k * stim.p : (k + 1) * stim.p]
+        index[c] = k * stim.p
+    return index
+
+
+def symbols_on_points(soft_r, soft_i, sent_r, sent_i, scale):
+    """True per symbol where the soft value decides to the sent point, after
+    the single quarter turn that fits the most symbols."""
+    got_r, got_i = nearest_qam16(soft_r, soft_i, scale)
+    best = None
+    for turns in range(4):
+        # A quarter turn of the sent point (a, b) is (-b, a) in level indices
+        want_r, want_i = sent_r, sent_i
+        for _ in range(turns):
+            want_r, want_i = 3 - want_i, want_r
+        hits = (got_r == want_r) & (got_i == want_i)
+        if best is None or hits.sum() > best.sum():
+            best = hits
+    return best
+
+
+@cocotb.test()
+async def test_16qam_middle_ring_sub_blocks(dut):
+    """Clean 16QAM at a phase whose 36.87-degree image falls on a test phase,
+    with runs of 8 symbols from one class of the middle ring in every
+    sub-block position. An 8-symbol search picks the image for those runs,
+    so the estimate must come from the 16-symbol window: every sub-block at
+    the test phase next to the carrier and every symbol on its point."""
+    bench = Bench(dut)
+    await bench.start()
+    if not bench.en_16qam:
+        dut._log.info("build without 16QAM: the search is absent")
+        return
+    rng = np.random.default_rng(1111)
+    scale = 57
+    carrier = 1593
+    expected = 2048
+    stim = Stimulus(bench.p, 40 if bench.p > 8 else 400, rng)
+    stim.freq_en[:] = False
+    stim.fmt[:] = FMT_16QAM
+    stim.qam_scale[:] = scale
+    stim.first[:] = False
+    stim.first[0] = True
+    count = stim.n * bench.p
+    sent_r, sent_i = qam16_stream(rng, count, forced_every=40, forced_from=16)
+    place_stream(stim, sent_r, sent_i, scale, carrier, 0.0, rng)
+    exp_r, exp_i, _ = await bench.run_segment(stim, name="16qam middle ring")
+    bench.finish()
+
+    theta = bench.ref.theta[stim.valid]
+    wrong = np.argwhere(theta != expected)
+    assert wrong.size == 0, f"{len(wrong)} sub-block estimates off {expected}, first at {wrong[0]}"
+    soft_r = np.concatenate([exp_r[c] for c in range(stim.n)], axis=1)
+    soft_i = np.concatenate([exp_i[c] for c in range(stim.n)], axis=1)
+    got_r, got_i = nearest_qam16(soft_r, soft_i, scale)
+    assert np.array_equal(got_r, sent_r) and np.array_equal(got_i, sent_i), (
+        "recovered 16QAM symbols are off their points"
+    )
+
+
+@cocotb.test()
+async def test_16qam_residual_frequency_and_gap(dut):
+    """16QAM with a residual frequency that the search alone follows (the NCO
+    is off), across many quarter turns of the search range, and a gap after
+    which the carrier has stepped by 26 degrees. Every symbol must stay on its
+    point but for the first 16 symbols after the gap, in which the window
+    fills again."""
+    bench = Bench(dut)
+    await bench.start()
+    if not bench.en_16qam:
+        dut._log.info("build without 16QAM: the search is absent")
+        return
+    rng = np.random.default_rng(1212)
+    scale = 57
+    n_cycles = 120 if bench.p > 8 else 900
+    stim = Stimulus(bench.p, n_cycles, rng)
+    stim.freq_en[:] = False
+    stim.fmt[:] = FMT_16QAM
+    stim.qam_scale[:] = scale
+    gap_at = int(n_cycles * 0.6)
+    stim.valid[gap_at : gap_at + 25] = False
+    stim.first = stim.valid & ~np.concatenate(([False], stim.valid[:-1]))
+    stim.first[0] = True
+
+    beats = int(stim.valid.sum())
+    count = beats * bench.p
+    sent_r, sent_i = qam16_stream(rng, count)
+    after_gap = int(stim.valid[:gap_at].sum()) * bench.p
+    per_symbol = 0.0015 * 65536
+    phase = 0.4 / (2 * np.pi) * 65536 + per_symbol * np.arange(count)
+    phase[after_gap:] += 0.45 / (2 * np.pi) * 65536
+    place_stream(stim, sent_r, sent_i, scale, phase, 1.0, rng)
+    exp_r, exp_i, _ = await bench.run_segment(stim, name="16qam residual frequency")
+    bench.finish()
+
+    valid_beats = np.flatnonzero(stim.valid)
+    soft_r = np.concatenate([exp_r[c] for c in valid_beats], axis=1)
+    soft_i = np.concatenate([exp_i[c] for c in valid_beats], axis=1)
+    hits = symbols_on_points(soft_r, soft_i, sent_r, sent_i, scale)
+    checked = np.ones(count, dtype=bool)
+    checked[:SEARCH_SPAN] = False
+    checked[after_gap : after_gap + SEARCH_SPAN] = False
+    missed = np.flatnonzero(checked[None, :] & ~hits)
+    dut._log.info(f"16qam residual frequency: {missed.size} symbols off their points")
+    assert missed.size == 0, f"{missed.size} symbols off their points, first at symbol {missed[0] % count}"
