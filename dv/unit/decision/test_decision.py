@@ -2,11 +2,19 @@
 # test_decision.py : slicer and differential decoder against a Python model
 # =============================================================================
 
+import cmath
+import math
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+# The channel generator's transmit mapping, an implementation apart from the block's
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import bits as link_bits  # noqa: E402
 
 POLS = 2
 SOFT_W = 8
@@ -353,3 +361,45 @@ async def test_rotation_invariance(dut):
             first = pol * bench.p
             rest = slice(first + 1, first + bench.p)
             assert outer[1][rest] == outer[0][rest]
+
+
+@cocotb.test()
+async def test_transmit_mapping(dut):
+    """Symbols of the test channel's own differential mapping, under each
+    absolute quarter turn and a residual rotation of up to 12 degrees, decide
+    to the transmitted bits in both formats. The 16QAM points sit at QAM_SCALE
+    / 2 and 3 QAM_SCALE / 2, whose decisions hold up to 14 degrees."""
+    bench = await make_bench(dut, 17)
+    rng = bench.rng
+    p = bench.p
+    beats = 24 if p > 8 else 200
+    scale = QAM_SCALE_RESET
+    formats = [(link_bits.QPSK, FMT_QPSK, 4)] + ([(link_bits.QAM16, FMT_16QAM, 16)] if bench.en_16qam else [])
+    for name, fmt, count in formats:
+        amplitude = (scale / 2) / (link_bits.QAM16_SCALE if fmt == FMT_16QAM else link_bits.QPSK_SCALE)
+        for turns in range(4):
+            sent = [[rng.randrange(count) for _ in range(beats * p)] for _ in range(POLS)]
+            streams = []
+            for pol in range(POLS):
+                symbols, _ = link_bits.encode(sent[pol], name)
+                tilt = math.radians(rng.uniform(-12.0, 12.0))
+                turned = symbols * amplitude * cmath.exp(1j * (tilt + turns * math.pi / 2))
+                streams.append([(max(-128, min(127, round(z.real))), max(-128, min(127, round(z.imag))))
+                                for z in turned])
+            start = len(bench.observed)
+            for b in range(beats):
+                beat = [streams[pol][b * p:(b + 1) * p] for pol in range(POLS)]
+                await bench.tick(beat, fmt=fmt, scale=scale)
+            for _ in range(LATENCY + 1):
+                await bench.tick(None)
+            out = bench.observed[start:start + beats]
+            assert len(out) == beats
+            for pol in range(POLS):
+                got = [bits for beat in out for bits in beat[pol * p:(pol + 1) * p]]
+                # The first symbol is differential against the quadrant left
+                # by the previous run
+                wrong = [n for n in range(1, beats * p) if got[n] != sent[pol][n]]
+                assert not wrong, f"{name} turn {turns} pol {pol}: {len(wrong)} symbols wrong, first {wrong[0]}"
+        # reset the decoder history between formats
+        for _ in range(2):
+            await bench.tick(None, rst_n=0)
