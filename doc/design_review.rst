@@ -163,3 +163,57 @@ for them then.
      - The positions travel in the beat tag, and both units select by the
        tag.
      - top_model (positions changed under traffic, bit-exact), top_update.
+
+1.3 Phase search window
+-----------------------
+
+The 16QAM phase search was changed from one 8-symbol sub-block to a window
+of 16 symbols, and the change was reviewed in the same way. Row 16 is the
+failure that led to it, and rows 17 to 19 are the findings of its review.
+
+.. list-table:: Phase search window findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 16
+     - 16QAM without noise at 0.30 rad. A sub-block whose 8 symbols all lie
+       on one class of the middle ring fits a phase 37 degrees away as well
+       as the carrier phase. The unwrap passes the step, and the sub-block is
+       decided 39 degrees off (18 bit errors). At 22 dB on seed 4 the bit
+       error ratio is 2.5e-3.
+     - high
+     - The search sums each test phase's cost over the sub-block and the
+       sub-blocks before it, 16 symbols in all and across beats, before the
+       minimum.
+     - unit_carrier_p4 and unit_carrier_p48 (middle-ring sub-blocks at the
+       phase whose image falls on a test phase, residual frequency across
+       the search range), top_qam_phase (four phases and a 1 GHz offset),
+       top_qam and top_qam_s2 to _s4.
+   * - 17
+     - Input gap during which the carrier phase moves. A cost from before
+       the gap summed with the first sub-block after it can pick a phase
+       between the two.
+     - medium
+     - The first valid beat after a gap reads the search history as zero,
+       so its windows hold its own sub-blocks only.
+     - unit_carrier_p4 and unit_carrier_p48 (26-degree step across a gap,
+       bit-exact), top_qam_gap.
+   * - 18
+     - A sub-block length that does not divide 16 gives no whole number of
+       sub-blocks per window.
+     - low
+     - The search checks at elaboration that SUBBLOCK divides 16, and the
+       model refuses such a build.
+     - Lint and elaboration of the four builds, model self-test.
+   * - 19
+     - Seed 4 at 22 dB measures 7.1e-4 against the bound of 1e-3, a small
+       margin on one seed.
+     - low
+     - No design change. Every seed from 1 to 4 runs in the long tier, and
+       the README gives the measured ratios.
+     - top_qam and top_qam_s2 to _s4 (``make test TIER=long``).

@@ -1809,3 +1809,23 @@ def test_float_snr_estimate_matches_integer_window():
                 d, e = mon.snr_window_power(total[pol], 2 * 64 * 4, qam)
                 code = mon.snr_code(d, e)
                 assert abs(code / 256 - nnq_float.window_snr_db(soft[pol], fmt, 57)) < 0.02
+
+
+def test_search_window_sums_the_history():
+    rng = np.random.default_rng(22)
+    history = rng.integers(0, 1000, (16, 2, 1))
+    costs = rng.integers(0, 1000, (16, 2, 6))
+    theta = nm.search_window(history, costs)
+    full = np.concatenate((history, costs), axis=2)
+    for pol in range(2):
+        for s in range(6):
+            window = full[:, pol, s] + full[:, pol, s + 1]
+            assert theta[pol, s] == (int(np.argmin(window)) - 8) * 1024
+
+
+def test_search_window_needs_whole_sub_blocks():
+    with pytest.raises(ValueError):
+        NnqModel(P=48, G=8, B=6)
+    for P, B in ((48, 8), (4, 4), (8, 2)):
+        model = NnqModel(P=P, G=min(8, P), B=B)
+        assert model._search_hist.shape == (16, 2, 16 // B - 1)

@@ -268,8 +268,7 @@ module nnq_phase_bps
 
   nnq_carrier_delay #(
       .data_t(beat_cost_t),
-      .DEPTH (SumPad),
-      .RESET (1'b0)
+      .DEPTH (SumPad)
   ) u_sum_pad (
       .clk   (clk),
       .rst_n (rst_n),
