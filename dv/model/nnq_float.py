@@ -36,9 +36,8 @@ AGC_DELAY = 6
 TAP_DELAY = 16
 FREQ_DELAY = 32
 
-# The angle function returns the sum of its table for a zero input
-CORDIC_TABLE = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
-ANGLE_OF_ZERO = sum(CORDIC_TABLE)
+# The angle function returns 0 for a zero input, so an empty accumulator turns nothing
+ANGLE_OF_ZERO = 0
 
 # Rotation table amplitude, 1023 against a divisor of 1024
 ROT_GAIN = 1023.0 / 1024.0

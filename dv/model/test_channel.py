@@ -362,9 +362,9 @@ def test_default_config_is_reset_state():
     assert writes[reg["CMD"]] == 1
 
 
-def test_angle_of_zero_is_table_sum():
-    assert nnq_float.ANGLE_OF_ZERO == 18181
-    assert nnq_float.angle(0j) == 18181
+def test_angle_of_zero_is_zero():
+    assert nnq_float.ANGLE_OF_ZERO == 0
+    assert nnq_float.angle(0j) == 0
     assert np.isclose(nnq_float.angle(-1j), -16384.0)
 
 
