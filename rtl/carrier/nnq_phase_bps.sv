@@ -1,5 +1,5 @@
 // =============================================================================
-// nnq_phase_bps.sv : 16QAM blind phase search per sub-block
+// nnq_phase_bps.sv : 16QAM blind phase search over a window
 // =============================================================================
 
 module nnq_phase_bps

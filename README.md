@@ -42,7 +42,7 @@ there.
 | Error | CMA error with R2 per format, radius-directed error for 16QAM, gradient positions carried in the beat tag, error power per beat |
 | Tap update | Block gradient over the gradient positions, 20-bit accumulators, power-of-two step from acquisition to tracking, leakage, freeze, software tap load, restart, rebuild and re-center with stale updates discarded, loop delay of 16 clocks |
 | Supervisor | Lock from the error power with hysteresis, singularity from the X-Y correlation and the tap determinant, divergence from the tap norm, walk from the energy centroid, recovery actions, event counters and interrupts |
-| Carrier recovery | Fourth-power frequency estimate and NCO with slip compensation, Viterbi-Viterbi (QPSK) and 16-phase blind phase search (16QAM) per sub-block, unwrap across beats, second rotation |
+| Carrier recovery | Fourth-power frequency estimate and NCO with slip compensation, Viterbi-Viterbi (QPSK) per sub-block and 16-phase blind phase search (16QAM) over a 16-symbol window, unwrap across beats, second rotation |
 | Decision | QPSK and 16QAM slicers, differential quadrant decoding across beats, rotation-invariant inner bits |
 | Monitors | EVM-based SNR estimate per polarization in 1/256 dB, PRBS checker (PRBS7 to PRBS31) with sync and error counters |
 | Timing | Gardner detector on the ingest output with a PI loop filter and the 16-bit timing-error word |
@@ -106,6 +106,8 @@ top-level test bit-exact against the reference model of `dv/model`.
 | Singular start, two distinct polarizations | within 200,000 symbols | distinct from symbol 8,832, lock at 27,840 (seed 1) | `make test` (top_target_singular) |
 | Rotation step of 35 degrees under lock | back in lock within 50,000 symbols, no restart | lock lost 9,216 symbols after the step, back after 33,792, no restart | `make test` (top_target_step35) |
 | SNR estimate against the floating-point estimate | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) at P = 4 | `make test` (top_monitor_p4) |
+| 16QAM without noise, four fixed phases and a 1 GHz carrier offset | no requirement (test: no bit error) | no bit error after 30,000 symbols | `make test` (top_qam_phase) |
+| 16QAM at 22 dB, bit error ratio from symbol 60,000 | no requirement (test bound 1e-3) | 1.4e-4, 1.0e-5, 2.3e-5 and 7.1e-4 on seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
 | Line and branch coverage | 90% | 99.4% of lines and 99.5% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded | `make formal` |
@@ -129,8 +131,8 @@ not fail it.
 |---|---|
 | top_corner_coupling45 (long tier) | At 45-degree equal-power coupling behind sections whose angles sum to zero, the block reports lock on mixed outputs (bit error ratio 0.2 to 0.3). Error power, correlation and determinant do not flag a mixed output. |
 | top_corner_walk (long tier) | Under a 10 ppm sampling-clock offset the energy centroid stays within the walk threshold while the taps drift, re-centering fires about once per 2.9 samples of drift, lock is lost four times and the bit error ratio is 4%. The slip and continuity checks of a wrapped re-center are therefore not exercised at the top level. |
-| top_qam_phase | 16QAM with fixed phase offsets and no noise gives bit errors (18 to 984 in 48,000 symbols after settling). The QPSK half gives none. |
-| top_qam_s4 (long tier) | 16QAM at 22 dB on seed 4 has a bit error ratio of 2.5e-3 after lock. Seeds 1 to 3 pass. |
+| 16QAM in the layout build | With the test channel's loop settings, the P = 4 equalizer leaves noiseless 16QAM with an rms error of 10 to 17 LSB after 48,000 symbols, and the model counts about 1,500 bit errors in the last 18,000 symbols at 0.30 rad. The 16QAM top-level tests run at P = 48 only. |
+| 16QAM frequency estimate | On 16QAM with no carrier offset, the fourth-power estimate wanders by up to 130 units of 2^-16 turn per symbol (FREQ_SHIFT 8), because the middle-ring symbols add self-noise. The phase search follows the residual, and the 16QAM tests pass with it. |
 | top_timing_loop_p4 | With the timing loop closed through the testbench synthesizer at 200 ppm, the timing-error word does not settle to the clock offset. The loop gains and the start phase of the test are not established. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Dead input | A constant input drops lock through the power floor, but the restart comes only through the acquisition timeout (64 windows at the reset value), unless leakage decays the taps below NORM_MIN. |
