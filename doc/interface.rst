@@ -494,13 +494,13 @@ where nearest(x) is the nearest of -3 QS, -QS, QS, 3 QS (QS is QAM_SCALE,
 and x = 2QS or x = 0 or x = -2QS take the larger point), so the points sit at
 plus or minus QS/2 and 3QS/2. The costs are summed over a window of 16
 symbols, the sub-block itself and the K - 1 sub-blocks before it
-(K = 16 / SUBBLOCK, 2 in the default build and 4 in the layout build)::
+(K = 16 / B, 2 in the default build and 4 in the layout build)::
 
    E_i,s = sum over k = 0 .. K-1 of D_i,s-k
 
-The estimate is th_s = ph_i of the smallest E_i,s, the lowest i on a tie. The
-unwrap and second rotation are the same as for QPSK. The two estimators have
-the same latency.
+The sums are exact. The estimate is th_s = ph_i of the smallest E_i,s, the
+lowest i on a tie. The unwrap and second rotation are the same as for QPSK.
+The two estimators have the same latency.
 
 A sub-block before the first of the beat is taken from the search history,
 which holds the costs D of the last K - 1 sub-blocks of earlier valid beats
@@ -509,9 +509,10 @@ the history, in either format. The first valid beat after a gap, that is
 a valid beat whose arrival cycle follows a cycle without a valid beat or is
 the first cycle after reset, takes the history as 0, so its windows hold its
 own sub-blocks only and the window fills again over the next beats.
-SUBBLOCK must divide 16, which the build checks at elaboration.
+B (the build's SUBBLOCK) must divide 16, which the build checks at
+elaboration.
 
-The window is causal, so its center lies (16 - SUBBLOCK) / 2 symbols before
+The window is causal, so its center lies (16 - B) / 2 symbols before
 the center of the sub-block (4 symbols in the default build and 6 in the
 layout build). A residual frequency of f turns per symbol after the NCO
 biases the estimate by that many times f. A window of 8 symbols is not used
