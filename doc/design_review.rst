@@ -180,7 +180,7 @@ The case that led to it and the findings of that review are listed below.
      - Severity
      - Fix
      - Test or run
-   * - 1
+   * - 16
      - 45-degree equal-power coupling behind sections whose angles sum to
        zero. The center spike sits on the maximum of the CMA cost of both
        rows, the error power of the mixed state is below LOCK_TH because the
@@ -194,7 +194,7 @@ The case that led to it and the findings of that review are listed below.
        100,000-symbol target.
      - top_corner_coupling45 (seeds 1 to 4 on the bit-exact model, seed 1 on
        the RTL), unit_supervisor, unit_supervisor_p4.
-   * - 2
+   * - 17
      - A partly mixed state measures 1.24 to 1.31 against a single QPSK limit
        of 1.25, so a run of windows on either side of the limit can gain lock
        and drop it again.
@@ -204,17 +204,71 @@ The case that led to it and the findings of that review are listed below.
        largest separated window measured in TRACK is 1.14 (QPSK, 12 dB,
        coupling corner included) and 1.39 (16QAM, 22 dB).
      - top_target_lock (no loss after lock), top_qam, top_corner_switch.
-   * - 3
+   * - 18
      - The limits are fixed, so a user below about 8 dB or with more residual
        ISI cannot move them.
      - low
      - None in this revision. The limits are stated in the specification
        with the SNR below which a separated QPSK output cannot gain lock.
      - None (limitation stated).
-   * - 4
+   * - 19
      - The squared-power sums could wrap at the largest window, and the
        truncation of ``|y|^2 >> 5`` biases the ratio at small output power.
      - low
      - QX and QY hold 48 bits at W = 15. The power at which the truncation
        matters (``|y|^2`` below 32) lies far below PWR_MIN, which is stated.
      - test_nnq_model (dispersion boundary cases by hand).
+
+1.4 Phase search window
+-----------------------
+
+The 16QAM phase search was changed from one 8-symbol sub-block to a window
+of 16 symbols, and the change was reviewed in the same way. Row 20 is the
+failure that led to it, and rows 21 to 23 are the findings of its review.
+
+.. list-table:: Phase search window findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 20
+     - 16QAM without noise at 0.30 rad. A sub-block whose 8 symbols all lie
+       on one class of the middle ring fits a phase 37 degrees away as well
+       as the carrier phase. The unwrap passes the step, and the sub-block is
+       decided 39 degrees off (18 bit errors). At 22 dB on seed 4 the bit
+       error ratio is 2.5e-3.
+     - high
+     - The search sums each test phase's cost over the sub-block and the
+       sub-blocks before it, 16 symbols in all and across beats, before the
+       minimum.
+     - unit_carrier_p4 and unit_carrier_p48 (middle-ring sub-blocks at the
+       phase whose image falls on a test phase, residual frequency across
+       the search range), top_qam_phase (four phases and a 1 GHz offset),
+       top_qam and top_qam_s2 to _s4.
+   * - 21
+     - Input gap during which the carrier phase moves. A cost from before
+       the gap summed with the first sub-block after it can pick a phase
+       between the two.
+     - medium
+     - The first valid beat after a gap reads the search history as zero,
+       so its windows hold its own sub-blocks only.
+     - unit_carrier_p4 and unit_carrier_p48 (26-degree step across a gap,
+       bit-exact), top_qam_gap.
+   * - 22
+     - A sub-block length that does not divide 16 gives no whole number of
+       sub-blocks per window.
+     - low
+     - The search checks at elaboration that SUBBLOCK divides 16, and the
+       model refuses such a build.
+     - Lint and elaboration of the four builds, model self-test.
+   * - 23
+     - Seed 4 at 22 dB measures 7.1e-4 against the bound of 1e-3, a small
+       margin on one seed.
+     - low
+     - No design change. Every seed from 1 to 4 runs in the long tier, and
+       the README gives the measured ratios.
+     - top_qam and top_qam_s2 to _s4 (``make test TIER=long``).

@@ -1078,6 +1078,10 @@ def spec_search(y1, qs):
     return best[1]
 
 
+def no_history():
+    return np.zeros((16, 2, 0), dtype=np.int64)
+
+
 def test_nearest_level_ties():
     qs = 57
     got = [int(nm.nearest_level(np.int64(x), qs)) for x in (114, 113, 0, -1, -114, -115, 500, -500)]
@@ -1098,7 +1102,7 @@ def test_search_exact_on_rotated_16qam():
             turned = points * np.exp(1j * angle_rad)
             y1r = np.round(turned.real).astype(np.int64)
             y1i = np.round(turned.imag).astype(np.int64)
-            theta = nm.search_phase(y1r, y1i, 8, qs)
+            theta = nm.search_window(no_history(), nm.search_costs(y1r, y1i, 8, qs))
             assert list(theta) == [ph, ph], (i0, turns)
 
 
@@ -1110,7 +1114,7 @@ def test_search_against_literal_rendering():
         y1i = rng.integers(-512, 512, (2, 8))
         y1r[1, 4:] = 0
         y1i[1, 4:] = 0
-        theta = nm.search_phase(y1r, y1i, B, qs)
+        theta = nm.search_window(no_history(), nm.search_costs(y1r, y1i, B, qs))
         for pol in range(2):
             for s in range(2):
                 block = [(int(y1r[pol, n]), int(y1i[pol, n])) for n in range(s * B, (s + 1) * B)]
@@ -1838,3 +1842,23 @@ def test_float_snr_estimate_matches_integer_window():
                 d, e = mon.snr_window_power(total[pol], 2 * 64 * 4, qam)
                 code = mon.snr_code(d, e)
                 assert abs(code / 256 - nnq_float.window_snr_db(soft[pol], fmt, 57)) < 0.02
+
+
+def test_search_window_sums_the_history():
+    rng = np.random.default_rng(22)
+    history = rng.integers(0, 1000, (16, 2, 1))
+    costs = rng.integers(0, 1000, (16, 2, 6))
+    theta = nm.search_window(history, costs)
+    full = np.concatenate((history, costs), axis=2)
+    for pol in range(2):
+        for s in range(6):
+            window = full[:, pol, s] + full[:, pol, s + 1]
+            assert theta[pol, s] == (int(np.argmin(window)) - 8) * 1024
+
+
+def test_search_window_needs_whole_sub_blocks():
+    with pytest.raises(ValueError):
+        NnqModel(P=48, G=8, B=6)
+    for P, B in ((48, 8), (4, 4), (8, 2)):
+        model = NnqModel(P=P, G=min(8, P), B=B)
+        assert model._search_hist.shape == (16, 2, 16 // B - 1)
