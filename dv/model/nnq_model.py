@@ -211,7 +211,7 @@ def shadow_reset_values(P, G):
         REG_SUP_CTRL:   (64 << 16) | (3 << 8) | 0x17,
         REG_LOCK_TH:    2000000,
         REG_UNLOCK_TH:  4000000,
-        REG_SUP_TH:     (24 << 16) | (16 << 8) | 128,
+        REG_SUP_TH:     (12 << 16) | (16 << 8) | 128,
         REG_NORM_MAX:   1048576,
         REG_NORM_MIN:   8192,
         REG_PWR_MIN:    4096,

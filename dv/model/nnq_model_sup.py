@@ -63,6 +63,12 @@ def normalize(values):
 # =============================================================================
 
 
+def band_taps(taps):
+    """w[k - 1] + 2 w[k] + w[k + 1] per filter and component, outside taps 0."""
+    padded = np.pad(np.asarray(taps, dtype=np.int64), ((0, 0), (1, 1), (0, 0)))
+    return padded[:, :-2] + 2 * padded[:, 1:-1] + padded[:, 2:]
+
+
 def tap_metrics(taps):
     """Metrics of one bank of taps [4][15][2] (10-bit values)."""
     taps = np.asarray(taps, dtype=np.int64)
@@ -75,7 +81,9 @@ def tap_metrics(taps):
     (a, b), (c, d), (e, f), (g, h_im) = h
     det = (a * g - b * h_im - (c * e - d * f), a * h_im + b * g - (c * f + d * e))
 
-    per_tap = energy.sum(axis=0)
+    # centroid of the in-band response, each tap smoothed by [1 2 1]
+    band = band_taps(taps)
+    per_tap = (band * band).sum(axis=2).sum(axis=0)
     weight = np.arange(taps.shape[1], dtype=np.int64)
     x_energy = energy[0] + energy[1]
     return {

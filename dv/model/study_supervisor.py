@@ -31,10 +31,10 @@ INGEST = (256 << 16) | (9 << 8) | 12
 CR = (57 << 8) | 8
 
 RESET_THRESHOLDS = dict(lock_th=2000000, unlock_th=4000000, pwr_min=4096, t_corr=128,
-                        t_det=16, t_walk=24, norm_max=1048576, norm_min=8192)
+                        t_det=16, t_walk=12, norm_max=1048576, norm_min=8192)
 
 PROPOSED = dict(lock_th=1200000, unlock_th=2000000, pwr_min=16384, t_corr=128,
-                t_det=16, t_walk=24, norm_max=524288, norm_min=32768)
+                t_det=16, t_walk=12, norm_max=524288, norm_min=32768)
 
 THRESHOLDS = {"reset": RESET_THRESHOLDS, "proposed": PROPOSED}
 

@@ -187,7 +187,7 @@ def test_register_reset_values():
         nm.REG_SUP_CTRL: (64 << 16) | (3 << 8) | 0x17,
         nm.REG_LOCK_TH: 2000000,
         nm.REG_UNLOCK_TH: 4000000,
-        nm.REG_SUP_TH: (24 << 16) | (16 << 8) | 128,
+        nm.REG_SUP_TH: (12 << 16) | (16 << 8) | 128,
         nm.REG_NORM_MAX: 1048576,
         nm.REG_NORM_MIN: 8192,
         nm.REG_PWR_MIN: 4096,
@@ -871,7 +871,7 @@ class SupConfig:
 
     t_corr = 128
     t_det = 16
-    t_walk = 24
+    t_walk = 12
     norm_max = 1048576
     norm_min = 8192
     pwr_min = 4096
@@ -938,10 +938,10 @@ def test_quiet_good_bad_and_walked_by_hand():
     cond = sup.conditions(window_of(4096 * 128, 1 << 30, error=4000000), taps, SupConfig, 7)
     assert cond["bad"]
 
-    # 16 |S1| > 24 S0: 3 * 65536 * 16 > 24 * 131072 is false, one more is true
-    taps["S1"] = -3 * 65536
+    # 16 |S1| > 12 S0: 16 * 98304 > 12 * 131072 is false, one more is true
+    taps["S1"] = -98304
     assert not sup.conditions(window_of(1 << 30, 1 << 30), taps, SupConfig, 7)["walked"]
-    taps["S1"] = -3 * 65536 - 1
+    taps["S1"] = -98305
     assert sup.conditions(window_of(1 << 30, 1 << 30), taps, SupConfig, 7)["walked"]
 
     # divergence bounds are strict
@@ -981,9 +981,35 @@ def test_tap_metrics_by_hand():
     # (200 + 10j)(256) - (-50j)(30 + 40j) = 51200 + 2560j - (2000 - 1500j)
     assert m["DET"] == (49200, 4060)
     assert m["NRM"] == 40100 + 2500 + 2500 + 65536
-    assert m["S0"] == m["NRM"]
-    assert m["S1"] == -2500 + 2500
+    # the [1 2 1] response of a lone tap holds 1 + 4 + 1 times its energy
+    assert m["S0"] == 6 * m["NRM"]
+    assert m["S1"] == -6 * 2500 + 6 * 2500
     assert (m["SX0"], m["SX1"]) == (42600, 7 * 40100 + 6 * 2500)
+
+
+def test_walk_centroid_on_the_band_response():
+    # taps 3 and 4 of wxx at (100, -100) give b = 100, 100, -100, -100 on 2 to 5
+    taps = np.zeros((4, 15, 2), dtype=int)
+    taps[0, 3, 0] = 100
+    taps[0, 4, 0] = -100
+    m = sup.tap_metrics(taps)
+    assert (m["S0"], m["S1"]) == (40000, (-5 - 4 - 3 - 2) * 10000)
+
+    # a band-edge ripple -50, 100, -50 on 6 to 8 leaves b = -50, 0, 100, 0, -50,
+    # centered, where a spike of the same energy two taps up walks by two
+    taps = np.zeros((4, 15, 2), dtype=int)
+    taps[1, 6:9, 1] = (-50, 100, -50)
+    taps[1, 9, 0] = 100
+    m = sup.tap_metrics(taps)
+    assert m["NRM"] == 25000
+    assert m["S0"] == 2500 + 10000 + 2500 + 10000 + 40000 + 10000
+    assert m["S1"] == (-2 * 2500 + 2 * 2500) + (1 * 10000 + 2 * 40000 + 3 * 10000)
+
+    # the edge taps use zeros outside 0 to 14
+    taps = np.zeros((4, 15, 2), dtype=int)
+    taps[3, 14, 1] = -20
+    m = sup.tap_metrics(taps)
+    assert (m["S0"], m["S1"]) == (400 + 1600, 6 * 400 + 7 * 1600)
 
 
 def test_rebuild_and_recenter_on_accumulators():
@@ -1235,7 +1261,7 @@ def test_recenter_slip_and_nco_phase():
     supervisor_setup(model, ctrl=CTRL_FREEZE | CTRL_FREQ_EN, extra=[(nm.REG_CR, (57 << 8) | 1)])
     rng = np.random.default_rng(31)
 
-    # both main taps at 9: S1 = 2 * 131072 walks down, d = 0 wraps to 1
+    # both main taps at 9: S1 = 2 S0 walks down, d = 0 wraps to 1
     taps = np.zeros((4, 15, 2), dtype=np.int64)
     taps[0, 9, 0] = taps[3, 9, 0] = 256
     load_taps(model, taps, 0)

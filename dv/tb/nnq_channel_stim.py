@@ -59,7 +59,7 @@ SETTINGS = dict(
     cr=(QAM_SCALE << 8) | FREQ_SHIFT,
     win_log2=7, lock_count=3, timeout=64, auto_en=1,
     lock_th=1_200_000, unlock_th=2_000_000,
-    t_corr=128, t_det=16, t_walk=24,
+    t_corr=128, t_det=16, t_walk=12,
     norm_max=524_288, norm_min=32_768, pwr_min=16_384,
 )
 
@@ -414,8 +414,9 @@ LOCK_TARGET = 100_000
 DISTINCT_TARGET = 200_000
 RELOCK_TARGET = 50_000
 
-# Bit error ratio bound after lock at 12 dB, as for the CMA test
+# Bit error ratio bounds after lock, as for the CMA test
 BER_12DB = 1e-3
+BER_20DB = 0.0
 # Symbols after lock before bits are counted
 BER_SETTLE = 10_000
 
@@ -542,14 +543,21 @@ def switch_scenario(P, seed, first=700, second=1500, beats=2300):
 
 
 WALK_SNR = 20.0
+WALK_PPM = 10.0
+
+# A first-order tap loop lags a clock walk by rate / step, so the walk runs at
+# the tracking step that the specification gives for 10 ppm at P = 48
+WALK_STEP = (16 << 16) | (7 << 8) | 8
 
 
-def walk_scenario(P, seed, ppm=10.0, beats=6000):
+def walk_scenario(P, seed, ppm=WALK_PPM, beats=6000):
     """A sampling-clock offset walks the taps until re-centering fires."""
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, clock_ppm=ppm,
                                 freq_offset_hz=200e6, snr_db=WALK_SNR, sections=PMD["sections"],
                                 dgd=PMD["dgd"])
-    return scenario_from("walk", P, cfg, setup_writes(), beats=beats, fmt=bits.QPSK, ppm=ppm)
+    setup = setup_writes()
+    setup.insert(len(setup) - 1, (REG["STEP"], WALK_STEP))
+    return scenario_from("walk", P, cfg, setup, beats=beats, fmt=bits.QPSK, ppm=ppm)
 
 
 QAM_SNR = 22.0
@@ -826,48 +834,158 @@ def evaluate_switch(v):
             v.fail(f"{fmt} after the switch: {errors} errors in {count} bits, bound {BER_QAM:g}")
 
 
-def slip_jumps(windows):
-    """Delay changes of each carried output between consecutive windows."""
-    jumps = []
-    for a, b in zip(windows, windows[1:]):
-        for p in range(2):
-            q = a.carried[p]
-            if q < 0 or b.carried[p] != q:
-                continue
-            step = int(b.delay[p, q] - a.delay[p, q])
-            if step:
-                jumps.append((b.first, p, step))
-    return jumps
+# Slip kinds of the model's actions; a REPEAT puts one transmitted symbol on
+# two outputs and raises the delay by one
+SLIP_SKIP = 1
+SLIP_REPEAT = 2
+
+CENTER_TAP = 7
+
+
+def band_energy(taps):
+    """Energy per tap of the four filters after [1 2 1] smoothing, summed over filters."""
+    taps = np.asarray(taps, dtype=np.int64)
+    kernel = np.array([1, 2, 1])
+    band = np.zeros(taps.shape[1])
+    for f in range(taps.shape[0]):
+        for part in range(2):
+            smooth = np.convolve(taps[f, :, part], kernel)[1:-1]
+            band += smooth.astype(float) ** 2
+    return band
+
+
+def carried_delays(windows, p):
+    """(first symbol, tx polarization, delay) of every window that output p carries."""
+    return [(w.first, w.carried[p], int(w.delay[p, w.carried[p]])) for w in windows
+            if w.carried[p] >= 0]
+
+
+def delay_jumps(windows, p):
+    """(symbol span, step) of every delay change of output p between carried windows.
+
+    A window that holds a slip correlates with neither delay, so a jump is
+    taken between the last carried window before it and the next one after.
+    """
+    seen = carried_delays(windows, p)
+    return [((a[0] + POL_WINDOW, b[0]), b[2] - a[2])
+            for a, b in zip(seen, seen[1:]) if a[1] == b[1] and b[2] != a[2]]
+
+
+def slip_symbols(scenario, capture, actions):
+    """First output symbol filtered with each wrapped re-center, and its delay step.
+
+    The slip is carried by the first valid beat that arrives at or after a - 7;
+    the walk has no input gap, so that is entry a - 7 - t0.
+    """
+    slips = []
+    for a in actions:
+        if a["slip"]:
+            symbol = (a["cycle"] - 7 - capture.t0) * scenario.P
+            slips.append((symbol, 1 if a["slip"] == SLIP_REPEAT else -1, a["cycle"]))
+    return slips
+
+
+def segment_errors(v, start, slips):
+    """Bit errors between slips, each segment on its own alignment.
+
+    The symbol that carries a slip decodes against the repeated or skipped
+    neighbour, so it is left out, and nothing else is.
+    """
+    rx = v.capture.bit_stream()
+    tx = tx_for_outputs(v.scenario, v.capture, "tx_values")
+    edges = [s for s, _, _ in slips if s > start]
+    bounds = [start] + [e + 1 for e in edges]
+    stops = edges + [rx.shape[1]]
+    errors = count = 0
+    delays = []
+    for first, stop in zip(bounds, stops):
+        if stop - first < 2048:
+            v.fail(f"segment {first} to {stop} too short to align")
+            continue
+        found = bits.check_bits(rx[:, :stop], tx[:, :stop], bits.QPSK, start=first)
+        if not bits.distinct(found):
+            v.fail(f"segment {first} to {stop} puts both outputs on one transmitted polarization")
+        errors += sum(a.errors for a in found)
+        count += sum(a.bits for a in found)
+        delays.append([a.delay for a in found])
+        for a in found:
+            if a.errors:
+                v.note(f"segment {first} to {stop}, output {a.rx_pol}: errors at symbols "
+                       f"{a.error_symbols[:8].tolist()}")
+    return errors, count, delays
 
 
 def evaluate_walk(v):
     s, c = v.scenario, v.capture
+    P = s.P
     lock = check_lock_within(v, LOCK_TARGET)
     check_no_restart(v, c.t0)
     recenters = actions_between(v.model, c.t0, v.model.cycle, ("recenter",))
-    slips = [a for a in recenters if a["slip"]]
-    v.note(f"re-centers at cycles {[a['cycle'] for a in recenters]}, slips {[a['slip'] for a in slips]}")
+    slips = slip_symbols(s, c, recenters)
+    v.note(f"re-centers at cycles {[a['cycle'] for a in recenters]}, "
+           f"slips {[(cycle, step) for _, step, cycle in slips]}")
     if not recenters:
         v.fail("re-centering never fired")
         return
     if lock is None:
         return
     falls = lock_edges(v.model, lock, v.model.cycle - 1)[1]
-    v.note(f"lock lost at cycles {falls} during the walk")
+    if falls:
+        v.fail(f"lock lost at cycles {falls} during the walk")
 
-    # after lock the output delay moves only by the slips the model flags
+    # one re-center per sample of drift, the taps being T/2 spaced
+    ppm = s.info["ppm"]
+    drift = 2 * (v.model.cycle - lock) * P * abs(ppm) * 1e-6
+    after = [a for a in recenters if a["cycle"] > lock]
+    v.note(f"{len(after)} re-centers after lock for {drift:.2f} samples of drift")
+    if abs(len(after) - drift) > 1:
+        v.fail(f"{len(after)} re-centers for {drift:.2f} samples of drift")
+    wanted = 1 if ppm > 0 else -1
+    wrong = [a["cycle"] for a in recenters if (a["down"] and ppm > 0) or (not a["down"] and ppm < 0)]
+    if wrong:
+        v.fail(f"re-centers against the walk at cycles {wrong}")
+    if any(step != wanted for _, step, _ in slips):
+        v.fail(f"slips of the wrong kind for {ppm:+g} ppm")
+
+    # main tap of the in-band response within one tap of the center
+    far = []
+    for d in decided_windows(v.model):
+        if d["cycle"] <= lock:
+            continue
+        band = band_energy(d["taps"])
+        main = int(np.argmax(band))
+        if abs(main - CENTER_TAP) > 1:
+            far.append((d["cycle"], main))
+    if far:
+        v.fail(f"in-band main tap more than one tap from the center at (cycle, tap) {far[:6]}")
+
+    # the output delay moves exactly at each flagged slip, by its step
     start = output_symbol_at_cycle(s, c, lock)
     tracked = [w for w in v.windows if w.first >= start]
-    jumps = slip_jumps(tracked)
-    per_output = [sum(1 for j in jumps if j[1] == p) for p in range(2)]
-    flagged = len([a for a in slips if a["cycle"] > lock])
-    v.note(f"delay jumps after lock {jumps}, flagged slips {flagged}")
-    if any(n != flagged for n in per_output):
-        v.fail(f"{per_output} output delay jumps for {flagged} flagged slips")
+    flagged = [(symbol, step) for symbol, step, cycle in slips if cycle > lock]
+    for p in range(2):
+        jumps = delay_jumps(tracked, p)
+        matched = []
+        for (first, last), step in jumps:
+            hits = [f for f in flagged if first - POL_WINDOW < f[0] < last + POL_WINDOW]
+            if len(hits) != 1 or hits[0][1] != step:
+                v.fail(f"output {p}: delay step {step:+d} between symbols {first} and {last} "
+                       f"matches no single flagged slip")
+            matched.extend(hits)
+        missing = [f for f in flagged if f not in matched]
+        if missing:
+            v.fail(f"output {p}: flagged slips at symbols {missing} without a delay jump")
+        v.note(f"output {p}: delay jumps {jumps}")
     rotations = {w.rotation for w in tracked if min(w.carried) >= 0}
     if len(rotations) != 1:
         v.fail(f"absolute quadrant rotation changed during the walk: {sorted(rotations)}")
-    check_ber(v, bits.QPSK, start + BER_SETTLE, BER_12DB)
+
+    # no bit error at 20 dB but the one symbol of each slip
+    first = start + BER_SETTLE
+    errors, count, delays = segment_errors(v, first, slips)
+    v.note(f"bits from symbol {first}: {errors} errors in {count}, delays per segment {delays}")
+    if count == 0 or errors > BER_20DB * count:
+        v.fail(f"{errors} bit errors in {count} bits from symbol {first}, bound {BER_20DB:g}")
 
 
 def evaluate_qam(v):

@@ -15,6 +15,7 @@ CASES = {
     "dead": lambda P, factory: cs.dead_scenario(P, seed(), factory),
     "switch": lambda P, factory: cs.switch_scenario(P, seed()),
     "walk": lambda P, factory: cs.walk_scenario(P, seed()),
+    "walk_m10": lambda P, factory: cs.walk_scenario(P, seed(), ppm=-cs.WALK_PPM),
 }
 
 

@@ -66,11 +66,19 @@ def tap_metrics(taps):
     e_k = [sum(energy[f][k] for f in range(FILTERS)) for k in range(NUM_TAPS)]
     sx_k = [energy[XX][k] + energy[XY][k] for k in range(NUM_TAPS)]
     nrm = sum(e_k)
+
+    # walk centroid on b[k] = w[k - 1] + 2 w[k] + w[k + 1]
+    def tap(f, k, part):
+        return taps[f][k][part] if 0 <= k < NUM_TAPS else 0
+
+    band_k = [sum((tap(f, k - 1, part) + 2 * tap(f, k, part) + tap(f, k + 1, part)) ** 2
+                  for f in range(FILTERS) for part in range(2))
+              for k in range(NUM_TAPS)]
     return {
         "det": det,
         "nrm": nrm,
-        "s0": nrm,
-        "s1": sum((k - CENTER_TAP) * e_k[k] for k in range(NUM_TAPS)),
+        "s0": sum(band_k),
+        "s1": sum((k - CENTER_TAP) * band_k[k] for k in range(NUM_TAPS)),
         "sx0": sum(sx_k),
         "sx1": sum(k * sx_k[k] for k in range(NUM_TAPS)),
     }

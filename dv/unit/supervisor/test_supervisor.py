@@ -23,7 +23,7 @@ TAP_ONE = 256
 CFG_RESET = {
     "win_log2": 7, "auto_en": 1, "lock_count": 3, "acq_timeout": 64,
     "lock_th": 2000000, "unlock_th": 4000000, "t_corr": 128, "t_det": 16,
-    "t_walk": 24, "norm_max": 1048576, "norm_min": 8192, "pwr_min": 4096,
+    "t_walk": 12, "norm_max": 1048576, "norm_min": 8192, "pwr_min": 4096,
 }
 
 
@@ -159,7 +159,7 @@ class Stimulus:
         cfg["unlock_th"] = rng.choice([4000000, 3000000, 8000000])
         cfg["t_corr"] = rng.choice([128, 64, 200, 255, 0])
         cfg["t_det"] = rng.choice([16, 4, 64, 255, 0])
-        cfg["t_walk"] = rng.choice([24, 16, 48, 0])
+        cfg["t_walk"] = rng.choice([12, 24, 16, 48, 0])
         cfg["norm_max"] = rng.choice([1048576, 300000, (1 << 28) - 1])
         cfg["norm_min"] = rng.choice([8192, 50000, 0])
         cfg["pwr_min"] = rng.choice([4096, 100, 1 << 20])
