@@ -163,3 +163,63 @@ for them then.
      - The positions travel in the beat tag, and both units select by the
        tag.
      - top_model (positions changed under traffic, bit-exact), top_update.
+
+1.3 Walk metric
+---------------
+
+The walk metric was changed after top_corner_walk showed re-centers once
+per 2.9 samples of drift at 10 ppm. The change was reviewed in the same way,
+by working its cases on the model. The findings are listed below.
+
+.. list-table:: Walk metric findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 16
+     - A 10 ppm clock walk. The receive filter leaves the band near half
+       the sample rate empty, so the part of the center spike that lies
+       there never adapts. The raw energy centroid reads -1.33 taps when
+       the response has walked 4.7 taps, and one re-center fires in 5.8
+       samples of drift.
+     - high
+     - The walk centroid is taken on the taps smoothed by [1 2 1], and
+       T_WALK resets to 0.75 tap, so re-centers come once per sample and
+       the largest in-band tap stays within one tap of the center.
+     - top_corner_walk (+10 ppm) and top_corner_walk_m10 (-10 ppm),
+       unit_supervisor, model self-tests of the centroid.
+   * - 17
+     - At 0.75 tap a converged filter slightly off center on an ordinary
+       channel could re-center, and every second re-center slips a symbol.
+     - high
+     - None needed. On the model no re-center fires on any top-level
+       channel without a clock offset (target lock, singular and step
+       seeds 1 to 4, steps 1, 10 and 20, dgd05, coupling45, dropout,
+       switch, dead, qam seeds 1 to 4).
+     - Every top-level scenario without a clock offset fails on a
+       re-center.
+   * - 18
+     - The taps follow a clock walk with a lag that grows with the step
+       exponent. At STEP_TRK = 11 and 10 ppm (P = 48) lock drops within a
+       sample of drift, and at 10 the taps stop following and the output
+       slips with no flag.
+     - medium
+     - The specification gives the step that a walk needs. The walk cases
+       run open loop and program STEP_TRK = 7. In a link the timing loop
+       removes the offset.
+     - top_corner_walk, top_corner_walk_m10.
+   * - 19
+     - The rebuild point r still uses the raw X-filter centroid, which
+       after a long walk can sit on the left-over spike.
+     - low
+     - Not changed (a known issue in the README).
+     - None.
+   * - 20
+     - The wider walk sums could wrap at full-scale taps.
+     - low
+     - Widths stated in the specification and checked at elaboration.
+     - make lint and make elab on every build.

@@ -384,7 +384,7 @@ over a gradient update.
   for k = 0 to 14, with accumulators outside 0 to 14 taken as 0. Negation
   saturates to 20 bits. r is given by the supervisor (section 6.8).
 * Re-center shifts all four filters by one tap toward the center. For a
-  shift down (the energy centroid is above tap 7),
+  shift down (the walk centroid of section 6.8 is above tap 7),
   ``acc[k] <= acc[k + 1]`` for k = 0 to 13, ``acc[14] <= 0`` and d steps
   down by one. For a shift up, ``acc[k] <= acc[k - 1]`` for k = 1 to 14,
   ``acc[0] <= 0`` and d steps up by one. The output is unchanged but for the
@@ -610,13 +610,27 @@ C_l         Sum of ``yx[n] * conj(yy[n + l])`` for l = -2 to 2, the terms
 H_f         Sum over k of the taps w_f[k] of one filter (complex)
 DET         ``H_xx * H_yy - H_xy * H_yx`` (complex)
 NRM         Sum over the four filters and 15 taps of ``|w_f[k]|^2``
-E_k         Sum over the four filters of ``|w_f[k]|^2``
+b_f[k]      ``w_f[k-1] + 2 w_f[k] + w_f[k+1]`` per component, with the taps
+            outside 0 to 14 taken as 0
+E_k         Sum over the four filters of ``|b_f[k]|^2``
 S0, S1      Sum of E_k, and sum of ``(k - 7) * E_k``
 SX0, SX1    Sum of ``|w_xx[k]|^2 + |w_xy[k]|^2``, and the same weighted by k
 ==========  ================================================================
 
 The tap metrics use the bank in force in cycle t_bN + 20, which is W(t_bN +
-12). A ratio of wide values is tested without division. The values of one
+12).
+
+S1 / S0 is the walk centroid, in taps from the center. It is taken on b, the
+taps smoothed by [1 2 1], because the receive filter leaves the band from
+about 0.28 to 0.5 cycles per sample empty. The gradient has no component
+there (ADC quantization only), so the part of the center spike that lies in
+that band stays where it
+was loaded, and a centroid of the raw tap energy reads about half the walk of
+the response that carries the signal. The smoothing has a zero at 0.5 cycles
+per sample and no group delay, so a delayed response keeps its centroid and a
+re-center moves S1 / S0 by one tap. NRM and SX0, SX1 use the raw taps. With
+every tap at full scale b fits 12 bits, E_k 26 bits, S0 30 bits and S1 34
+bits (signed), so neither sum wraps. A ratio of wide values is tested without division. The values of one
 test are first shifted right by ``s = max(0, L - 15)``, where L is the bit
 length of the largest magnitude among them (for a signed value, the bit
 length of its absolute value), and the products are then formed exactly.
@@ -679,6 +693,18 @@ For a rebuild, the reversal point r is 12 plus the number of the values r'
 the energy centroid of the X filters, rounded and limited to 12 to 16. If
 SX0 is 0, r is 14. A re-center shifts down when S1 is positive and up when it
 is negative.
+
+**Walk.** A sampling-clock offset of r ppm moves the response by 2r * 1e-6
+taps per symbol, and every re-center moves it back by one tap, so re-centers
+come once per sample of drift and the centroid stays within T_WALK plus the
+drift of about two windows. At the reset value of 0.75 tap the largest
+in-band tap stays within one tap of tap 7, and a re-center leaves 0.5 tap
+before the test would fire the other way. The taps follow the drift with a
+lag that grows with the step size exponent, because the tap loop is of first
+order. At P = 48 (G = 8) and 10 ppm, STEP_TRK must be 7 or less, and at the
+reset value of 11 the tracking error drops lock within a sample of drift
+(model, ``top_corner_walk``). The timing loop of section 6.7 removes the
+offset in a closed link, so the reset value suits that case.
 
 **Relock time.** After a polarization step in TRACK, the window holding the
 step is decided bad at the latest when the next window closes, and lock
@@ -988,7 +1014,7 @@ SUP_CTRL        (64 << 16) | (3 << 8) | 0x17     Timeout 64, LOCK_COUNT 3, AUTO_
                                                  WIN_LOG2 7
 LOCK_TH         2000000
 UNLOCK_TH       4000000
-SUP_TH          (24 << 16) | (16 << 8) | 128     T_WALK 1.5 taps, T_DET 1/16,
+SUP_TH          (12 << 16) | (16 << 8) | 128     T_WALK 0.75 tap, T_DET 1/16,
                                                  T_CORR 1/2
 NORM_MAX        1048576
 NORM_MIN        8192

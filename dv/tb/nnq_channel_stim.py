@@ -550,8 +550,9 @@ WALK_PPM = 10.0
 WALK_STEP = (16 << 16) | (7 << 8) | 8
 
 
-def walk_scenario(P, seed, ppm=WALK_PPM, beats=6000):
+def walk_scenario(P, seed, ppm=WALK_PPM, symbols=288_000):
     """A sampling-clock offset walks the taps until re-centering fires."""
+    beats = symbols // P
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, clock_ppm=ppm,
                                 freq_offset_hz=200e6, snr_db=WALK_SNR, sections=PMD["sections"],
                                 dgd=PMD["dgd"])
@@ -625,6 +626,12 @@ def check_common(v):
     v.note(f"{len(v.windows)} polarization windows, {same} with both outputs on one polarization")
     if len(c.soft) != s.beats:
         v.fail(f"{len(c.soft)} output beats for {s.beats} valid input beats")
+
+    # without a clock offset nothing walks, and a re-center would slip a symbol
+    if s.link.config.clock_ppm == 0:
+        recenters = actions_between(c.model, c.t0, c.model.cycle, ("recenter",))
+        if recenters:
+            v.fail(f"re-centers at cycles {[a['cycle'] for a in recenters]} without a clock offset")
 
 
 def check_lock_within(v, limit, entry=0, what="lock"):
@@ -888,8 +895,10 @@ def slip_symbols(scenario, capture, actions):
 def segment_errors(v, start, slips):
     """Bit errors between slips, each segment on its own alignment.
 
-    The symbol that carries a slip decodes against the repeated or skipped
-    neighbour, so it is left out, and nothing else is.
+    Every slip moves the output against the transmitted stream by one symbol,
+    so one alignment for the whole run would count every bit after the first
+    slip as a coin toss. The symbol that carries a slip decodes against the
+    repeated or skipped neighbour, so it is left out, and nothing else is.
     """
     rx = v.capture.bit_stream()
     tx = tx_for_outputs(v.scenario, v.capture, "tx_values")

@@ -5,11 +5,14 @@
 module nnq_sup_taps
   import nnq_pkg::*;
 #(
-    localparam int unsigned GainW   = NNQ_TAP_W + $clog2(NNQ_NUM_TAPS),
-    localparam int unsigned EnergyW = 2 * NNQ_TAP_W,
-    localparam int unsigned TapSumW = EnergyW + $clog2(NNQ_FILTERS),
-    localparam int unsigned NormW   = TapSumW + $clog2(NNQ_NUM_TAPS),
-    localparam int unsigned MomentW = NormW + 4
+    localparam int unsigned GainW     = NNQ_TAP_W + $clog2(NNQ_NUM_TAPS),
+    localparam int unsigned EnergyW   = 2 * NNQ_TAP_W,
+    localparam int unsigned TapSumW   = EnergyW + $clog2(NNQ_FILTERS),
+    localparam int unsigned NormW     = TapSumW + $clog2(NNQ_NUM_TAPS),
+    localparam int unsigned BandW     = NNQ_TAP_W + 2,
+    localparam int unsigned BandSumW  = 2 * BandW + $clog2(NNQ_FILTERS),
+    localparam int unsigned WalkNormW = BandSumW + $clog2(NNQ_NUM_TAPS),
+    localparam int unsigned MomentW   = WalkNormW + 4
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -26,6 +29,7 @@ module nnq_sup_taps
     output logic [NNQ_FILTERS-1:0][GainW-1:0] gain_re_o,
     output logic [NNQ_FILTERS-1:0][GainW-1:0] gain_im_o,
     output logic [      NormW-1:0]            norm_o,
+    output logic [  WalkNormW-1:0]            walk_norm_o,
     output logic [    MomentW-1:0]            moment_o,
     output logic [    MomentW-1:0]            moment_abs_o,
     output logic [  NNQ_REV_W-1:0]            rebuild_r_o
@@ -165,22 +169,108 @@ module nnq_sup_taps
   // Weighted energies
   // ---------------------------------------------------------------------------
 
-  // S1 weighs E_k by k - 7, SX1 weighs the X share by k
-  logic [NNQ_NUM_TAPS-1:0][        TapSumW-1:0] energy_q;
-  logic [NNQ_NUM_TAPS-1:0][TapSumW+WeightW-1:0] energy_moment;
-  logic [NNQ_NUM_TAPS-1:0][       XEnergyW-1:0] x_energy_q;
-  logic [NNQ_NUM_TAPS-1:0][     XEnergyW+4-1:0] x_moment;
+  // SX1 weighs the X share by k
+  logic [NNQ_NUM_TAPS-1:0][   TapSumW-1:0] energy_q;
+  logic [NNQ_NUM_TAPS-1:0][  XEnergyW-1:0] x_energy_q;
+  logic [NNQ_NUM_TAPS-1:0][XEnergyW+4-1:0] x_moment;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      energy_q[k] <= tap_energy[k];
-      energy_moment[k] <= (TapSumW + WeightW)'($signed(
-          {1'b0, tap_energy[k]}
+      energy_q[k]   <= tap_energy[k];
+      x_energy_q[k] <= x_energy[k];
+      x_moment[k]   <= (XEnergyW + 4)'(x_energy[k] * 4'(k));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // In-band response of the walk centroid
+  // ---------------------------------------------------------------------------
+
+  // b[k] = w[k - 1] + 2 w[k] + w[k + 1], zero outside the taps. The receive
+  // filter leaves the band near half the sample rate empty, so the part of the
+  // start spike that lies there never adapts, and [1 2 1] keeps it out of S0
+  // and S1 without moving the centroid of a delayed response.
+  typedef logic signed [BandW-1:0] band_comp_t;
+
+  localparam int unsigned BandSquareW = 2 * BandW - 1;
+  localparam int unsigned BandEnergyW = 2 * BandW;
+
+  tap_comp_t  padded_re[NNQ_FILTERS][NNQ_NUM_TAPS+2];
+  tap_comp_t  padded_im[NNQ_FILTERS][NNQ_NUM_TAPS+2];
+  band_comp_t band_re  [NNQ_FILTERS][  NNQ_NUM_TAPS];
+  band_comp_t band_im  [NNQ_FILTERS][  NNQ_NUM_TAPS];
+
+  always_comb begin
+    for (int f = 0; f < NNQ_FILTERS; f++) begin
+      padded_re[f][0] = '0;
+      padded_im[f][0] = '0;
+      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+        padded_re[f][k+1] = bank_q[f][k].re;
+        padded_im[f][k+1] = bank_q[f][k].im;
+      end
+      padded_re[f][NNQ_NUM_TAPS+1] = '0;
+      padded_im[f][NNQ_NUM_TAPS+1] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < NNQ_FILTERS; f++) begin
+      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+        band_re[f][k] <= band_comp_t'(padded_re[f][k]) + (band_comp_t'(padded_re[f][k+1]) <<< 1)
+            + band_comp_t'(padded_re[f][k+2]);
+        band_im[f][k] <= band_comp_t'(padded_im[f][k]) + (band_comp_t'(padded_im[f][k+1]) <<< 1)
+            + band_comp_t'(padded_im[f][k+2]);
+      end
+    end
+  end
+
+  logic [BandSquareW-1:0] band_re_sq[NNQ_FILTERS][NNQ_NUM_TAPS];
+  logic [BandSquareW-1:0] band_im_sq[NNQ_FILTERS][NNQ_NUM_TAPS];
+  logic [NNQ_NUM_TAPS-1:0][NNQ_FILTERS-1:0][BandEnergyW-1:0] band_energy;
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < NNQ_FILTERS; f++) begin
+      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+        band_re_sq[f][k] <= BandSquareW'(band_re[f][k] * band_re[f][k]);
+        band_im_sq[f][k] <= BandSquareW'(band_im[f][k] * band_im[f][k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < NNQ_FILTERS; f++) begin
+      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+        band_energy[k][f] <= BandEnergyW'(band_re_sq[f][k]) + BandEnergyW'(band_im_sq[f][k]);
+      end
+    end
+  end
+
+  // E_k of the walk test, then S1 weighs it by k - 7
+  logic [NNQ_NUM_TAPS-1:0][        BandSumW-1:0] band_tap;
+  logic [NNQ_NUM_TAPS-1:0][        BandSumW-1:0] band_tap_q;
+  logic [NNQ_NUM_TAPS-1:0][BandSumW+WeightW-1:0] band_moment;
+
+  for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_band_tap
+    nnq_sup_tree #(
+        .N     (NNQ_FILTERS),
+        .IN_W  (BandEnergyW),
+        .OUT_W (BandSumW),
+        .SIGNED(1'b0)
+    ) u_band_tree (
+        .clk  (clk),
+        .in_i (band_energy[k]),
+        .sum_o(band_tap[k])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      band_tap_q[k] <= band_tap[k];
+      band_moment[k] <= (BandSumW + WeightW)'($signed(
+          {1'b0, band_tap[k]}
       ) * $signed(
           WeightW'(k - int'(NNQ_CENTER_TAP))
       ));
-      x_energy_q[k] <= x_energy[k];
-      x_moment[k] <= (XEnergyW + 4)'(x_energy[k] * 4'(k));
     end
   end
 
@@ -204,12 +294,23 @@ module nnq_sup_taps
 
   nnq_sup_tree #(
       .N     (NNQ_NUM_TAPS),
-      .IN_W  (TapSumW + WeightW),
+      .IN_W  (BandSumW),
+      .OUT_W (WalkNormW),
+      .SIGNED(1'b0)
+  ) u_walk_norm_tree (
+      .clk  (clk),
+      .in_i (band_tap_q),
+      .sum_o(walk_norm_o)
+  );
+
+  nnq_sup_tree #(
+      .N     (NNQ_NUM_TAPS),
+      .IN_W  (BandSumW + WeightW),
       .OUT_W (MomentW),
       .SIGNED(1'b1)
   ) u_moment_tree (
       .clk  (clk),
-      .in_i (energy_moment),
+      .in_i (band_moment),
       .sum_o(moment_o)
   );
 
@@ -279,6 +380,16 @@ module nnq_sup_taps
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // S0 and S1 of every filter at full scale must not wrap
+  localparam longint unsigned BandMax = longint'(4) << (NNQ_TAP_W - 1);
+  localparam longint unsigned WalkNormMax = longint'(2 * NNQ_FILTERS * NNQ_NUM_TAPS) * BandMax * BandMax;
+  localparam longint unsigned MomentMax = longint'(NNQ_CENTER_TAP) * WalkNormMax;
+
+  initial begin
+    assert (WalkNormMax < (longint'(1) << WalkNormW) && MomentMax < (longint'(1) << (MomentW - 1)))
+    else $fatal(1, "walk sums of %0d and %0d bits can wrap", WalkNormW, MomentW);
+  end
+
   logic close_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -46,7 +46,12 @@ module nnq_supervisor
   localparam int unsigned WinCorrW = BeatCorrW + MaxWinLog2;
   localparam int unsigned GainW = NNQ_TAP_W + $clog2(NNQ_NUM_TAPS);
   localparam int unsigned NormW = 2 * NNQ_TAP_W + $clog2(NNQ_FILTERS) + $clog2(NNQ_NUM_TAPS);
-  localparam int unsigned MomentW = NormW + 4;
+  localparam int unsigned WalkNormW = 2 * (NNQ_TAP_W + 2) + $clog2(
+      NNQ_FILTERS
+  ) + $clog2(
+      NNQ_NUM_TAPS
+  );
+  localparam int unsigned MomentW = WalkNormW + 4;
   localparam int unsigned RatioW = 32;
   localparam int unsigned CorrTestW = RatioW + 8;
   localparam int unsigned WalkTestW = MomentW + 4;
@@ -121,6 +126,7 @@ module nnq_supervisor
   logic [NNQ_FILTERS-1:0][GainW-1:0] gain_re;
   logic [NNQ_FILTERS-1:0][GainW-1:0] gain_im;
   logic [      NormW-1:0]            norm;
+  logic [  WalkNormW-1:0]            walk_norm;
   logic [    MomentW-1:0]            moment;
   logic [    MomentW-1:0]            moment_abs;
   logic [  NNQ_REV_W-1:0]            rebuild_r;
@@ -133,6 +139,7 @@ module nnq_supervisor
       .gain_re_o   (gain_re),
       .gain_im_o   (gain_im),
       .norm_o      (norm),
+      .walk_norm_o (walk_norm),
       .moment_o    (moment),
       .moment_abs_o(moment_abs),
       .rebuild_r_o (rebuild_r)
@@ -219,14 +226,14 @@ module nnq_supervisor
 
   nnq_sup_quot #(
       .DIVIDEND_W(WalkTestW),
-      .DIVISOR_W (NormW),
+      .DIVISOR_W (WalkNormW),
       .STRICT    (1'b1)
   ) u_walk_quot (
       .clk       (clk),
       .rst_n     (rst_n),
       .start_i   (ratio_done),
       .dividend_i({moment_abs, 4'd0}),
-      .divisor_i (norm),
+      .divisor_i (walk_norm),
       .count_o   (walk_count),
       .busy_o    (count_busy[2])
   );

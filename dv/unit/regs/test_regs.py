@@ -56,7 +56,7 @@ REGS = {
     "SUP_CTRL":   (0x0A0, "RW",  0xFFFF0F1F, (64 << 16) | (3 << 8) | 0x17),
     "LOCK_TH":    (0x0A4, "RW",  0xFFFFFFFF, 2000000),
     "UNLOCK_TH":  (0x0A8, "RW",  0xFFFFFFFF, 4000000),
-    "SUP_TH":     (0x0AC, "RW",  0x00FFFFFF, (24 << 16) | (16 << 8) | 128),
+    "SUP_TH":     (0x0AC, "RW",  0x00FFFFFF, (12 << 16) | (16 << 8) | 128),
     "NORM_MAX":   (0x0B0, "RW",  0x0FFFFFFF, 1048576),
     "NORM_MIN":   (0x0B4, "RW",  0x0FFFFFFF, 8192),
     "PWR_MIN":    (0x0B8, "RW",  0xFFFFFFFF, 4096),
