@@ -188,7 +188,7 @@
 #define NNQ_UNLOCK_TH_RESET              4000000u
 
 #define NNQ_SUP_TH_OFFSET                0x0ACu
-#define NNQ_SUP_TH_RESET                 0x00181080u
+#define NNQ_SUP_TH_RESET                 0x000C1080u
 #define NNQ_SUP_TH_T_CORR_SHIFT          0u
 #define NNQ_SUP_TH_T_CORR_MASK           0x000000FFu
 #define NNQ_SUP_TH_T_DET_SHIFT           8u
