@@ -618,22 +618,22 @@ SX0, SX1    Sum of ``|w_xx[k]|^2 + |w_xy[k]|^2``, and the same weighted by k
 ==========  ================================================================
 
 The tap metrics use the bank in force in cycle t_bN + 20, which is W(t_bN +
-12).
-
-S1 / S0 is the walk centroid, in taps from the center. It is taken on b, the
-taps smoothed by [1 2 1], because the receive filter leaves the band from
-about 0.28 to 0.5 cycles per sample empty. The gradient has no component
-there (ADC quantization only), so the part of the center spike that lies in
-that band stays where it
-was loaded, and a centroid of the raw tap energy reads about half the walk of
-the response that carries the signal. The smoothing has a zero at 0.5 cycles
-per sample and no group delay, so a delayed response keeps its centroid and a
-re-center moves S1 / S0 by one tap. NRM and SX0, SX1 use the raw taps. With
-every tap at full scale b fits 12 bits, E_k 26 bits, S0 30 bits and S1 34
-bits (signed), so neither sum wraps. A ratio of wide values is tested without division. The values of one
+12). A ratio of wide values is tested without division. The values of one
 test are first shifted right by ``s = max(0, L - 15)``, where L is the bit
 length of the largest magnitude among them (for a signed value, the bit
 length of its absolute value), and the products are then formed exactly.
+
+S1 / S0 is the walk centroid, in taps from the center. It is taken on b, the
+taps smoothed by [1 2 1], because the receive filter leaves the band from
+about 0.28 to 0.5 cycles per sample empty. The gradient has almost no
+component there (ADC quantization only), so the part of the center spike
+that lies in that band stays where it was loaded, and a centroid of the raw
+tap energy reads about half the walk of the response that carries the
+signal. The smoothing has a zero at 0.5 cycles per sample and no group
+delay, so a delayed response keeps its centroid and a re-center moves
+S1 / S0 by one tap. NRM and SX0, SX1 use the raw taps. With every tap at
+full scale b fits 12 bits, E_k 26 bits, S0 30 bits and S1 34 bits (signed),
+so neither sum wraps.
 
 **Conditions.** The conditions of a window are listed below. T_CORR, T_DET
 and T_WALK are fields of SUP_TH.
@@ -694,17 +694,19 @@ the energy centroid of the X filters, rounded and limited to 12 to 16. If
 SX0 is 0, r is 14. A re-center shifts down when S1 is positive and up when it
 is negative.
 
-**Walk.** A sampling-clock offset of r ppm moves the response by 2r * 1e-6
-taps per symbol, and every re-center moves it back by one tap, so re-centers
-come once per sample of drift and the centroid stays within T_WALK plus the
-drift of about two windows. At the reset value of 0.75 tap the largest
-in-band tap stays within one tap of tap 7, and a re-center leaves 0.5 tap
-before the test would fire the other way. The taps follow the drift with a
-lag that grows with the step size exponent, because the tap loop is of first
-order. At P = 48 (G = 8) and 10 ppm, STEP_TRK must be 7 or less, and at the
-reset value of 11 the tracking error drops lock within a sample of drift
-(model, ``top_corner_walk``). The timing loop of section 6.7 removes the
-offset in a closed link, so the reset value suits that case.
+**Walk.** A sampling-clock offset moves the response by one tap per sample
+of drift, and every re-center moves it back by one tap, so re-centers come
+once per sample of drift. The centroid stays within T_WALK plus the drift of
+about two windows. At the reset value of 0.75 tap the largest tap of the
+smoothed response stays within one tap of tap 7, and a re-center leaves
+0.5 tap before the test would fire the other way.
+
+The tap loop is of first order, so the taps lag a clock walk by an amount
+that grows with the step exponent, and the timing loop of section 6.7 is
+meant to remove the offset in a closed link. Open loop at 10 ppm and P = 48
+(G = 8), the taps need STEP_TRK = 7 to keep the bits free of errors at 20 dB
+(``top_corner_walk`` and ``top_corner_walk_m10``, make test TIER=long). The
+reset value of 11 is too slow to follow such a walk.
 
 **Relock time.** After a polarization step in TRACK, the window holding the
 step is decided bad at the latest when the next window closes, and lock

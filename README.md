@@ -129,6 +129,7 @@ not fail it.
 |---|---|
 | top_corner_coupling45 (long tier) | At 45-degree equal-power coupling behind sections whose angles sum to zero, the block reports lock on mixed outputs (bit error ratio 0.2 to 0.3). Error power, correlation and determinant do not flag a mixed output. |
 | top_corner_walk (long tier) | Under a 10 ppm sampling-clock offset the energy centroid stays within the walk threshold while the taps drift, re-centering fires about once per 2.9 samples of drift, lock is lost four times and the bit error ratio is 4%. The slip and continuity checks of a wrapped re-center are therefore not exercised at the top level. |
+| Rebuild point after a long walk | The rebuild reverses the Y filters about twice the raw energy centroid of the X filters. After a long clock walk the part of the start spike that the equalizer cannot adapt sits away from the in-band response, so a rebuild then can center Y off the X response. The walk centroid already uses the in-band taps; the rebuild point does not. |
 | top_qam_phase | 16QAM with fixed phase offsets and no noise gives bit errors (18 to 984 in 48,000 symbols after settling). The QPSK half gives none. |
 | top_qam_s4 (long tier) | 16QAM at 22 dB on seed 4 has a bit error ratio of 2.5e-3 after lock. Seeds 1 to 3 pass. |
 | top_timing_loop_p4 | With the timing loop closed through the testbench synthesizer at 200 ppm, the timing-error word does not settle to the clock offset. The loop gains and the start phase of the test are not established. |
