@@ -180,7 +180,7 @@ def reg_table(P, G, B, en_16qam=True, en_prbs=True):
         Reg("SUP_CTRL",     0x0A0, "RW",  (64 << 16) | (3 << 8) | 0x17, 0xFFFF0F1F),
         Reg("LOCK_TH",      0x0A4, "RW",  2000000, 0xFFFFFFFF),
         Reg("UNLOCK_TH",    0x0A8, "RW",  4000000, 0xFFFFFFFF),
-        Reg("SUP_TH",       0x0AC, "RW",  (24 << 16) | (16 << 8) | 128, 0xFFFFFF),
+        Reg("SUP_TH",       0x0AC, "RW",  (12 << 16) | (16 << 8) | 128, 0xFFFFFF),
         Reg("NORM_MAX",     0x0B0, "RW",  1048576, 0x0FFFFFFF),
         Reg("NORM_MIN",     0x0B4, "RW",  8192, 0x0FFFFFFF),
         Reg("PWR_MIN",      0x0B8, "RW",  4096, 0xFFFFFFFF),

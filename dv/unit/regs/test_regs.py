@@ -649,7 +649,7 @@ async def test_reset_values(dut):
     supervisor = {
         "cfg_qam_scale": 57, "cfg_freq_shift": 4, "cfg_win_log2": 7, "cfg_auto_en": 1,
         "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 2000000,
-        "cfg_unlock_th": 4000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 24,
+        "cfg_unlock_th": 4000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 12,
         "cfg_norm_max": 1048576, "cfg_norm_min": 8192, "cfg_pwr_min": 4096,
     }
     for port, value in supervisor.items():

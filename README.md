@@ -106,6 +106,7 @@ top-level test bit-exact against the reference model of `dv/model`.
 | Singular start, two distinct polarizations | within 200,000 symbols | distinct from symbol 8,832, lock at 27,840 (seed 1) | `make test` (top_target_singular) |
 | Rotation step of 35 degrees under lock | back in lock within 50,000 symbols, no restart | lock lost 9,216 symbols after the step, back after 33,792, no restart | `make test` (top_target_step35) |
 | SNR estimate against the floating-point estimate | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) at P = 4 | `make test` (top_monitor_p4) |
+| Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.3 samples of drift, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
 | Line and branch coverage | 90% | 99.4% of lines and 99.5% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded | `make formal` |
@@ -128,7 +129,6 @@ not fail it.
 | Item | State |
 |---|---|
 | top_corner_coupling45 (long tier) | At 45-degree equal-power coupling behind sections whose angles sum to zero, the block reports lock on mixed outputs (bit error ratio 0.2 to 0.3). Error power, correlation and determinant do not flag a mixed output. |
-| top_corner_walk (long tier) | Under a 10 ppm sampling-clock offset the energy centroid stays within the walk threshold while the taps drift, re-centering fires about once per 2.9 samples of drift, lock is lost four times and the bit error ratio is 4%. The slip and continuity checks of a wrapped re-center are therefore not exercised at the top level. |
 | Rebuild point after a long walk | The rebuild reverses the Y filters about twice the raw energy centroid of the X filters. After a long clock walk the part of the start spike that the equalizer cannot adapt sits away from the in-band response, so a rebuild then can center Y off the X response. The walk centroid already uses the in-band taps; the rebuild point does not. |
 | top_qam_phase | 16QAM with fixed phase offsets and no noise gives bit errors (18 to 984 in 48,000 symbols after settling). The QPSK half gives none. |
 | top_qam_s4 (long tier) | 16QAM at 22 dB on seed 4 has a bit error ratio of 2.5e-3 after lock. Seeds 1 to 3 pass. |
