@@ -116,8 +116,8 @@ The findings of the first review are listed below.
      - The slip is carried in the tag, and the NCO advances P - 1 or
        P + 1 increments on that beat.
      - unit_carrier_p4 (slips of both kinds on a continuous carrier), model
-       self-test of the phase across a slip, top_corner_walk (a known
-       issue, see the README).
+       self-test of the phase across a slip, top_corner_walk (repeats) and
+       top_corner_walk_m10 (skips) with a 200 MHz offset, bit-exact.
 
 1.2 Second reading
 ------------------
