@@ -385,7 +385,7 @@ over a gradient update.
   for k = 0 to 14, with accumulators outside 0 to 14 taken as 0. Negation
   saturates to 20 bits. r is given by the supervisor (section 6.8).
 * Re-center shifts all four filters by one tap toward the center. For a
-  shift down (the energy centroid is above tap 7),
+  shift down (the walk centroid of section 6.8 is above tap 7),
   ``acc[k] <= acc[k + 1]`` for k = 0 to 13, ``acc[14] <= 0`` and d steps
   down by one. For a shift up, ``acc[k] <= acc[k - 1]`` for k = 1 to 14,
   ``acc[0] <= 0`` and d steps up by one. The output is unchanged but for the
@@ -678,7 +678,9 @@ C_l         Sum of ``yx[n] * conj(yy[n + l])`` for l = -2 to 2, the terms
 H_f         Sum over k of the taps w_f[k] of one filter (complex)
 DET         ``H_xx * H_yy - H_xy * H_yx`` (complex)
 NRM         Sum over the four filters and 15 taps of ``|w_f[k]|^2``
-E_k         Sum over the four filters of ``|w_f[k]|^2``
+b_f[k]      ``w_f[k-1] + 2 w_f[k] + w_f[k+1]`` per component, with the taps
+            outside 0 to 14 taken as 0
+E_k         Sum over the four filters of ``|b_f[k]|^2``
 S0, S1      Sum of E_k, and sum of ``(k - 7) * E_k``
 SX0, SX1    Sum of ``|w_xx[k]|^2 + |w_xy[k]|^2``, and the same weighted by k
 ==========  ================================================================
@@ -714,6 +716,18 @@ of ``top_target_lock`` and ``top_qam`` on the bit-exact model, seeds 1 to 4. Bel
 lock. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power whose
 ``|y|^2`` stays below 32 has Q = 0 and counts as not mixed, which lies far
 below PWR_MIN at its reset value.
+
+S1 / S0 is the walk centroid, in taps from the center. It is taken on b, the
+taps smoothed by [1 2 1], because the receive filter leaves the band from
+about 0.28 to 0.5 cycles per sample empty. The gradient has almost no
+component there (ADC quantization only), so the part of the center spike
+that lies in that band stays where it was loaded, and a centroid of the raw
+tap energy reads about half the walk of the response that carries the
+signal. The smoothing has a zero at 0.5 cycles per sample and no group
+delay, so a delayed response keeps its centroid and a re-center moves
+S1 / S0 by one tap. NRM and SX0, SX1 use the raw taps. With every tap at
+full scale b fits 12 bits, E_k 26 bits, S0 30 bits and S1 34 bits (signed),
+so neither sum wraps.
 
 **Conditions.** The conditions of a window are listed below. T_CORR, T_DET
 and T_WALK are fields of SUP_TH.
@@ -778,6 +792,20 @@ For a rebuild, the reversal point r is 12 plus the number of the values r'
 the energy centroid of the X filters, rounded and limited to 12 to 16. If
 SX0 is 0, r is 14. A re-center shifts down when S1 is positive and up when it
 is negative.
+
+**Walk.** A sampling-clock offset moves the response by one tap per sample
+of drift, and every re-center moves it back by one tap, so re-centers come
+once per sample of drift. The centroid stays within T_WALK plus the drift of
+about two windows. At the reset value of 0.75 tap the largest tap of the
+smoothed response stays within one tap of tap 7, and a re-center leaves
+0.5 tap before the test would fire the other way.
+
+The tap loop is of first order, so the taps lag a clock walk by an amount
+that grows with the step exponent, and the timing loop of section 6.7 is
+meant to remove the offset in a closed link. Open loop at 10 ppm and P = 48
+(G = 8), the taps need STEP_TRK = 7 to keep the bits free of errors at 20 dB
+(``top_corner_walk`` and ``top_corner_walk_m10``, make test TIER=long). The
+reset value of 11 is too slow to follow such a walk.
 
 **Relock time.** After a polarization step in TRACK, the window holding the
 step is decided bad at the latest when the next window closes, and lock
@@ -1098,7 +1126,7 @@ SUP_CTRL        (64 << 16) | (3 << 8) | 0x17     Timeout 64, LOCK_COUNT 3, AUTO_
                                                  WIN_LOG2 7
 LOCK_TH         1200000
 UNLOCK_TH       2000000
-SUP_TH          (24 << 16) | (16 << 8) | 128     T_WALK 1.5 taps, T_DET 1/16,
+SUP_TH          (12 << 16) | (16 << 8) | 128     T_WALK 0.75 tap, T_DET 1/16,
                                                  T_CORR 1/2
 NORM_MAX        524288
 NORM_MIN        32768

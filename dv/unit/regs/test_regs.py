@@ -56,7 +56,7 @@ REGS = {
     "SUP_CTRL":   (0x0A0, "RW",  0xFFFF0F1F, (64 << 16) | (3 << 8) | 0x17),
     "LOCK_TH":    (0x0A4, "RW",  0xFFFFFFFF, 1200000),
     "UNLOCK_TH":  (0x0A8, "RW",  0xFFFFFFFF, 2000000),
-    "SUP_TH":     (0x0AC, "RW",  0x00FFFFFF, (24 << 16) | (16 << 8) | 128),
+    "SUP_TH":     (0x0AC, "RW",  0x00FFFFFF, (12 << 16) | (16 << 8) | 128),
     "NORM_MAX":   (0x0B0, "RW",  0x0FFFFFFF, 524288),
     "NORM_MIN":   (0x0B4, "RW",  0x0FFFFFFF, 32768),
     "PWR_MIN":    (0x0B8, "RW",  0xFFFFFFFF, 16384),
@@ -649,7 +649,7 @@ async def test_reset_values(dut):
     supervisor = {
         "cfg_qam_scale": 57, "cfg_freq_shift": 8, "cfg_win_log2": 7, "cfg_auto_en": 1,
         "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 1200000,
-        "cfg_unlock_th": 2000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 24,
+        "cfg_unlock_th": 2000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 12,
         "cfg_norm_max": 524288, "cfg_norm_min": 32768, "cfg_pwr_min": 16384,
     }
     for port, value in supervisor.items():
