@@ -40,6 +40,7 @@ OFS_BUTTERFLY   = 7
 OFS_ERROR       = 14
 OFS_Y_LAST      = 15
 OFS_NCO         = 16
+OFS_SEARCH      = 28
 OFS_UNWRAP      = 42
 OFS_TED_CFG     = 13
 OFS_TED_INTEG   = 14
@@ -69,6 +70,9 @@ ROT_SIN = np.array([round(1023 * math.sin(2 * math.pi * i / 1024)) for i in rang
 
 # Test phases of the 16QAM search, a sixteenth of a quarter turn apart
 SEARCH_PHASES   = (np.arange(16, dtype=np.int64) - 8) * 1024
+
+# Symbols in the window of one 16QAM phase estimate
+SEARCH_SPAN     = 16
 
 # NCO symbol offset of a beat by its slip (none, skip, repeat)
 SLIP_STEP       = (0, 1, -1)
@@ -191,13 +195,13 @@ def shadow_reset_values(P, G):
     pos1 = pos[4] | (pos[5] << 8) | (pos[6] << 16) | (pos[7] << 24)
     return {
         REG_CTRL:       0x70,
-        REG_INGEST:     (256 << 16) | (12 << 8) | 10,
+        REG_INGEST:     (256 << 16) | (9 << 8) | 12,
         REG_AGC_TARGET: 1024,
         REG_SKEW_XI:    0,
         REG_SKEW_XQ:    0,
         REG_SKEW_YI:    0,
         REG_SKEW_YQ:    0,
-        REG_STEP:       (16 << 16) | (11 << 8) | 8,
+        REG_STEP:       (16 << 16) | (11 << 8) | 6,
         REG_R2_QPSK:    8192,
         REG_R2_16QAM:   10813,
         REG_RDE_R1:     1638,
@@ -207,16 +211,16 @@ def shadow_reset_values(P, G):
         REG_RDE_TH23:   11469,
         REG_GRAD_POS0:  pos0,
         REG_GRAD_POS1:  pos1,
-        REG_CR:         (57 << 8) | 4,
+        REG_CR:         (57 << 8) | 8,
         REG_SUP_CTRL:   (64 << 16) | (3 << 8) | 0x17,
-        REG_LOCK_TH:    2000000,
-        REG_UNLOCK_TH:  4000000,
-        REG_SUP_TH:     (24 << 16) | (16 << 8) | 128,
-        REG_NORM_MAX:   1048576,
-        REG_NORM_MIN:   8192,
-        REG_PWR_MIN:    4096,
+        REG_LOCK_TH:    1200000,
+        REG_UNLOCK_TH:  2000000,
+        REG_SUP_TH:     (12 << 16) | (16 << 8) | 128,
+        REG_NORM_MAX:   524288,
+        REG_NORM_MIN:   32768,
+        REG_PWR_MIN:    16384,
         REG_SNR_CTRL:   10,
-        REG_TED_CTRL:   (14 << 16) | (6 << 8),
+        REG_TED_CTRL:   (7 << 16) | (0 << 8),
         REG_PRBS_CTRL:  3,
     }
 
@@ -330,14 +334,26 @@ def nearest_level(x, qs):
                     np.where(x >= 0, qs, np.where(x >= -2 * qs, -qs, -3 * qs)))
 
 
-def search_phase(y1r, y1i, B, qs):
-    """16QAM sub-block phases by the 16-phase search over a quarter turn."""
+def search_costs(y1r, y1i, B, qs):
+    """Cost of each test phase per sub-block, (phases, pols, sub-blocks)."""
     pols, P = y1r.shape
     ur, ui = rotate(y1r[None], y1i[None], SEARCH_PHASES[:, None, None])
     dr = 2 * ur - nearest_level(2 * ur, qs)
     di = 2 * ui - nearest_level(2 * ui, qs)
-    cost = (dr * dr + di * di).reshape(len(SEARCH_PHASES), pols, P // B, B).sum(axis=3)
-    return SEARCH_PHASES[np.argmin(cost, axis=0)]
+    return (dr * dr + di * di).reshape(len(SEARCH_PHASES), pols, P // B, B).sum(axis=3)
+
+
+def search_window(history, costs):
+    """16QAM sub-block phases from window sums over the history and the beat.
+
+    history holds the costs of the K - 1 sub-blocks before the beat, oldest
+    first, so each sub-block's window is itself and the K - 1 before it.
+    """
+    span = history.shape[2] + 1
+    full = np.concatenate((history, costs), axis=2)
+    count = costs.shape[2]
+    window = sum(full[:, :, k:k + count] for k in range(span))
+    return SEARCH_PHASES[np.argmin(window, axis=0)]
 
 
 def quarter_turn(sr, si, quad):
@@ -446,11 +462,11 @@ class Config:
 
 
 class Beat:
-    __slots__ = ("t", "valid", "raw", "sum", "fmt", "pos", "skew_int", "skew_coef",
+    __slots__ = ("t", "valid", "first", "raw", "sum", "fmt", "pos", "skew_int", "skew_coef",
                  "freq_source", "a_dc", "bsamp", "power", "c", "window", "taps", "d",
                  "y", "e", "errpow", "freq_term", "soft", "bits", "dphi", "theta", "psi",
                  "dc_shift", "agc_shift", "agc_target", "slip", "quad", "tap_cfg",
-                 "freq_shift", "cr_cfg", "y1", "ted_u", "ted_cfg", "ted_word")
+                 "freq_shift", "cr_cfg", "y1", "cost", "ted_u", "ted_cfg", "ted_word")
 
     def __init__(self, t, valid):
         self.t = t
@@ -468,7 +484,7 @@ class Beat:
 class NnqModel:
 
     def __init__(self, P=48, G=8, B=8, en_16qam=True, en_prbs=True):
-        if P % B or P > 63 or G > GRAD_MAX or G > P:
+        if P % B or P > 63 or G > GRAD_MAX or G > P or SEARCH_SPAN % B:
             raise ValueError("unsupported build")
         self.P = P
         self.S = 2 * P
@@ -512,6 +528,7 @@ class NnqModel:
         self._shadow = shadow_reset_values(P, G)
         self._staging = dict(self._shadow)
         self._cfg = Config(self._shadow)
+        self._cfg_last = self._cfg
         self._pending = False
         self._commit_ops = []
         self._irq_raw = 0
@@ -543,6 +560,7 @@ class NnqModel:
         self._y_last = np.zeros((2, 2), dtype=np.int64)
         self._theta_prev = np.zeros(2, dtype=np.int64)
         self._psi_prev = np.zeros(2, dtype=np.int64)
+        self._search_hist = self._search_history_reset()
         self._quad_last = np.zeros(2, dtype=np.int64)
 
         # timing detector
@@ -565,6 +583,7 @@ class NnqModel:
         self.snr_windows = []
 
         self._beats = {}
+        self._prev_valid = False
         self._taps_log = {}
 
         # supervisor
@@ -855,6 +874,9 @@ class NnqModel:
         beat = beats.get(t - OFS_NCO)
         if beat is not None and beat.valid:
             self._carrier_nco(beat)
+        beat = beats.get(t - OFS_SEARCH)
+        if beat is not None and beat.valid and self.en_16qam:
+            self._carrier_search(beat)
         beat = beats.get(t - OFS_UNWRAP)
         if beat is not None and beat.valid:
             self._carrier_unwrap(beat)
@@ -907,7 +929,7 @@ class NnqModel:
         self._events_now = 0
 
         # decision of this cycle and software requests, for the next cycle
-        decision = self._decide(t, cfg)
+        decision = self._decide(t, cfg, self._cfg_last)
         for bits, _ in ops:
             if bits & CMD_TAP_LOAD:
                 self._sw_request = ("load", self._load_taps << ACC_FRAC, self._load_d)
@@ -925,6 +947,7 @@ class NnqModel:
             if bits & CMD_COMMIT:
                 self._staging = shadow
                 self._pending = True
+        self._cfg_last = cfg
         if activate is not None:
             self._cfg = Config(activate)
 
@@ -977,7 +1000,7 @@ class NnqModel:
 
     def _window_clear(self):
         self._window = {"count": 0, "first": None, "E": 0, "PX": 0, "PY": 0,
-                        "C": [[0, 0] for _ in sup.LAGS]}
+                        "QX": 0, "QY": 0, "qam": False, "C": [[0, 0] for _ in sup.LAGS]}
 
     def _abort(self, t):
         self._window_from = t - OFS_ACTION_W
@@ -995,9 +1018,12 @@ class NnqModel:
         if window["first"] is None:
             window["first"] = beat.t
         window["E"] += beat.errpow
-        px, py, corr = sup.beat_sums(beat.y, beat.pos, self.P)
+        px, py, qx, qy, corr = sup.beat_sums(beat.y, beat.pos, self.P)
         window["PX"] += px
         window["PY"] += py
+        window["QX"] += qx
+        window["QY"] += qy
+        window["qam"] = window["qam"] or bool(beat.fmt)
         for total, (re, im) in zip(window["C"], corr):
             total[0] += re
             total[1] += im
@@ -1011,6 +1037,7 @@ class NnqModel:
             "window_end": t, "first_beat": window["first"], "last_beat": beat.t,
             "beats": window["count"], "win_log2": win_log2,
             "E": window["E"] >> win_log2, "PX": window["PX"], "PY": window["PY"],
+            "QX": window["QX"], "QY": window["QY"], "qam": window["qam"],
             "C": [tuple(c) for c in window["C"]], "taps": taps, "d": self._d,
         }
         record.update(sup.tap_metrics(taps))
@@ -1021,12 +1048,13 @@ class NnqModel:
     # Supervisor decisions and actions
     # -------------------------------------------------------------------------
 
-    def _decide(self, t, cfg):
+    def _decide(self, t, cfg, cfg_last):
+        """Decision of cycle t; the threshold compares were registered in t - 1 with cfg_last."""
         record = self._decisions_due.pop(t, None)
         if record is None:
             return None
         state = self._state
-        cond = sup.conditions(record, record, cfg, record["win_log2"])
+        cond = sup.conditions(record, record, cfg, record["win_log2"], self.G, cfg_last)
 
         # recovery actions come first
         request = None
@@ -1050,11 +1078,11 @@ class NnqModel:
             elif state == sup.TRACK and cond["bad"]:
                 lost = True
 
-        # acquisition timeout
-        if state == sup.ACQUIRE and not enter:
+        # acquisition timeout, counted from a window lost for want of power too
+        if (state == sup.ACQUIRE and not enter) or (lost and cond["quiet"]):
             self._acq_count = min(self._acq_count + 1, sup.COUNT_MAX)
-            if (cfg.auto_en and request is None and cfg.acq_timeout
-                    and self._acq_count >= cfg.acq_timeout):
+            if (cfg.auto_en and request is None and cfg_last.acq_timeout
+                    and self._acq_count >= cfg_last.acq_timeout):
                 request = ("restart", sup.EVT_RESTART_TMO)
         if enter:
             self._good_count = 0
@@ -1157,6 +1185,8 @@ class NnqModel:
 
     def _arrive(self, t, valid, xi, xq, yi, yq):
         beat = Beat(t, bool(valid))
+        beat.first = beat.valid and not self._prev_valid
+        self._prev_valid = beat.valid
         self._beats[t] = beat
 
         if self._skew_pending is not None and t >= self._skew_pending[0]:
@@ -1354,15 +1384,37 @@ class NnqModel:
         y1r, y1i = rotate(beat.y[:, :, 0], beat.y[:, :, 1], phi[None, :])
         beat.y1 = (y1r, y1i, phi0)
 
-        # phase per sub-block
+        # phase per sub-block; a QPSK beat still leaves its last search costs
         if beat.fmt == 0:
             beat.theta = viterbi_phase(y1r, y1i, B)
+            if self.en_16qam:
+                keep = min(self._search_hist.shape[2], P // B) * B
+                beat.cost = search_costs(y1r[:, P - keep:], y1i[:, P - keep:], B, cfg.qam_scale)
         else:
-            beat.theta = search_phase(y1r, y1i, B, cfg.qam_scale)
+            beat.cost = search_costs(y1r, y1i, B, cfg.qam_scale)
         entry = self.log.get(beat.t) if self.log_enabled else None
         if entry is not None:
             entry["phi0"] = phi0
-            entry["theta"] = beat.theta
+            if beat.fmt == 0:
+                entry["theta"] = beat.theta
+
+    def _carrier_search(self, beat):
+        # the first beat after a gap or reset windows over its own sub-blocks only
+        hist = self._search_hist
+        if beat.first:
+            hist = np.zeros_like(hist)
+        if beat.fmt == 1:
+            beat.theta = search_window(hist, beat.cost)
+            entry = self.log.get(beat.t) if self.log_enabled else None
+            if entry is not None:
+                entry["theta"] = beat.theta
+        keep = hist.shape[2]
+        if keep:
+            self._search_hist = np.concatenate((hist, beat.cost), axis=2)[:, :, -keep:]
+        beat.cost = None
+
+    def _search_history_reset(self):
+        return np.zeros((len(SEARCH_PHASES), 2, SEARCH_SPAN // self.B - 1), dtype=np.int64)
 
     def _carrier_unwrap(self, beat):
         P, B = self.P, self.B
@@ -1417,6 +1469,7 @@ class NnqModel:
         self._phi0 = 0
         self._psi_prev = np.zeros(2, dtype=np.int64)
         self._theta_prev = np.zeros(2, dtype=np.int64)
+        self._search_hist = self._search_history_reset()
         self._y_last = np.zeros((2, 2), dtype=np.int64)
 
     def _update_freq(self, beat, cfg):

@@ -162,13 +162,13 @@ module nnq_regs
     REG_IRQ_ENABLE:   '{12'h014, ACC_RW,  32'h0000_00FF, 32'h0000_0000},
     REG_IRQ_RAW:      '{12'h018, ACC_RO,  32'h0000_00FF, 32'h0000_0000},
     REG_CTRL:         '{12'h040, ACC_RW,  32'h0000_007F, 32'h0000_0070},
-    REG_INGEST:       '{12'h044, ACC_RW,  32'h0FFF_1F1F, 32'h0100_0C0A},
+    REG_INGEST:       '{12'h044, ACC_RW,  32'h0FFF_1F1F, 32'h0100_090C},
     REG_AGC_TARGET:   '{12'h048, ACC_RW,  32'h0000_FFFF, 32'h0000_0400},
     REG_SKEW_XI:      '{12'h050, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
     REG_SKEW_XQ:      '{12'h054, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
     REG_SKEW_YI:      '{12'h058, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
     REG_SKEW_YQ:      '{12'h05C, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
-    REG_STEP:         '{12'h060, ACC_RW,  32'h001F_1F1F, 32'h0010_0B08},
+    REG_STEP:         '{12'h060, ACC_RW,  32'h001F_1F1F, 32'h0010_0B06},
     REG_R2_QPSK:      '{12'h064, ACC_RW,  32'h000F_FFFF, 32'h0000_2000},
     REG_R2_16QAM:     '{12'h068, ACC_RW,  32'h000F_FFFF, 32'h0000_2A3D},
     REG_RDE_R1:       '{12'h06C, ACC_RW,  32'h000F_FFFF, 32'h0000_0666},
@@ -178,14 +178,14 @@ module nnq_regs
     REG_RDE_TH23:     '{12'h07C, ACC_RW,  32'h000F_FFFF, 32'h0000_2CCD},
     REG_GRAD_POS0:    '{12'h080, ACC_RW,  32'h3F3F_3F3F, GradPos0Reset},
     REG_GRAD_POS1:    '{12'h084, ACC_RW,  32'h3F3F_3F3F, GradPos1Reset},
-    REG_CR:           '{12'h088, ACC_RW,  32'h0000_FF0F, 32'h0000_3904},
+    REG_CR:           '{12'h088, ACC_RW,  32'h0000_FF0F, 32'h0000_3908},
     REG_SUP_CTRL:     '{12'h0A0, ACC_RW,  32'hFFFF_0F1F, 32'h0040_0317},
-    REG_LOCK_TH:      '{12'h0A4, ACC_RW,  32'hFFFF_FFFF, 32'h001E_8480},
-    REG_UNLOCK_TH:    '{12'h0A8, ACC_RW,  32'hFFFF_FFFF, 32'h003D_0900},
-    REG_SUP_TH:       '{12'h0AC, ACC_RW,  32'h00FF_FFFF, 32'h0018_1080},
-    REG_NORM_MAX:     '{12'h0B0, ACC_RW,  32'h0FFF_FFFF, 32'h0010_0000},
-    REG_NORM_MIN:     '{12'h0B4, ACC_RW,  32'h0FFF_FFFF, 32'h0000_2000},
-    REG_PWR_MIN:      '{12'h0B8, ACC_RW,  32'hFFFF_FFFF, 32'h0000_1000},
+    REG_LOCK_TH:      '{12'h0A4, ACC_RW,  32'hFFFF_FFFF, 32'h0012_4F80},
+    REG_UNLOCK_TH:    '{12'h0A8, ACC_RW,  32'hFFFF_FFFF, 32'h001E_8480},
+    REG_SUP_TH:       '{12'h0AC, ACC_RW,  32'h00FF_FFFF, 32'h000C_1080},
+    REG_NORM_MAX:     '{12'h0B0, ACC_RW,  32'h0FFF_FFFF, 32'h0008_0000},
+    REG_NORM_MIN:     '{12'h0B4, ACC_RW,  32'h0FFF_FFFF, 32'h0000_8000},
+    REG_PWR_MIN:      '{12'h0B8, ACC_RW,  32'hFFFF_FFFF, 32'h0000_4000},
     REG_CNT_LOCK:     '{12'h0C0, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_CNT_UNLOCK:   '{12'h0C4, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_CNT_REBUILD:  '{12'h0C8, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
@@ -197,7 +197,7 @@ module nnq_regs
     REG_SNR_CTRL:     '{12'h100, ACC_RW,  32'h0000_000F, 32'h0000_000A},
     REG_SNR_X:        '{12'h104, ACC_RO,  32'h0001_FFFF, 32'h0000_0000},
     REG_SNR_Y:        '{12'h108, ACC_RO,  32'h0001_FFFF, 32'h0000_0000},
-    REG_TED_CTRL:     '{12'h110, ACC_RW,  32'h001F_1F01, 32'h000E_0600},
+    REG_TED_CTRL:     '{12'h110, ACC_RW,  32'h001F_1F01, 32'h0007_0000},
     REG_TED_WORD:     '{12'h114, ACC_RO,  32'h0000_FFFF, 32'h0000_0000},
     REG_TED_INTEG:    '{12'h118, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
     REG_PRBS_CTRL:    '{12'h120, ACC_RW,  PrbsCtrlFields,   32'h0000_0003},
@@ -406,7 +406,10 @@ module nnq_regs
 
   // The request is taken in the setup phase and has no reset, because a setup
   // phase presented while the block is in reset is completed after the release
+  // verilator lint_off UNUSEDSIGNAL
+  // Reads of the snapshot window take the live decode
   decode_t             decode_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic                write_q;
   logic    [StrbW-1:0] strb_q;
   word_t               wdata_q;
@@ -583,20 +586,22 @@ module nnq_regs
   assign write_tap_mask.im = byte_mask[TapHalfW+:NNQ_TAP_W];
 
   nnq_regs_taps u_taps (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .snap_i      (snap_now),
-      .tap_bank_i  (tap_bank_i),
-      .load_write_i(write_ok && decode_q.load_tap),
-      .filter_i    (decode_q.filter),
-      .tap_i       (decode_q.tap),
-      .write_tap_i (write_tap),
-      .write_mask_i(write_tap_mask),
-      .snap_read_i (decode_q.snap_tap),
-      .load_read_i (decode_q.load_tap),
-      .read_data_o (tap_read_data),
-      .snap_phase_o(snap_phase),
-      .load_taps_o (load_taps)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snap_i       (snap_now),
+      .tap_bank_i   (tap_bank_i),
+      .load_write_i (write_ok && decode_q.load_tap),
+      .filter_i     (decode_q.filter),
+      .tap_i        (decode_q.tap),
+      .write_tap_i  (write_tap),
+      .write_mask_i (write_tap_mask),
+      .read_filter_i(decode.filter),
+      .read_tap_i   (decode.tap),
+      .snap_read_i  (decode.snap_tap),
+      .load_read_i  (decode.load_tap),
+      .read_data_o  (tap_read_data),
+      .snap_phase_o (snap_phase),
+      .load_taps_o  (load_taps)
   );
 
   assign load_set_o.taps  = load_taps;
@@ -712,14 +717,38 @@ module nnq_regs
     end
   end
 
+  // Only a write changes the stored words and the tap windows, and no write
+  // completes between the setup of a read and its first access cycle. Their
+  // part of the read mux is therefore formed from the address of the bus in
+  // every selected cycle and registered, so that the access cycle adds only
+  // the live status values.
+  function automatic logic stored_register(int unsigned r);
+    return RegMap[r].access == ACC_RW || r == REG_ID || r == REG_BUILD;
+  endfunction
+
+  word_t stored_read;
+  word_t stored_read_q;
+  word_t live_read;
+
   always_comb begin
-    read_data = '0;
+    stored_read = tap_read_data;
+    live_read   = '0;
     for (int unsigned r = 0; r < NumRegs; r++) begin
-      read_data |= decode_q.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
+      if (stored_register(r)) begin
+        stored_read |= decode.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
+      end else begin
+        live_read |= decode_q.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
+      end
     end
-    read_data |= tap_read_data;
   end
 
+  always_ff @(posedge clk) begin
+    if (apb_i.psel) begin
+      stored_read_q <= stored_read;
+    end
+  end
+
+  assign read_data = stored_read_q | live_read;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -757,6 +786,11 @@ module nnq_regs
   a_read_in_second_access : assert property (
     @(posedge clk) disable iff (!rst_n)
     ready_q && setup_phase && !apb_i.pwrite |=> !apb_o.pready ##1 apb_o.pready
+  );
+
+  a_stored_read_current : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rst_n && access_phase && !apb_i.pwrite |-> stored_read_q == stored_read
   );
 
   a_read_error_gives_zero : assert property (
