@@ -169,12 +169,24 @@ def draw(options):
 # between them. Internal nets are left unmatched on purpose: matching every
 # net of a wide adder tree splits it into thousands of one-bit partitions.
 # For the same reason every bit of a register joins one partition.
-READ_MODULE = ("read_slang -DSYNTHESIS {files} --top {top} -G CFG=nnq_pkg::NNQ_CFG_LAYOUT "
-               "{parameters} --unroll-limit=1000000\n"
-               "prep -flatten -top {top}\n")
+#
+# Arrays are mapped to registers, since eqy proves no partition that holds a
+# memory. The read is prep without its checks, which took more than ten
+# minutes on the phase search before its arrays were mapped.
+READ_MODULE = """read_slang -DSYNTHESIS {files} --top {top} -G CFG=nnq_pkg::NNQ_CFG_LAYOUT {parameters} --unroll-limit=1000000
+hierarchy -check -top {top}
+proc
+flatten
+opt_expr -keepdc
+opt_clean
+memory -nomap
+memory_map
+opt -noff -keepdc
+wreduce -keepdc
+opt_clean
+"""
 
-NAMES_SCRIPT = READ_MODULE + """opt_clean
-tee -q -o {registers} select -list t:$*dff* %x:+[Q] t:$*dff* %d
+NAMES_SCRIPT = READ_MODULE + """tee -q -o {registers} select -list t:$*dff* %x:+[Q] t:$*dff* %d
 tee -q -o {ports} select -list x:*
 """
 
