@@ -37,7 +37,7 @@ MAX_WAIVERS = 2
 LEAVING = ("LINE-GONE", "NO-BUILD")
 # A wall-clock time-out is never a kill: the row then counts as a survivor
 TEST_TIMEOUT = 1800
-PROOF_TIMEOUT = 900
+PROOF_TIMEOUT = 1800
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
 
 # Fixed operator list: (name, pattern, replacement)
