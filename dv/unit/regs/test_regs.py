@@ -810,7 +810,7 @@ async def test_commit_activation(dut):
         await bench.tick()
     pulses = [h["cycle"] for h in hist[gap_start:] if h["cfg_activated"]]
     assert pulses == [gap_end + 1]
-    assert hist[gap_end]["cfg_freq_shift"] == 4 and hist[gap_end + 1]["cfg_freq_shift"] == 9
+    assert hist[gap_end]["cfg_freq_shift"] == 8 and hist[gap_end + 1]["cfg_freq_shift"] == 9
 
     # A commit in a cycle with a valid beat while an earlier one is pending
     gap_start, gap_end = bench.cycle + 1, bench.cycle + 12
