@@ -105,6 +105,7 @@ top-level test bit-exact against the reference model of `dv/model`.
 | The same, seeds 2 to 4 | within 100,000 symbols | all lock within the target | `make test TIER=long` (top_target_lock_s2 to _s4) |
 | Singular start, two distinct polarizations | within 200,000 symbols | distinct from symbol 8,832, lock at 27,840 (seed 1) | `make test` (top_target_singular) |
 | Rotation step of 35 degrees under lock | back in lock within 50,000 symbols, no restart | lock lost 9,216 symbols after the step, back after 33,792, no restart | `make test` (top_target_step35) |
+| 45-degree equal-power coupling, DP-QPSK at 12 dB | lock within 100,000 symbols, never on mixed outputs | lock at 33,792, 39,936, 58,368 and 46,080 symbols on seeds 1 to 4, none on a mixed output, bit error ratio 1.5e-4 to 2.8e-4 after lock | `make test TIER=long` (top_corner_coupling45, _s2 to _s4) |
 | SNR estimate against the floating-point estimate | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) at P = 4 | `make test` (top_monitor_p4) |
 | 16QAM without noise, four fixed phases and a 1 GHz carrier offset | no requirement (test: no bit error) | no bit error after 30,000 symbols | `make test` (top_qam_phase) |
 | 16QAM at 22 dB, bit error ratio from symbol 60,000 | no requirement (test bound 1e-3) | 1.4e-4, 1.0e-5, 2.3e-5 and 7.1e-4 on seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
@@ -130,14 +131,11 @@ not fail it.
 
 | Item | State |
 |---|---|
-| top_corner_coupling45 (long tier) | At 45-degree equal-power coupling behind sections whose angles sum to zero, the block reports lock on mixed outputs (bit error ratio 0.2 to 0.3). Error power, correlation and determinant do not flag a mixed output. |
 | 16QAM in the layout build | With the test channel's loop settings, the P = 4 equalizer leaves noiseless 16QAM with an rms error of 10 to 17 LSB after 48,000 symbols, and the model counts about 1,500 bit errors in the last 18,000 symbols at 0.30 rad. The 16QAM top-level tests run at P = 48 only. |
 | 16QAM frequency estimate | On 16QAM with no carrier offset, the fourth-power estimate wanders by up to 130 units of 2^-16 turn per symbol (FREQ_SHIFT 8), because the middle-ring symbols add self-noise. The phase search follows the residual, and the 16QAM tests pass with it. |
 | Rebuild point after a long walk | The rebuild reverses the Y filters about twice the raw energy centroid of the X filters. After a long clock walk the part of the start spike that the equalizer cannot adapt sits away from the in-band response, so a rebuild then can center Y off the X response. The walk centroid already uses the in-band taps; the rebuild point does not. |
 | top_timing_loop_p4 | With the timing loop closed through the testbench synthesizer at 200 ppm, the timing-error word does not settle to the clock offset. The loop gains and the start phase of the test are not established. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
-| Dead input | A constant input drops lock through the power floor, but the restart comes only through the acquisition timeout (64 windows at the reset value), unless leakage decays the taps below NORM_MIN. |
-| Supervisor reset values | The lock thresholds at reset are not tuned. The tests program the values of `dv/model/study_supervisor.py`. |
 | Timing of the P = 48 builds | After two rounds of RTL fixes the default build misses 1875 ps by 164 ps by the synthesizer's estimate, and the two reduced builds by 56 and 60 ps (at medium effort). In all three the latest path runs from the ready flop of the ports into the register file. The layout build meets the clock. |
 | Layout, equivalence of the routed netlist, gate-level simulation | Not built or run (make pnr does not exist yet). |
 | Random start under Verilator | top_random_init_p4 fails under Verilator alone, because an assertion of the butterfly skips unknown values that a two-state random start never has. It passes on the simulator and is left out of the coverage list. |
