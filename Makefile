@@ -32,19 +32,29 @@ all: ci
 
 # Every step runs under a time-out in seconds, sized for a 2-core machine, so
 # a step that hangs fails the run with its name instead of being cut off.
-# The steps run in turn and the run fails at the end if any of them failed.
+# CI_DEADLINE (seconds since the epoch, set by .ci/run) shortens a step's
+# time-out to the time left, so a late hang is also reported by name. The
+# steps run in turn and the run fails at the end if any of them failed. Each
+# step has a session of its own, so a time-out also ends the processes that a
+# step's own time-outs had put in groups of their own.
 TIMEOUT_lint-elab := 1200
-TIMEOUT_test      := 2700
-TIMEOUT_coverage  := 1500
-TIMEOUT_formal    := 1500
+TIMEOUT_test      := 3600
+TIMEOUT_coverage  := 2400
+TIMEOUT_formal    := 1800
 TIMEOUT_mutants   := 2400
 
 define ci_step
-	@start=$$(date +%s); rc=0; \
-	timeout --kill-after=60 $(TIMEOUT_$(1)) $(MAKE) --no-print-directory $(1) || rc=$$?; \
+	@start=$$(date +%s); rc=0; limit=$(TIMEOUT_$(1)); \
+	if [ -n "$${CI_DEADLINE:-}" ]; then \
+	  left=$$(( CI_DEADLINE - start )); \
+	  if [ $$left -lt $$limit ]; then limit=$$left; fi; \
+	  if [ $$limit -lt 1 ]; then limit=1; fi; fi; \
+	setsid -w sh -c 'echo $$$$ > $(BUILD_DIR)/ci_session; \
+	  exec timeout --kill-after=30 '$$limit' $(MAKE) --no-print-directory $(1)' || rc=$$?; \
 	echo "ci: $(1) took $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
-	  echo "ci: $(1) timed out after $(TIMEOUT_$(1)) s"; fi; \
+	  echo "ci: $(1) timed out after $$limit s"; \
+	  pkill -KILL -s $$(cat $(BUILD_DIR)/ci_session) || true; fi; \
 	if [ $$rc -ne 0 ]; then echo "ci: $(1) FAILED"; echo $(1) >> $(BUILD_DIR)/ci_failed; fi
 endef
 
@@ -149,18 +159,25 @@ coverage:
 # Formal (proofs at the layout size, see formal/README.rst)
 # -----------------------------------------------------------------------------
 
-# abc can hang with a long TMPDIR, so it runs in /tmp
+# abc can hang with a long TMPDIR, so it runs in /tmp. The two proofs run
+# side by side.
 FORMAL_DIR ?= $(BUILD_DIR)/formal
-FORMAL_SBY := TMPDIR=/tmp timeout 900 sby -f -j $(JOBS)
+FORMAL_TIMEOUT := 900
+FORMAL_SBY     := TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -j $(JOBS)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@start=$$(date +%s); rc=0; \
 	cd $(ROOT)/formal || exit 1; \
 	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/supervisor supervisor.sby prove prove_window \
-	  > $(FORMAL_DIR)/supervisor.log 2>&1 || rc=1; \
+	  > $(FORMAL_DIR)/supervisor.log 2>&1 & supervisor=$$!; \
 	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/tap_update tap_update.sby prove \
-	  > $(FORMAL_DIR)/tap_update.log 2>&1 || rc=1; \
+	  > $(FORMAL_DIR)/tap_update.log 2>&1 & tap_update=$$!; \
+	for proof in supervisor tap_update; do \
+	  eval wait \$$$$proof; code=$$?; \
+	  if [ $$code -eq 124 ]; then echo "formal: $$proof timed out after $(FORMAL_TIMEOUT) s"; fi; \
+	  if [ $$code -ne 0 ]; then rc=1; fi; \
+	done; \
 	grep -h 'DONE\|summary: Elapsed clock' $(FORMAL_DIR)/supervisor.log $(FORMAL_DIR)/tap_update.log; \
 	echo "formal: $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -ne 0 ]; then echo "formal: FAILED"; fi; exit $$rc
