@@ -594,7 +594,7 @@ The detector gain was measured on the test channel (DP-QPSK, roll-off 0.1,
 10 PMD sections, 20 dB SNR) at the AGC target of 1024. The loop figures at the
 reset values are listed below. A sampling-phase error is counted in samples
 from the symbol center. The loop has settled when that error, averaged over
-256 beats, stays within the band given. The residual error is the rms of the
+256 beats, stays within 0.05 samples. The residual error is the rms of the
 per-beat error from that beat on. The loop was run closed through the
 synthesizer model of the testbench at +200 and -200 ppm, with a start error of
 0.5 samples.
@@ -607,13 +607,15 @@ Detector noise (rms per beat)  9 LSB           130 LSB
 Damping                        0.96            1.11
 Phase margin                   44 degrees      37 degrees
 Gain margin                    x 2.6           x 2.0
-Settling band                  0.05 samples    0.2 samples
-Settling time                  2,000 beats     2,000 beats
-Residual phase error (rms)     0.02 samples    0.1 samples
+Settling time                  2,000 beats     1,000 beats
+Residual phase error (rms)     0.02 samples    0.08 samples
 =============================  ==============  ==============
 
 The settling time and the residual error in the table are the limits that the
-tests top_timing_loop and top_timing_loop_p4 check. The loop model and the
+tests top_timing_loop and top_timing_loop_p4 check. With the bit-exact
+detector and loop filter, the loop model settles in 1,110 to 1,290 beats at
+P = 48 with 0.012 to 0.014 samples rms, and in about 340 beats at P = 4 with
+0.035 samples rms. The loop model and the
 measurement of the detector are in ``dv/model/study_timing.py``.
 
 6.8 Supervisor

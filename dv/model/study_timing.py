@@ -44,10 +44,9 @@ CENTER = 1.0
 START_ERROR = 0.5
 
 # Settled once the phase error, averaged over SETTLE_AVERAGE beats, stays
-# within SETTLE_BAND samples of the symbol center. At P = 4 a beat holds 16
-# detector terms, so the error wanders more and the band is wider.
+# within SETTLE_BAND samples of the symbol center
 SETTLE_AVERAGE = 256
-SETTLE_BAND = {4: 0.2, 48: 0.05}
+SETTLE_BAND = 0.05
 
 RESET_KP_SHIFT = 0
 RESET_KI_SHIFT = 7
@@ -129,11 +128,11 @@ def loop_roots(gain, kp_shift, ki_shift):
     return np.abs(np.roots(poly)).max()
 
 
-def settling(errors, P):
+def settling(errors):
     """First beat from which the averaged error stays within the band."""
     kernel = np.ones(SETTLE_AVERAGE) / SETTLE_AVERAGE
     averaged = np.convolve(errors, kernel, mode="valid")
-    outside = np.nonzero(np.abs(averaged) > SETTLE_BAND[P])[0]
+    outside = np.nonzero(np.abs(averaged) > SETTLE_BAND)[0]
     return 0 if outside.size == 0 else int(outside[-1]) + SETTLE_AVERAGE
 
 
@@ -201,7 +200,7 @@ def main():
                 root_double = loop_roots(2 * gain, kp_shift, ki_shift)
                 for ppm in args.ppm:
                     errors = linear_loop(gain, noise, kp_shift, ki_shift, ppm, P, args.beats)
-                    settle = settling(errors, P)
+                    settle = settling(errors)
                     mean, rms, peak = residual(errors, settle)
                     print(f"{kp_shift:3d} {ki_shift:3d} {root:7.4f} {root_double:7.4f} "
                           f"{ppm:6.0f} {settle:7d} {mean:8.4f} {rms:7.4f} {peak:7.4f}")
@@ -211,7 +210,7 @@ def main():
                 for ki_shift in args.ki:
                     for ppm in args.ppm:
                         errors, words = closed_loop(P, kp_shift, ki_shift, ppm, args.beats)
-                        settle = settling(errors, P)
+                        settle = settling(errors)
                         mean, rms, peak = residual(errors, settle)
                         print(f"bit-exact P = {P}, {ppm:+.0f} ppm, KP {kp_shift} KI "
                               f"{ki_shift}: settle {settle} beats, mean {mean:.4f}, rms "

@@ -200,8 +200,8 @@ async def prbs31_sync_and_burst(dut):
 # Beats per run, and the limits that the specification states for the loop at
 # the reset values of KP_SHIFT and KI_SHIFT
 TIMING_BEATS = {4: 6000, 48: 3000}
-SETTLE_LIMIT = {4: 2000, 48: 2000}
-RESIDUAL_LIMIT = {4: 0.1, 48: 0.02}
+SETTLE_LIMIT = {4: 1000, 48: 2000}
+RESIDUAL_LIMIT = {4: 0.08, 48: 0.02}
 
 
 class Synthesizer:
@@ -260,7 +260,7 @@ async def timing_loop(dut, ppm):
     recenter_end = await env.read("CNT_RECENTER")
 
     errors = np.array(synth.errors)
-    settle = study_timing.settling(errors, P)
+    settle = study_timing.settling(errors)
     mean, rms, peak = study_timing.residual(errors, settle)
     words = np.array([w for _, w in recorder.ted])
     offset = -env.S * (1.0 - synth.ratio) / study_timing.SYNTH_GAIN
