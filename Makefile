@@ -9,6 +9,7 @@ TIER      ?= ci
 
 include $(ROOT)/tools/flow.mk
 include $(ROOT)/tools/synth.mk
+include $(ROOT)/tools/pnr.mk
 .DEFAULT_GOAL := all
 
 # Named builds and the configuration each selects

@@ -1,0 +1,54 @@
+# =============================================================================
+# config.mk : layout settings of one unit or slice
+# =============================================================================
+
+# The unit or slice is chosen by PNR_UNIT, a module name with or without its
+# prefix, and its netlist by PNR_NETLIST
+PNR_ROOT     := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PNR_UNIT     ?= timing
+PNR_TOP      := $(if $(filter nnq_%,$(PNR_UNIT)),$(PNR_UNIT),nnq_$(PNR_UNIT))
+PNR_NETLIST  ?= $(PNR_ROOT)/build/syn/unit/$(PNR_TOP)/$(PNR_TOP).v
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(PNR_TOP)
+export DESIGN_NICKNAME     = $(PNR_TOP)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES       = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_ROOT)/syn/nnq.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION       ?= 45
+export CORE_ASPECT_RATIO      ?= 1
+export CORE_MARGIN            ?= 2
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+
+# -----------------------------------------------------------------------------
+# Repair
+# -----------------------------------------------------------------------------
+
+# Setup is repaired on every late end, not on the worst few
+export TNS_END_PERCENT     = 100
+export SETUP_SLACK_MARGIN ?= 0
+export HOLD_SLACK_MARGIN  ?= 5
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl

@@ -1,0 +1,58 @@
+# =============================================================================
+# signoff.tcl : routed design figures at each corner
+# =============================================================================
+
+set signoff_file   $::env(REPORTS_DIR)/6_signoff.rpt
+set port_file      $::env(REPORTS_DIR)/6_port_delays.rpt
+set block          [ord::get_db_block]
+
+# Logic cells, without fillers, taps and other physical cells
+set cells 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getType] eq "CORE"} {
+    incr cells
+  }
+}
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+# Violations left by the router
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+set drc -1
+if {[file exists $drc_report]} {
+  set handle [open $drc_report]
+  set drc [regexp -all -line {^\s*violation type:} [read $handle]]
+  close $handle
+}
+
+# Ports missing a minimum or maximum delay
+check_setup -verbose -no_input_delay -no_output_delay > $port_file
+set handle [open $port_file]
+set port_lines [llength [lsearch -all -inline -not [split [read $handle] "\n"] {}]]
+close $handle
+
+set out [open $signoff_file w]
+puts $out [format "%-24s %s" design $::env(DESIGN_NAME)]
+puts $out [format "%-24s %d" cells $cells]
+puts $out [format "%-24s %d" unrouted_nets $unrouted]
+puts $out [format "%-24s %d" drc_violations $drc]
+puts $out [format "%-24s %d" port_delay_warnings $port_lines]
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_corner $corner]
+  foreach {kind path} {setup max hold min} {
+    set slack [expr {[sta::worst_slack_scene $scene $path] * 1e12}]
+    puts $out [format "%-24s %.1f" ${kind}_slack_$corner $slack]
+  }
+}
+close $out
+puts "signoff figures in $signoff_file"

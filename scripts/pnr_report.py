@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : table of layout and equivalence results
+# =============================================================================
+"""Reads the sign-off figures and the equivalence report of each laid-out
+unit and prints the README's results table. A missing report or figure
+fails the run, and so does any figure that misses its limit."""
+
+import argparse
+import json
+import os
+import sys
+
+CORNERS = ("WC", "BC")
+FIGURES = ("design", "cells", "unrouted_nets", "drc_violations", "port_delay_warnings") + tuple(
+    f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold"))
+CELL_LIMIT = 40000
+
+
+def read_signoff(path):
+    figures = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 2:
+                figures[words[0]] = words[1]
+    missing = [name for name in FIGURES if name not in figures]
+    if missing:
+        raise ValueError(f"{path}: no {', '.join(missing)}")
+    return figures
+
+
+def read_equivalence(path):
+    with open(path) as handle:
+        report = json.load(handle)
+    for key in ("verdict", "exit_code"):
+        if key not in report:
+            raise ValueError(f"{path}: no {key}")
+    return report
+
+
+def check(unit, figures, report):
+    faults = []
+    if int(figures["cells"]) >= CELL_LIMIT:
+        faults.append(f"{figures['cells']} cells")
+    for name in ("unrouted_nets", "drc_violations", "port_delay_warnings"):
+        if int(figures[name]) != 0:
+            faults.append(f"{name} {figures[name]}")
+    for name in ("setup_slack_WC", "hold_slack_BC"):
+        if float(figures[name]) < 0:
+            faults.append(f"{name} {figures[name]} ps")
+    if report["exit_code"] != 0 or report["verdict"] != "EQUIVALENT":
+        faults.append(f"equivalence {report['verdict']}")
+    return [f"{unit}: {fault}" for fault in faults]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True, help="layout folder, one subfolder per unit")
+    parser.add_argument("--out", help="also write the table to this file")
+    parser.add_argument("units", nargs="+")
+    options = parser.parse_args()
+
+    rows = ["| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) "
+            "| Unrouted nets | Router DRC | Equivalence |",
+            "|---|---|---|---|---|---|---|---|---|"]
+    faults = []
+    for unit in options.units:
+        top = unit if unit.startswith("nnq_") else f"nnq_{unit}"
+        work = os.path.join(options.dir, top)
+        signoff = os.path.join(work, "reports", "asap7", top, "base", "6_signoff.rpt")
+        equivalence = os.path.join(work, "eq", "report.json")
+        try:
+            figures = read_signoff(signoff)
+            report = read_equivalence(equivalence)
+        except (OSError, ValueError) as error:
+            faults.append(f"{unit}: {error}")
+            rows.append(f"| {top} | missing | | | | | | | |")
+            continue
+        faults += check(unit, figures, report)
+        rows.append(f"| {top} | {int(figures['cells']):,} | {figures['setup_slack_WC']} "
+                    f"| {figures['hold_slack_BC']} | {figures['setup_slack_BC']} | {figures['hold_slack_WC']} "
+                    f"| {figures['unrouted_nets']} | {figures['drc_violations']} | {report['verdict'].lower()} |")
+
+    table = "\n".join(rows)
+    print(table)
+    if options.out:
+        with open(options.out, "w") as handle:
+            handle.write(table + "\n")
+    for fault in faults:
+        print(f"FAIL {fault}")
+    return 1 if faults else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
