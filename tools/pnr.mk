@@ -13,17 +13,23 @@ PNR_CONFIG    ?= $(ROOT)/pnr/config.mk
 PNR_STAGE     ?= finish
 EQ_WALL       ?= 3600
 
-# Units and slices laid out by make pnr, smallest first
-PNR_UNITS     ?= timing
+# Units and slices laid out by make pnr, with their parameters
+include $(ROOT)/pnr/units.mk
 
 # -----------------------------------------------------------------------------
 # One unit or slice
 # -----------------------------------------------------------------------------
 
-PNR_WORK       = $(PNR_DIR)/$(UNIT_TOP)
-PNR_RESULTS    = $(PNR_WORK)/results/asap7/$(UNIT_TOP)/base
-PNR_REPORTS    = $(PNR_WORK)/reports/asap7/$(UNIT_TOP)/base
-PNR_NETLIST    = $(SYN_DIR)/unit/$(UNIT_TOP)/$(UNIT_TOP).v
+# A layout is named by its unit or slice, or by a variant of pnr/units.mk
+# that gives a module other parameters
+PNR_NAME       = $(UNIT_TOP)
+PNR_MODULE     = $(or $(PNR_MODULE_$(PNR_NAME)),$(PNR_NAME))
+PNR_PARAMS     = $(if $(filter undefined,$(origin PNR_PARAMS_$(PNR_NAME))),$(UNIT_PARAMS),$(PNR_PARAMS_$(PNR_NAME)))
+PNR_SYN_DIR    = $(if $(PNR_MODULE_$(PNR_NAME)),$(SYN_DIR)/variant/$(PNR_NAME),$(SYN_DIR))
+PNR_NETLIST    = $(PNR_SYN_DIR)/unit/$(PNR_MODULE)/$(PNR_MODULE).v
+PNR_WORK       = $(PNR_DIR)/$(PNR_NAME)
+PNR_RESULTS    = $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
+PNR_REPORTS    = $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
 EQ_DIR         = $(PNR_WORK)/eq
 
 # The synthesized netlist and the SDC stand in for the flow's own synthesis.
@@ -31,7 +37,8 @@ EQ_DIR         = $(PNR_WORK)/eq
 PNR_FLOW = cd $(PNR_WORK) && env -u MAKEFLAGS -u MAKELEVEL \
   $(MAKE) -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(PNR_CONFIG) \
-    PNR_UNIT=$(UNIT_TOP) \
+    PNR_UNIT=$(PNR_MODULE) \
+    PNR_NAME=$(PNR_NAME) \
     PNR_NETLIST=$(PNR_NETLIST) \
     WORK_HOME=$(PNR_WORK) \
     OPENROAD_EXE=$(PNR_EXE) \
@@ -44,8 +51,8 @@ define EQ_JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$(UNIT_TOP)'
-verilog_design2_top: '$(UNIT_TOP)'
+verilog_design1_top: '$(PNR_MODULE)'
+verilog_design2_top: '$(PNR_MODULE)'
 liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(SYN_LIBS),'$(lib)'))]
 mode: replace
 golden_x: free
@@ -66,32 +73,33 @@ comma := ,
 
 pnr-netlist:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
-	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) UNIT_PARAMS="$(UNIT_PARAMS)" SYN_THREADS=$(PNR_CORES)
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_MODULE) UNIT_PARAMS="$(PNR_PARAMS)" \
+	  SYN_DIR=$(PNR_SYN_DIR) SYN_THREADS=$(PNR_CORES)
 
 pnr-layout:
-	@test -f $(PNR_NETLIST) || { echo "pnr $(UNIT_TOP): no netlist $(PNR_NETLIST)"; exit 1; }
+	@test -f $(PNR_NETLIST) || { echo "pnr $(PNR_NAME): no netlist $(PNR_NETLIST)"; exit 1; }
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS)
 	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(ROOT)/$(SYN_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
-	@echo "pnr $(UNIT_TOP): layout in $(PNR_WORK)"
+	@echo "pnr $(PNR_NAME): layout in $(PNR_WORK)"
 	@$(PNR_FLOW) $(PNR_STAGE) > $(PNR_WORK)/flow.log 2>&1; rc=$$?; \
 	  tail -n 5 $(PNR_WORK)/flow.log; \
-	  if [ $$rc -ne 0 ]; then echo "pnr $(UNIT_TOP): layout FAILED"; exit 1; fi; \
+	  if [ $$rc -ne 0 ]; then echo "pnr $(PNR_NAME): layout FAILED"; exit 1; fi; \
 	  cat $(PNR_REPORTS)/6_signoff.rpt
 
 # eqcheck refuses inputs in its working folder, so they lie one below
 pnr-eq:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr $(UNIT_TOP): no routed netlist"; exit 1; }
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr $(PNR_NAME): no routed netlist"; exit 1; }
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
-	@gatesyn ref --top $(UNIT_TOP) -D NNQ_BUILD=NNQ_CFG_LAYOUT $(addprefix -G ,$(UNIT_PARAMS)) \
+	@gatesyn ref --top $(PNR_MODULE) -D NNQ_BUILD=NNQ_CFG_LAYOUT $(addprefix -G ,$(PNR_PARAMS)) \
 	  -f $(SYN_FILELIST) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/findings.txt \
-	  > $(EQ_DIR)/ref.log 2>&1 || { echo "pnr $(UNIT_TOP): reference FAILED"; exit 1; }
+	  > $(EQ_DIR)/ref.log 2>&1 || { echo "pnr $(PNR_NAME): reference FAILED"; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 	@echo "$$EQ_JOB" > $(EQ_DIR)/job.yaml
-	@echo "pnr $(UNIT_TOP): equivalence in $(EQ_DIR)"
+	@echo "pnr $(PNR_NAME): equivalence in $(EQ_DIR)"
 	@cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1; rc=$$?; \
 	  echo "exit $$rc" > $(EQ_DIR)/exit.txt; tail -n 3 run.log; \
-	  if [ $$rc -ne 0 ]; then echo "pnr $(UNIT_TOP): equivalence FAILED (exit $$rc)"; exit 1; fi
+	  if [ $$rc -ne 0 ]; then echo "pnr $(PNR_NAME): equivalence FAILED (exit $$rc)"; exit 1; fi
 
 pnr-unit: pnr-netlist
 	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
@@ -102,7 +110,23 @@ pnr:
 	@rc=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || rc=1; \
 	done; \
+	$(MAKE) --no-print-directory pnr-gate || rc=1; \
 	$(MAKE) --no-print-directory pnr-report || rc=1; exit $$rc
 
 pnr-report:
-	@python3 scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS)
+	@python3 scripts/pnr_report.py --dir $(PNR_DIR) --gate $(GATE_DIR) --out $(PNR_DIR)/results.md $(PNR_UNITS)
+
+# -----------------------------------------------------------------------------
+# Netlist of the whole layout build in the simulator
+# -----------------------------------------------------------------------------
+
+GATE_NETLIST  ?= $(SYN_DIR)/layout/nnq_top.v
+GATE_DIR      ?= $(BUILD_DIR)/gate
+
+.PHONY: pnr-gate
+
+# A reset from an unknown state and one top-level test, on the cell models
+pnr-gate:
+	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth-layout
+	@NNQ_GATE_NETLIST=$(GATE_NETLIST) python3 scripts/run_tests.py --sim "$(SIM_RUN)" \
+	  --build $(GATE_DIR) --jobs 2 --tier long --timeout 14400 dv/gate/testlist
