@@ -2,11 +2,12 @@
 # config.mk : layout settings of one unit or slice
 # =============================================================================
 
-# The unit or slice is chosen by PNR_UNIT, a module name with or without its
-# prefix, and its netlist by PNR_NETLIST
+# The module is chosen by PNR_UNIT, with or without its prefix, the name of
+# the layout by PNR_NAME, and the netlist by PNR_NETLIST
 PNR_ROOT     := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 PNR_UNIT     ?= timing
 PNR_TOP      := $(if $(filter nnq_%,$(PNR_UNIT)),$(PNR_UNIT),nnq_$(PNR_UNIT))
+PNR_NAME     ?= $(PNR_TOP)
 PNR_NETLIST  ?= $(PNR_ROOT)/build/syn/unit/$(PNR_TOP)/$(PNR_TOP).v
 
 # -----------------------------------------------------------------------------
@@ -15,7 +16,7 @@ PNR_NETLIST  ?= $(PNR_ROOT)/build/syn/unit/$(PNR_TOP)/$(PNR_TOP).v
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(PNR_TOP)
-export DESIGN_NICKNAME     = $(PNR_TOP)
+export DESIGN_NICKNAME     = $(PNR_NAME)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES       = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_ROOT)/syn/nnq.sdc

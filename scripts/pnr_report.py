@@ -10,6 +10,7 @@ import argparse
 import json
 import os
 import sys
+import xml.etree.ElementTree as ET
 
 CORNERS = ("WC", "BC")
 FIGURES = ("design", "cells", "unrouted_nets", "drc_violations", "port_delay_warnings") + tuple(
@@ -39,6 +40,20 @@ def read_equivalence(path):
     return report
 
 
+def read_results(path):
+    """Passed and failed cases of a cocotb results file."""
+    root = ET.parse(path).getroot()
+    passed = failed = 0
+    for case in root.iter("testcase"):
+        if any(case.find(kind) is not None for kind in ("failure", "error", "skipped")):
+            failed += 1
+        else:
+            passed += 1
+    if passed + failed == 0:
+        raise ValueError(f"{path}: no test case")
+    return passed, failed
+
+
 def check(unit, figures, report):
     faults = []
     if int(figures["cells"]) >= CELL_LIMIT:
@@ -58,6 +73,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, help="layout folder, one subfolder per unit")
     parser.add_argument("--out", help="also write the table to this file")
+    parser.add_argument("--gate", help="folder of the netlist tests, one subfolder per test")
+    parser.add_argument("--gate-tests", default="gate_reset_x,gate_model_p4")
     parser.add_argument("units", nargs="+")
     options = parser.parse_args()
 
@@ -81,6 +98,20 @@ def main():
         rows.append(f"| {top} | {int(figures['cells']):,} | {figures['setup_slack_WC']} "
                     f"| {figures['hold_slack_BC']} | {figures['setup_slack_BC']} | {figures['hold_slack_WC']} "
                     f"| {figures['unrouted_nets']} | {figures['drc_violations']} | {report['verdict'].lower()} |")
+
+    if options.gate:
+        rows += ["", "| Netlist test | Result |", "|---|---|"]
+        for test in options.gate_tests.split(","):
+            path = os.path.join(options.gate, test, "results.xml")
+            try:
+                passed, failed = read_results(path)
+            except (OSError, ET.ParseError, ValueError) as error:
+                faults.append(f"{test}: {error}")
+                rows.append(f"| {test} | missing |")
+                continue
+            if failed:
+                faults.append(f"{test}: {failed} failed")
+            rows.append(f"| {test} | {passed} passed, {failed} failed |")
 
     table = "\n".join(rows)
     print(table)

@@ -1,0 +1,25 @@
+# =============================================================================
+# units.mk : units and slices of the layout build that are laid out
+# =============================================================================
+
+# Whole units, then the slices of the larger units, smallest first
+PNR_UNITS ?= timing decision prbs_check snr_est regs error \
+             ingest_lane bf_slice grad_slice_t7 grad_slice_t8
+
+# -----------------------------------------------------------------------------
+# Slices with parameters of their own
+# -----------------------------------------------------------------------------
+
+# One output symbol of one polarization
+PNR_PARAMS_nnq_bf_slice      = SYMS=1
+
+# Gradients of taps 8 to 14 and 0 to 7 of one filter. The pad of one
+# stage is that of the tap update at the layout size.
+PNR_MODULE_nnq_grad_slice_t7 = nnq_grad_slice
+PNR_PARAMS_nnq_grad_slice_t7 = CFG=nnq_pkg::NNQ_CFG_LAYOUT TAPS=7 PAD=1
+PNR_MODULE_nnq_grad_slice_t8 = nnq_grad_slice
+PNR_PARAMS_nnq_grad_slice_t8 = CFG=nnq_pkg::NNQ_CFG_LAYOUT TAPS=8 PAD=1
+
+# Modules without parameters
+PNR_PARAMS_nnq_sup_taps      =
+PNR_PARAMS_nnq_skew_engine   =
