@@ -27,6 +27,7 @@ PNR_MODULE     = $(or $(PNR_MODULE_$(PNR_NAME)),$(PNR_NAME))
 PNR_PARAMS     = $(if $(filter undefined,$(origin PNR_PARAMS_$(PNR_NAME))),$(UNIT_PARAMS),$(PNR_PARAMS_$(PNR_NAME)))
 PNR_SYN_DIR    = $(if $(PNR_MODULE_$(PNR_NAME)),$(SYN_DIR)/variant/$(PNR_NAME),$(SYN_DIR))
 PNR_NETLIST    = $(PNR_SYN_DIR)/unit/$(PNR_MODULE)/$(PNR_MODULE).v
+PNR_STAGES     = $(PNR_SYN_DIR)/unit/$(PNR_MODULE)/stages
 PNR_WORK       = $(PNR_DIR)/$(PNR_NAME)
 PNR_RESULTS    = $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
 PNR_REPORTS    = $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
@@ -62,6 +63,7 @@ budget_wall_s: $(EQ_WALL)
 threads: $(PNR_CORES)
 report_json: 'report.json'
 log_file: 'eqcheck.log'
+$(if $(wildcard $(PNR_STAGES)),hints: ['$(PNR_STAGES)'])
 endef
 export EQ_JOB
 
@@ -74,7 +76,7 @@ comma := ,
 pnr-netlist:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_MODULE) UNIT_PARAMS="$(PNR_PARAMS)" \
-	  SYN_DIR=$(PNR_SYN_DIR) SYN_THREADS=$(PNR_CORES)
+	  SYN_DIR=$(PNR_SYN_DIR) SYN_THREADS=$(PNR_CORES) SYN_OPTIONS="stages $(PNR_STAGES)"
 
 pnr-layout:
 	@test -f $(PNR_NETLIST) || { echo "pnr $(PNR_NAME): no netlist $(PNR_NETLIST)"; exit 1; }

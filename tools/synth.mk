@@ -29,6 +29,7 @@ SYN_SDC      ?= syn/nnq.sdc
 SYN_THREADS  ?= $(JOBS)
 SYN_PATHS    ?= 20
 SYN_EFFORT   ?= high
+SYN_OPTIONS  ?=
 
 # Modules whose hierarchy is kept in a build of the whole block
 SYN_UNITS    := nnq_reset_sync nnq_regs nnq_ingest nnq_butterfly nnq_error \
@@ -66,6 +67,7 @@ SYN_RUN = mkdir -p $(SYN_DIR)/$(1) && \
     threads  $(SYN_THREADS) \
     paths    $(SYN_PATHS) \
     effort   $(SYN_EFFORT) \
+    $(SYN_OPTIONS) \
     > $(SYN_DIR)/$(1)/synth.log 2>&1; rc=$$?; \
   grep -h 'FLOW-040\|ERROR' $(SYN_DIR)/$(1)/synth.log; \
   if [ $$rc -ne 0 ]; then echo "synth $(1): FAILED"; exit 1; fi; \

@@ -116,7 +116,12 @@ read_sdc $opt(sdc)
 
 file mkdir $opt(out)
 
-synthesize -effort $opt(effort)
+# Inner stages guide the equivalence check and leave the netlist as it is
+set synth_options [list -effort $opt(effort)]
+if {[info exists opt(stages)]} {
+  lappend synth_options -stages $opt(stages)
+}
+synthesize {*}$synth_options
 write_netlist $opt(out)/$opt(top).v
 
 report_results                               > $opt(out)/results.txt
