@@ -23,3 +23,19 @@ PNR_PARAMS_nnq_grad_slice_t8 = CFG=nnq_pkg::NNQ_CFG_LAYOUT TAPS=8 PAD=1
 # Modules without parameters
 PNR_PARAMS_nnq_sup_taps      =
 PNR_PARAMS_nnq_skew_engine   =
+
+# Carrier recovery at P = 4 with sub-blocks of 4 symbols: phase estimates
+# of one polarization, the frequency rotator of all symbols and the phase
+# rotator of one sub-block of each polarization
+PNR_PARAMS_nnq_phase_vv      = CFG=nnq_pkg::NNQ_CFG_LAYOUT LATENCY=20
+PNR_PARAMS_nnq_phase_bps     = CFG=nnq_pkg::NNQ_CFG_LAYOUT LATENCY=20
+PNR_MODULE_nnq_rotator_freq  = nnq_rotator
+PNR_PARAMS_nnq_rotator_freq  = NUM_PHASES=4 GROUP=2
+PNR_MODULE_nnq_rotator_phase = nnq_rotator
+PNR_PARAMS_nnq_rotator_phase = NUM_PHASES=2 GROUP=4
+
+# Tap filters of the bank: wxx and wyy start as the center spike
+PNR_MODULE_nnq_tap_filter_spike = nnq_tap_filter
+PNR_PARAMS_nnq_tap_filter_spike = CFG=nnq_pkg::NNQ_CFG_LAYOUT SPIKE=1
+PNR_MODULE_nnq_tap_filter_zero  = nnq_tap_filter
+PNR_PARAMS_nnq_tap_filter_zero  = CFG=nnq_pkg::NNQ_CFG_LAYOUT SPIKE=0
