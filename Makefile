@@ -10,6 +10,7 @@ TESTLIST  ?= dv/testlist
 
 include $(ROOT)/tools/flow.mk
 include $(ROOT)/tools/synth.mk
+include $(ROOT)/tools/pnr.mk
 .DEFAULT_GOAL := all
 
 # Named builds and the configuration each selects
