@@ -185,9 +185,9 @@ module nnq_butterfly
     else $fatal(1, "%0d symbols do not split into slices of %0d", P, SLICE_SYMS);
   end
 
-  // Counts clocks since reset, so that $past never reaches into it. The checks
-  // are switched off with it rather than with rst_n to keep rst_n a pure
-  // asynchronous reset.
+  // Counts clocks since reset, so that $past never reaches into it. A start
+  // state that saw no reset edge holds a random count until the first clock
+  // in reset, so the reset itself also switches the checks off.
   logic [3:0] settled_q;
   logic       checks_off;
   logic       settled;
@@ -200,8 +200,8 @@ module nnq_butterfly
     end
   end
 
-  assign checks_off = settled_q == '0;
-  assign settled    = settled_q == 4'(NNQ_LAT_BF);
+  assign checks_off = !rst_n || settled_q == '0;
+  assign settled    = rst_n && settled_q == 4'(NNQ_LAT_BF);
 
   // Tags compared without the phase and the slip, which the butterfly writes
   nnq_tag_t tag_in_plain;
@@ -240,18 +240,16 @@ module nnq_butterfly
   // The samples at the multipliers were aligned by the phase in their tag
   logic [          1:0][NNQ_BFI_W-1:0] first_pair_q;
   logic [NNQ_BFI_W-1:0]                first_aligned;
-  logic                                first_known;
 
   always_ff @(posedge clk) begin
     first_pair_q <= window_q[NNQ_LANE_XI][1:0];
   end
 
   assign first_aligned = first_pair_q[tag_q[0].phase];
-  assign first_known   = !$isunknown(first_pair_q);
 
   a_aligned_phase :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_known |-> aligned_q[NNQ_LANE_XI][0] == first_aligned);
+      aligned_q[NNQ_LANE_XI][0] == first_aligned);
 
   a_phase_carried :
   assert property (@(posedge clk) settled |-> tag_o.phase == $past(taps_i.set.phase, TAG_STAGES));

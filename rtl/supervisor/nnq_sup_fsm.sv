@@ -347,6 +347,26 @@ module nnq_sup_fsm
     lock_o && !lock_shown_q |-> act_age_q >= AgeW'(MinDecideAge + 1)
   );
 
+  logic recovery_shown;
+  logic own_act;
+
+  assign recovery_shown = sup_state_o inside {NNQ_SUP_REBUILD, NNQ_SUP_RECENTER, NNQ_SUP_RESTART};
+  assign own_act = act_o.rebuild || act_o.recenter || (act_o.restart && !sw_restart_i);
+
+  // A software restart can follow a recovery once, never twice
+  a_recovery_bound :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) recovery_shown ##1 recovery_shown |=> !recovery_shown
+  );
+
+  a_action_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) own_act |-> act_age_q >= AgeW'(MinDecideAge + 1));
+
+  a_sup_err_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      sup_err_o
+  ) |-> act_age_q >= AgeW'(MinDecideAge + 1));
+
   a_lock_is_track :
   assert property (
     @(posedge clk) disable iff (!rst_n)

@@ -276,6 +276,116 @@ module nnq_tap_bank
     act_i.rebuild |-> act_i.rebuild_r >= NNQ_REV_W'(RevMin) && act_i.rebuild_r <= NNQ_REV_W'(RevMax)
   );
 
+  // Accumulators expected after each action, formed here from the bank
+  // before it. The formal proof of the tap update checks the same four rules.
+  acc_row_t [NNQ_FILTERS-1:0] expect_re;
+  acc_row_t [NNQ_FILTERS-1:0] expect_im;
+  logic                       expect_phase;
+  acc_row_t [NNQ_FILTERS-1:0] expect_re_q;
+  acc_row_t [NNQ_FILTERS-1:0] expect_im_q;
+  logic                       expect_phase_q;
+  logic                       restart_q;
+  logic                       load_q;
+  logic                       rebuild_q;
+  logic                       recenter_done_q;
+
+  function automatic acc_t negate_sat(input acc_t value);
+    return (value == AccMin) ? AccMax : acc_t'(-value);
+  endfunction
+
+  always_comb begin
+    int source;
+
+    source       = 0;
+    expect_re    = acc_re;
+    expect_im    = acc_im;
+    expect_phase = phase;
+    if (restart) begin
+      expect_re                           = '0;
+      expect_im                           = '0;
+      expect_re[NNQ_W_XX][NNQ_CENTER_TAP] = acc_t'(NNQ_TAP_ONE << NNQ_ACC_FRAC_W);
+      expect_re[NNQ_W_YY][NNQ_CENTER_TAP] = acc_t'(NNQ_TAP_ONE << NNQ_ACC_FRAC_W);
+      expect_phase                        = 1'b0;
+    end else if (load_i) begin
+      for (int f = 0; f < NNQ_FILTERS; f++) begin
+        for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+          expect_re[f][k] = acc_t'(signed'(load_set_i.taps[f][k].re)) <<< NNQ_ACC_FRAC_W;
+          expect_im[f][k] = acc_t'(signed'(load_set_i.taps[f][k].im)) <<< NNQ_ACC_FRAC_W;
+        end
+      end
+      expect_phase = load_set_i.phase;
+    end else if (rebuild) begin
+      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+        source = int'(act_i.rebuild_r) - k;
+        if (source >= 0 && source < NNQ_NUM_TAPS) begin
+          expect_re[NNQ_W_YY][k] = acc_re[NNQ_W_XX][source];
+          expect_im[NNQ_W_YY][k] = negate_sat(acc_im[NNQ_W_XX][source]);
+          expect_re[NNQ_W_YX][k] = negate_sat(acc_re[NNQ_W_XY][source]);
+          expect_im[NNQ_W_YX][k] = acc_im[NNQ_W_XY][source];
+        end else begin
+          expect_re[NNQ_W_YY][k] = '0;
+          expect_im[NNQ_W_YY][k] = '0;
+          expect_re[NNQ_W_YX][k] = '0;
+          expect_im[NNQ_W_YX][k] = '0;
+        end
+      end
+    end else if (recenter) begin
+      for (int f = 0; f < NNQ_FILTERS; f++) begin
+        for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+          source = act_i.recenter_up ? k - 1 : k + 1;
+          expect_re[f][k] = (source >= 0 && source < NNQ_NUM_TAPS) ? acc_re[f][source] : '0;
+          expect_im[f][k] = (source >= 0 && source < NNQ_NUM_TAPS) ? acc_im[f][source] : '0;
+        end
+      end
+      expect_phase = !phase;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expect_re_q    <= expect_re;
+    expect_im_q    <= expect_im;
+    expect_phase_q <= expect_phase;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q       <= 1'b0;
+      load_q          <= 1'b0;
+      rebuild_q       <= 1'b0;
+      recenter_done_q <= 1'b0;
+    end else begin
+      restart_q       <= restart;
+      load_q          <= !restart && load_i;
+      rebuild_q       <= rebuild;
+      recenter_done_q <= recenter;
+    end
+  end
+
+  // The set after an action is the action's own, so no gradient landed with it
+  a_restart_set :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    restart_q |-> acc_re == expect_re_q && acc_im == expect_im_q && phase == expect_phase_q
+  );
+
+  a_load_set :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    load_q |-> acc_re == expect_re_q && acc_im == expect_im_q && phase == expect_phase_q
+  );
+
+  a_rebuild_set :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rebuild_q |-> acc_re == expect_re_q && acc_im == expect_im_q && phase == expect_phase_q
+  );
+
+  a_recenter_set :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    recenter_done_q |-> acc_re == expect_re_q && acc_im == expect_im_q && phase == expect_phase_q
+  );
+
   a_slip_from_recenter :
   assert property (
     @(posedge clk) disable iff (!rst_n)
