@@ -76,8 +76,9 @@ model-test:
 # Coverage (lines and branches of dv/coverlist under Verilator)
 # -----------------------------------------------------------------------------
 
-# A total below COVERAGE_MIN fails the target. COVERAGE_REPORT=--report-only
-# prints it as a miss instead, while failed tests and bad data still fail.
+# A total below COVERAGE_MIN, or a cover point of dv/cover that is not hit and
+# not listed in dv/cover/unhit.txt, fails the target. COVERAGE_REPORT=--report-only
+# prints them as misses instead, while failed tests and bad data still fail.
 COVERAGE_DIR    ?= $(BUILD_DIR)/coverage
 COVERAGE_MIN    ?= 90
 COVERAGE_REPORT ?=

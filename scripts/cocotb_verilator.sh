@@ -3,6 +3,7 @@
 # cocotb_verilator.sh : run one cocotb test module under Verilator
 # =============================================================================
 # usage: cocotb_verilator.sh BUILD_DIR TOPLEVEL TEST_MODULE PYTHONPATH FILELIST [simulator args...]
+# A simulator argument -f FILE adds a file list, such as the cover checkers.
 set -euo pipefail
 
 if [ $# -lt 5 ]; then
@@ -34,6 +35,7 @@ fail() {
 # Plusargs also reach the run, because tests read +define+ values through
 # cocotb.plusargs just as they do on the event simulator.
 compile_args=()
+extra_lists=()
 run_args=()
 while [ $# -gt 0 ]; do
   arg=$1
@@ -54,6 +56,11 @@ while [ $# -gt 0 ]; do
       ;;
     -D?* | -G?*=* | -I?*)
       compile_args+=("$arg")
+      ;;
+    -f)
+      [ $# -gt 0 ] || fail "$arg needs a file list"
+      extra_lists+=(-f "$1")
+      shift
       ;;
     --seed=* | -seed=*)
       run_args+=("+verilator+seed+${arg#*=}")
@@ -113,11 +120,13 @@ verilator_args=(
   --timing
   --assert
   --coverage-line
+  --coverage-user
   --output-split 20000
   --output-split-cfuncs 2000
   -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator"
   "${compile_args[@]}"
   -f "$filelist"
+  "${extra_lists[@]}"
   "$share_dir/lib/verilator/verilator.cpp"
 )
 

@@ -16,6 +16,12 @@ Each exclusion is FILE LINES KIND REASON, with LINES a line, a range (120-134),
 line, branch or all. An entry without a reason, or one that matches nothing in
 a file that the data covers, is an error.
 
+Cover points are the cover properties of the checkers in dv/cover and of the
+RTL, each counted once whatever the instances and tests it appears in. Every
+point must be hit, but for those listed in dv/cover/unhit.txt with a reason,
+which are printed as misses. A listed point that is hit, or that is not in the
+data, is an error.
+
 The run fails when lines or branches in total fall below --min (90 unless
 given). With --report-only a figure below it is printed as a miss and the exit
 status is 0. Missing data and errors in the data or the exclusions still fail."""
@@ -84,6 +90,7 @@ def read_points(path):
         points.append(dict(file=normalize(fields["f"]), line=int(fields["l"]),
                            column=fields.get("n", "0"), type=fields["t"],
                            comment=fields.get("o", ""), span=span,
+                           page=fields.get("page", ""), hier=fields.get("h", ""),
                            count=int(match["count"])))
     if not points:
         raise ReportError(f"{path}: holds no coverage point")
@@ -176,6 +183,72 @@ def excluded(entries, file, line, kind):
             entry["used"] = True
             hit = True
     return hit
+
+
+# -----------------------------------------------------------------------------
+# Cover points
+# -----------------------------------------------------------------------------
+
+BOUND = re.compile(r"\.u_\w*cover\.(?P<name>.+)$")
+
+
+def cover_name(point):
+    """Checker module and point, the same in every test and build."""
+    module = point["page"].rpartition("/")[2] or Path(point["file"]).stem
+    module = re.sub(r"__C\w*$", "", module)
+    hier = point["hier"]
+    for code, text in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
+        hier = hier.replace(code, text)
+    bound = BOUND.search(hier)
+    return f"{module}.{bound['name'] if bound else point['comment']}"
+
+
+def cover_points(points, prefixes):
+    """Highest count of every cover property of the checkers and the RTL."""
+    counts = {}
+    for point in points:
+        if point["type"] != "user" or not point["file"].startswith(prefixes):
+            continue
+        name = cover_name(point)
+        counts[name] = max(counts.get(name, 0), point["count"])
+    return counts
+
+
+def read_unhit(path):
+    """Cover points known to be unhit, NAME and a reason on each line."""
+    known = {}
+    if not Path(path).is_file():
+        raise ReportError(f"{path}: list of unhit cover points not found")
+    for number, row in enumerate(Path(path).read_text().splitlines(), 1):
+        row = row.split("#", 1)[0].strip()
+        if not row:
+            continue
+        words = row.split(None, 1)
+        if len(words) < 2:
+            raise ReportError(f"{path}:{number}: needs a cover point and a reason")
+        known[words[0]] = (f"{path}:{number}", words[1])
+    return known
+
+
+def report_covers(counts, known):
+    """Prints the cover points; returns the names of unknown misses and list errors."""
+    hit = sum(1 for count in counts.values() if count)
+    print(f"cover points: {hit} of {len(counts)} hit")
+    problems = []
+    for name in sorted(counts):
+        if counts[name]:
+            if name in known:
+                problems.append(f"{known[name][0]}: {name} is hit, so it leaves the list")
+            continue
+        if name in known:
+            print(f"missed cover {name} (listed: {known[name][1]})")
+        else:
+            print(f"missed cover {name}")
+            problems.append(f"cover point {name} not hit")
+    for name, (where, _) in sorted(known.items()):
+        if name not in counts:
+            problems.append(f"{where}: {name} is no cover point of the data")
+    return problems
 
 
 # -----------------------------------------------------------------------------
@@ -274,6 +347,10 @@ def main():
                         help="print a figure below --min as a miss without failing")
     parser.add_argument("--merged", help="keep the merged coverage file here")
     parser.add_argument("--missed", action="store_true", help="list every line and branch not hit")
+    parser.add_argument("--covers", default="dv/cover/,rtl/",
+                        help="path prefixes of the files whose cover properties count")
+    parser.add_argument("--unhit", default=str(ROOT / "dv" / "cover" / "unhit.txt"),
+                        help="cover points known to be unhit, each with its reason")
     options = parser.parse_args()
 
     paths = [Path(p) for p in options.data]
@@ -303,6 +380,8 @@ def main():
             merged = Path(options.merged or Path(scratch) / "merged.dat")
             points = merge(paths, merged)
         figures = tally(points, options.rtl, entries)
+        covers = cover_points(points, tuple(options.covers.split(",")))
+        known = read_unhit(options.unhit)
         times = run_times(folders)
     except ReportError as err:
         print(f"coverage: {err}")
@@ -340,6 +419,20 @@ def main():
             print(f"coverage: MISSED {options.min:g}% of lines or branches (report only)")
         else:
             print(f"coverage: below {options.min:g}% of lines or branches")
+            ok = False
+
+    # A listed cover point is reported as a miss with its reason, as a known
+    # failing test is, and the list must name exactly the misses
+    if not covers:
+        print("coverage: no cover point in the data")
+        ok = False
+    problems = report_covers(covers, known)
+    for problem in problems:
+        print(f"coverage: {problem}")
+    if problems:
+        if options.report_only:
+            print("coverage: MISSED cover points (report only)")
+        else:
             ok = False
     return 0 if ok else 1
 

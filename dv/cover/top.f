@@ -1,0 +1,2 @@
+-f rtl/nnq.f
+-f dv/cover/cover.f
