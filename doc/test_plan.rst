@@ -1,0 +1,392 @@
+==========================
+Nnewi-EQ test plan
+==========================
+
+1 Design
+========
+
+The block is verified by simulation against a bit-exact reference model, by
+unit testbenches for the hardest units, and by formal proofs of the supervisor
+and tap update rules. The top-level testbench is cocotb (``dv/tb``). It drives
+the ADC lanes and the APB port, steps the model of ``dv/model`` in lockstep and
+compares every output beat, APB read, timing-error word and interrupt with it.
+The unit testbenches (``dv/unit``) check their unit against a reference of
+their own. Every RTL module carries concurrent assertions at its end, and they
+run in every simulation.
+
+Tests are listed in ``dv/testlist`` and run on the simulator (``make test``).
+The tests of ``dv/coverlist`` run again under Verilator for line, branch and
+cover point coverage (``make coverage``). A test name below is a row of one of
+these lists, and a name followed by a function (``top_cover_sup_p4:
+cover_recenters``) is one cocotb test of that row.
+
+Cover points are cover properties of checker modules in ``dv/cover``, which are
+bound into the design by module name (``dv/cover/nnq_cover_bind.sv``). They
+read ports, nets of the top level and a few internal signals, and change
+nothing. Only the coverage runs and the rows of ``dv/testlist`` that name
+``dv/cover/top.f`` compile them, so they never reach lint or synthesis. A point
+is named by its checker and its label, for example
+``nnq_top_cover.c_rebuild_track``, and counts once however many instances and
+tests hit it.
+
+2 Coverage target
+=================
+
+``make coverage`` fails when any of the rules below is broken.
+
+.. list-table:: Coverage rules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Measure
+     - Rule
+   * - Lines of the RTL
+     - At least 90%, with the reasoned exclusions of
+       ``dv/coverage_exclusions.txt``
+   * - Branches of the RTL
+     - At least 90%, with the same exclusions
+   * - Cover points
+     - Every point hit. A point listed in ``dv/cover/unhit.txt`` with its
+       reason is printed as a miss by name and does not fail the target, in
+       the same way as a known failing test. A listed point that is hit, or
+       that no longer exists, fails the target.
+
+The report prints the cover points hit out of the total and names every miss.
+
+3 Features and rules
+====================
+
+The tables below follow the sections of the specification. Each row gives
+the tests that check the rule, bit-exact against the model unless the row
+says otherwise, and the cover points that show the stimulus reached it.
+
+3.1 Streams, latency and reset
+------------------------------
+
+The stream and reset rules are checked as follows.
+
+.. list-table:: Streams, latency and reset
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Rule (specification section)
+     - Tests
+     - Cover points
+   * - Latency of 53 clocks in every mode, no stall (4.2)
+     - top_latency, top_latency_p4, assertion ``a_latency``
+     - c_phase_0, c_phase_1
+   * - An input gap of N beats is an output gap of N beats, loops hold (1, 4.2)
+     - top_gap, top_gap_p4, top_corner_dropout, every top-level test
+       through the output valid check of the testbench
+     - c_gap_at_restart, c_gap_at_rebuild, c_gap_at_recenter,
+       c_gap_at_load, c_gap_at_skip, c_gap_at_repeat, c_swap_in_gap
+   * - Outputs quiet and no transfer in reset, first transfer in the cycle
+       of the release (3)
+     - every top-level test through ``NnqEnv.reset``, top_reset_p4
+       (reset_idle, reset_apb_transfer), top_regs (regs_reset_alone),
+       top_cover_misc_p4 (cover_registers)
+     - c_read_first_cycle, c_write_first_cycle
+   * - A reset in mid-traffic behaves as one from power-up (3)
+     - top_reset_p4 (reset_traffic), top_reset, top_model
+       (model_reset_in_traffic), top_latency (latency_reset_in_traffic),
+       the unit tests named reset_mid_traffic
+     -
+   * - A reset around each recovery action, a command and a skew swap (3)
+     - top_reset_p4 (reset_rebuild, reset_recenter,
+       reset_restart_divergence, reset_restart_timeout,
+       reset_restart_software, reset_tap_load, reset_skew_engine)
+     -
+   * - A random start state leaves reset quiet and then matches the model (3)
+     - top_random_init, top_random_init_p4 (also under Verilator)
+     -
+   * - Configuration sampling offsets and the tag (4.3)
+     - top_model, top_update, unit_regs_p4 (test_commit_activation)
+     - c_switch_to_16qam_locked, c_switch_to_qpsk_locked
+
+3.2 Datapath
+------------
+
+The datapath rules are checked as follows.
+
+.. list-table:: Datapath
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Rule (specification section)
+     - Tests
+     - Cover points
+   * - DC removal, its update and saturation (6.1)
+     - unit_ingest_p4, top_model, top_cover_misc_p4 (cover_limits)
+     - c_dc_high, c_dc_low
+   * - Gain normalization and its limits (6.1)
+     - unit_ingest_p4, top_model, top_cover_misc_p4 (cover_limits)
+     - c_agc_high, c_agc_low
+   * - Skew set used from t_a + 128, one set for all lanes, a second commit
+       abandons the first computation (6.1)
+     - unit_ingest_p4, top_model (two commits in quick succession),
+       top_cover_misc_p4 (cover_skew_swaps)
+     - c_swap_to_set_0, c_swap_to_set_1, c_swap_after_restart,
+       c_swap_in_gap, c_activation_at_swap
+   * - Butterfly convolution with frozen taps, bit for bit (6.2)
+     - top_frozen, top_frozen_p4, unit_butterfly_p4 (independent
+       convolution), top_random_init (random_init_frozen)
+     - c_phase_0, c_phase_1, c_y_high, c_y_low
+   * - Slip carried by the first valid beat of the re-centered set (6.2)
+     - unit_butterfly_p4 (test_slip_stamp), top_cover_sup_p4
+       (cover_recenters)
+     - c_gap_at_skip, c_gap_at_repeat
+   * - CMA and radius-directed error, positions, saturation (6.3)
+     - unit_error_p4 (saturation, rde_thresholds), top_model,
+       top_cover_misc_p4 (cover_limits)
+     - c_e_high, c_e_low
+   * - Tap update, exact scaled gradient, loop delay of 16 clocks (6.4)
+     - top_update, top_update_p4 (against an independent gradient),
+       unit_tap_update_p4
+     - c_acc_xx_high to c_acc_yy_low (both limits of each filter)
+   * - Software load, snapshot, restart, rebuild and re-center, and their
+       order when they meet (6.4)
+     - unit_tap_update_p4 (actions_meet), top_model, top_cover_sup_p4,
+       assertions ``a_restart_set``, ``a_load_set``, ``a_rebuild_set``,
+       ``a_recenter_set``
+     - c_load_at_restart, c_load_at_rebuild, c_load_at_recenter,
+       c_sw_restart_at_restart, c_sw_restart_at_rebuild,
+       c_sw_restart_at_recenter
+   * - Carrier recovery, frequency estimate, NCO across a slip, phase
+       estimates, unwrap (6.5)
+     - unit_carrier_p4, unit_carrier_p48, top_model, top_cma_p4,
+       top_corner_switch
+     - c_soft_high, c_soft_low
+   * - Differential decoding and inner bits (6.6)
+     - unit_decision_p4, top_model, top_cma
+     -
+   * - Timing detector, loop filter and its saturation (6.7)
+     - unit_timing_p4, top_model, top_cover_misc_p4 (cover_limits)
+     - c_integ_high, c_integ_low
+
+3.3 Supervisor
+--------------
+
+The supervisor rules are checked as follows. The cover points of this table
+are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
+
+.. list-table:: Supervisor
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Rule (specification section 6.8)
+     - Tests
+     - Cover points
+   * - Windows, metrics and conditions
+     - unit_supervisor, unit_supervisor_p4, top_model
+     -
+   * - Lock gained and lost with hysteresis, lock never on one polarization
+     - top_target_lock, top_target_step35, top_step10_p4
+     - c_switch_to_16qam_locked, c_switch_to_qpsk_locked
+   * - Restart on divergence, from ACQUIRE and TRACK
+     - top_cover_sup_p4 (cover_restarts), unit_supervisor_p4
+     - c_restart_div_acquire, c_restart_div_track
+   * - Restart on acquisition time-out
+     - top_cover_sup_p4 (cover_restarts), top_corner_dead
+     - c_restart_tmo_acquire
+   * - Software restart and tap load from ACQUIRE and TRACK
+     - top_cover_sup_p4 (cover_restarts)
+     - c_restart_sw_acquire, c_restart_sw_track, c_load_acquire,
+       c_load_track
+   * - Rebuild from ACQUIRE and TRACK
+     - top_cover_sup_p4 (cover_rebuilds), top_target_singular
+     - c_rebuild_acquire, c_rebuild_track
+   * - Re-center in both directions from ACQUIRE and TRACK, lock kept in
+       TRACK
+     - top_cover_sup_p4 (cover_recenters)
+     - c_recenter_acquire, c_recenter_track
+   * - A tap load, a software restart and a commit in the cycle of each
+       recovery action
+     - top_cover_sup_p4
+     - c_load_at_*, c_sw_restart_at_*, c_commit_at_restart,
+       c_commit_at_rebuild, c_commit_at_recenter
+   * - Recovery state lasts one cycle, no decision on a window that saw an
+       action
+     - ``make formal``, assertions ``a_recovery_one_cycle``,
+       ``a_recovery_bound``, ``a_decide_after_abort``,
+       ``a_action_after_abort``, ``a_lock_after_abort``,
+       ``a_sup_err_after_abort`` in every run
+     -
+
+3.4 Monitors
+------------
+
+The monitor rules are checked as follows.
+
+.. list-table:: Monitors
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Rule (specification section)
+     - Tests
+     - Cover points
+   * - SNR estimate, window and conversion (6.9)
+     - unit_snr_p4, top_monitor_p4 (against the floating-point estimate)
+     -
+   * - PRBS check of every polynomial, sync, error count and event (6.10)
+     - unit_prbs_p4 (test_patterns_and_formats), top_monitor_p4
+     - c_sync_prbs7, c_sync_prbs15, c_sync_prbs23, c_sync_prbs31
+
+3.5 Registers
+-------------
+
+The register rules are checked as follows. The cover points are those of
+``nnq_apb_cover``, which is bound into the top level and into the register
+unit testbench.
+
+.. list-table:: Registers
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Rule (specification section)
+     - Tests
+     - Cover points
+   * - Read wait state, write without one (7.1)
+     - every test through the APB driver, unit_regs_p4
+     - c_read_rw, c_write_rw
+   * - Access types RW, RO, WO, W1C and RC, byte strobes (7.1, 7.2)
+     - unit_regs_p4 (test_read_write_strobes, test_read_only_and_unmapped),
+       top_regs_p4, top_cover_misc_p4 (cover_registers)
+     - c_read_* and c_write_* of each type, c_write_rw_strobed
+   * - PSLVERR with read data 0 and no effect (7.1)
+     - unit_regs_p4, top_regs_p4, top_cover_misc_p4 (cover_registers)
+     - c_error_read_unmapped, c_error_write_unmapped,
+       c_error_read_unaligned, c_error_write_unaligned,
+       c_error_snap_word15, c_error_load_word15
+   * - A build without 16QAM refuses a write that sets FMT (7.4)
+     - unit_regs_no16qam (test_fmt_write), top_regs_no16qam
+     - c_error_fmt_refused
+   * - Reset values (7.3)
+     - unit_regs_p4 (test_reset_values), top_regs (regs_reset_values)
+     -
+   * - Shadow, staging and commit, last commit wins, commit in a gap (7.4)
+     - unit_regs_p4, top_regs (regs_commit_pending, regs_commit_in_gap)
+     - c_commit_at_restart, c_commit_at_rebuild, c_commit_at_recenter
+   * - Command order, counters, interrupts (7.5, 7.6)
+     - unit_regs_p4 (test_event_counters, test_counter_saturation,
+       test_interrupts), top_model
+     -
+
+4 Cover points
+==============
+
+The cover points and what each shows are listed below. Every one is hit by
+the tests of ``dv/coverlist`` unless ``dv/cover/unhit.txt`` lists it.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Point
+     - Hit when
+   * - nnq_top_cover.c_restart_div_acquire, c_restart_div_track
+     - A restart on divergence is made from ACQUIRE or from TRACK
+   * - nnq_top_cover.c_restart_tmo_acquire
+     - A restart on acquisition time-out is made (only ACQUIRE can time out)
+   * - nnq_top_cover.c_restart_sw_acquire, c_restart_sw_track
+     - A RESTART command acts in ACQUIRE or TRACK
+   * - nnq_top_cover.c_load_acquire, c_load_track
+     - A TAP_LOAD command acts in ACQUIRE or TRACK
+   * - nnq_top_cover.c_rebuild_acquire, c_rebuild_track
+     - A rebuild is made from ACQUIRE or TRACK
+   * - nnq_top_cover.c_recenter_acquire, c_recenter_track
+     - A re-center is made from ACQUIRE or TRACK
+   * - nnq_top_cover.c_commit_at_restart, c_commit_at_rebuild,
+       c_commit_at_recenter
+     - A commit becomes active in the cycle of a supervisor action
+   * - nnq_sup_cover.c_load_at_restart, c_load_at_rebuild,
+       c_load_at_recenter
+     - A tap load acts in the cycle in which the supervisor requests the
+       action, so the order of section 6.4 decides
+   * - nnq_sup_cover.c_sw_restart_at_restart, c_sw_restart_at_rebuild,
+       c_sw_restart_at_recenter
+     - A software restart acts in the cycle of a requested action
+   * - nnq_top_cover.c_gap_at_restart, c_gap_at_rebuild, c_gap_at_recenter,
+       c_gap_at_load
+     - No valid beat arrived 7 cycles before the action, where the first
+       beat of the new set would be
+   * - nnq_top_cover.c_gap_at_skip, c_gap_at_repeat
+     - A slip of each direction reaches the butterfly with an invalid beat
+       and must wait for a valid one
+   * - nnq_top_cover.c_phase_0, c_phase_1
+     - A valid beat leaves the butterfly with sample phase 0 or 1
+   * - nnq_top_cover.c_switch_to_16qam_locked, c_switch_to_qpsk_locked
+     - The format of consecutive valid beats changes while lock is reported
+   * - nnq_top_cover.c_y_high, c_y_low, c_e_high, c_e_low, c_soft_high,
+       c_soft_low
+     - An equalized symbol, an error or a soft output of a valid beat is at
+       its upper or lower limit
+   * - nnq_tap_cover.c_acc_xx_high, c_acc_xx_low, and the same for xy, yx
+       and yy
+     - A gradient update leaves an accumulator of the filter at its upper
+       or lower limit
+   * - nnq_lane_cover.c_dc_high, c_dc_low, c_agc_high, c_agc_low
+     - The DC estimate or the gain accumulator of a lane saturates
+   * - nnq_timing_cover.c_integ_high, c_integ_low
+     - The timing integrator saturates at either end
+   * - nnq_ingest_cover.c_swap_to_set_0, c_swap_to_set_1
+     - The skew set swaps to each of its two banks
+   * - nnq_ingest_cover.c_swap_after_restart
+     - A swap follows a computation that a second commit restarted
+   * - nnq_ingest_cover.c_swap_in_gap
+     - A swap is made in a cycle without a valid beat
+   * - nnq_ingest_cover.c_activation_at_swap
+     - A commit becomes active in the cycle in which a swap is due
+   * - nnq_prbs_cover.c_sync_prbs7 to c_sync_prbs31
+     - The checker is in SYNC with each polynomial selected
+   * - nnq_apb_cover.c_read_rw to c_write_rc
+     - A read and a write of each access type complete without error
+   * - nnq_apb_cover.c_write_rw_strobed
+     - A write with some but not all strobes completes
+   * - nnq_apb_cover.c_error_*
+     - An access completes with PSLVERR for each error case: unmapped read
+       and write, unaligned read and write, word 15 of a snapshot and of a
+       load filter, and FMT in a build without 16QAM
+   * - nnq_top_cover.c_read_first_cycle, c_write_first_cycle
+     - A read is in its access phase, or a write completes, in the first
+       cycle out of reset
+
+5 Directed cover tests
+======================
+
+The tests of ``dv/tb/test_top_cover.py`` run at P = 4 and are checked against
+the model. They make the supervisor act in every window of 2^6 beats with
+programmed thresholds: NORM_MAX at 0 for divergence, LOCK_TH at 0 with
+ACQ_TIMEOUT at 1 for the time-out, T_DET at its top for a rebuild, and T_WALK
+at 0 with a center spike followed by a half-size tap for re-centers that walk
+down and up in turn and slip every time. With continuous input every action
+comes 121 cycles after the previous one, so a command can be placed in the
+cycle of the next action. Each placement is tried at the computed cycle and
+one cycle either side.
+
+.. list-table:: Directed cover tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - cover_restarts
+     - Software restart and load in both states, divergence from TRACK and
+       then every window, acquisition time-out every window, with a load, a
+       software restart, a commit and a gap at the restarts
+   * - cover_rebuilds
+     - Rebuild from TRACK and then every window, with the same commands and
+       gap
+   * - cover_recenters
+     - Re-centers under lock with gaps over their slips, then re-centers
+       from ACQUIRE with the same commands and gap
+   * - cover_format_switch
+     - QPSK to 16QAM and back under lock, with frozen taps
+   * - cover_limits
+     - Taps of 511 and -512, a step of 0 and no gain control, then an
+       unstable DC loop and the gain target at both ends
+   * - cover_skew_swaps
+     - Skew commits alone, in quick succession, across a gap, and in each
+       cycle around a due swap
+   * - cover_registers
+     - A write across the reset release, every access type and every error
+       case
