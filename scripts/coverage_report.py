@@ -17,7 +17,9 @@ line, branch or all. An entry without a reason, or one that matches nothing in
 a file that the data covers, is an error.
 
 Cover points are the cover properties of the checkers in dv/cover and of the
-RTL, each counted once whatever the instances and tests it appears in. Every
+RTL, each counted once whatever the instances and tests it appears in. A
+checker's point that appears in no data file, because no run compiled it, is
+an error. Every
 point must be hit, but for those listed in dv/cover/unhit.txt with a reason,
 which are printed as misses. A listed point that is hit, or that is not in the
 data, is an error.
@@ -195,7 +197,7 @@ BOUND = re.compile(r"\.u_\w*cover\.(?P<name>.+)$")
 def cover_name(point):
     """Checker module and point, the same in every test and build."""
     module = point["page"].rpartition("/")[2] or Path(point["file"]).stem
-    module = re.sub(r"__C\w*$", "", module)
+    module = re.sub(r"__[A-Za-z0-9]+$", "", module)
     hier = point["hier"]
     for code, text in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
         hier = hier.replace(code, text)
@@ -228,6 +230,21 @@ def read_unhit(path):
             raise ReportError(f"{path}:{number}: needs a cover point and a reason")
         known[words[0]] = (f"{path}:{number}", words[1])
     return known
+
+
+def declared_covers(folder):
+    """(module, label) of every cover property written in the checkers."""
+    declared = set()
+    for path in sorted(Path(folder).glob("*.sv")):
+        module = None
+        for row in path.read_text().splitlines():
+            match = re.match(r"^\s*module\s+(\w+)", row)
+            if match:
+                module = match[1]
+            match = re.match(r"^\s*(c_\w+)\s*:", row)
+            if match and module:
+                declared.add((module, match[1]))
+    return declared
 
 
 def report_covers(counts, known):
@@ -381,6 +398,7 @@ def main():
             points = merge(paths, merged)
         figures = tally(points, options.rtl, entries)
         covers = cover_points(points, tuple(options.covers.split(",")))
+        declared = declared_covers(ROOT / "dv" / "cover")
         known = read_unhit(options.unhit)
         times = run_times(folders)
     except ReportError as err:
@@ -427,6 +445,12 @@ def main():
         print("coverage: no cover point in the data")
         ok = False
     problems = report_covers(covers, known)
+
+    # A point of a checker that no run compiled would otherwise vanish
+    for module, label in sorted(declared):
+        if not any(name.startswith(module + ".") and name.endswith("." + label) or
+                   name == f"{module}.{label}" for name in covers):
+            problems.append(f"cover point {module}.{label} is in no data file")
     for problem in problems:
         print(f"coverage: {problem}")
     if problems:
