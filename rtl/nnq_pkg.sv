@@ -218,13 +218,13 @@ package nnq_pkg;
     NNQ_SUP_RESTART  = 3'd4
   } nnq_sup_state_e;
 
-  // Tap set as distributed to the butterfly, with the slip of a re-center
+  // Tap set to the butterfly
   typedef struct packed {
     nnq_tap_set_t set;
     nnq_slip_e    slip;
   } nnq_tap_dist_t;
 
-  // Recovery action requested by the supervisor, made in the cycle it is seen
+  // Recovery actions, taken in the cycle they are seen
   localparam int unsigned NNQ_REV_W = 5;
 
   typedef struct packed {
