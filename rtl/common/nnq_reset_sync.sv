@@ -1,5 +1,5 @@
 // =============================================================================
-// nnq_reset_sync.sv : reset synchronizer wrapper
+// nnq_reset_sync.sv : reset synchronizer, asynchronous assert
 // =============================================================================
 
 module nnq_reset_sync #(
@@ -15,7 +15,7 @@ module nnq_reset_sync #(
   logic [STAGES-1:0] sync_q;
   // verilator lint_on SYNCASYNCNET
 
-  // Asserts at once, releases after STAGES rising edges
+  // Synchronizer chain
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_q <= '0;
