@@ -57,7 +57,7 @@ module nnq_unwrap
     end
   end
 
-  // Prefix sums of the corrections between neighbouring sub-blocks
+  // Correction prefix sums
   always_comb begin
     quarter_t running;
     running     = '0;
