@@ -57,7 +57,7 @@ module nnq_decision
     return {diff[1], diff[1] ^ diff[0]};
   endfunction
 
-  // 16QAM bits inside the quadrant, taken after turning the symbol into quadrant 0
+  // 16QAM inner bits after turning into quadrant 0
   function automatic inner_t inner_bits(nnq_soft_t s, quad_t quad, scale_t scale);
     axis_t re;
     axis_t im;
