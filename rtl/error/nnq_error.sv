@@ -158,7 +158,7 @@ module nnq_error
     end
   end
 
-  // A build without 16QAM always runs CMA on the QPSK radius.
+  // Radius and error select
   assign is_16qam = CFG.EN_16QAM && (tag_i.fmt == NNQ_FMT_16QAM);
   assign r_cma    = is_16qam ? rcfg_i.r2_16qam : rcfg_i.r2_qpsk;
   assign rde_out  = is_16qam && (sup_state_i == NNQ_SUP_TRACK);
