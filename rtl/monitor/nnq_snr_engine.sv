@@ -57,7 +57,7 @@ module nnq_snr_engine
   localparam int unsigned RoundShift = 8;
   localparam int unsigned ShiftedW = DiffW + 1 - RoundShift;
 
-  // Steps of the square loop that also scale the square sum
+  // Square-sum scaling steps
   localparam logic [StepW-1:0] ScaleLowStep = StepW'(0);
   localparam logic [StepW-1:0] ScaleHighStep = StepW'(1);
   localparam logic [StepW-1:0] ScaleAddStep = StepW'(2);

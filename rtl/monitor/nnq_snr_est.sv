@@ -344,7 +344,7 @@ module nnq_snr_est
   logic                    snr_valid_q;
   nnq_fmt_e                window_fmt;
 
-  // A build without 16QAM measures every window as QPSK
+  // Window format
   assign window_fmt = CFG.EN_16QAM ? fmt_s6 : NNQ_FMT_QPSK;
 
   for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_engine
