@@ -627,9 +627,22 @@ def check_common(v):
     if len(c.soft) != s.beats:
         v.fail(f"{len(c.soft)} output beats for {s.beats} valid input beats")
 
-    # without a clock offset nothing walks, and a re-center would slip a symbol
+    # Without a clock offset nothing walks, and a re-center would slip a
+    # symbol. After a divergence restart the taps can settle off center, and a
+    # re-center before the next lock is then part of that recovery.
     if s.link.config.clock_ppm == 0:
         recenters = actions_between(c.model, c.t0, c.model.cycle, ("recenter",))
+        diverged = [a["cycle"] for a in actions_between(c.model, c.t0, c.model.cycle, ("restart",))
+                    if a.get("event") == RST_DIV]
+        rises, _ = lock_edges(c.model, c.t0, c.model.cycle - 1)
+
+        def recovering(cycle):
+            return any(d < cycle and not any(d < r <= cycle for r in rises) for d in diverged)
+
+        recovery = [a["cycle"] for a in recenters if recovering(a["cycle"])]
+        if recovery:
+            v.note(f"re-centers at cycles {recovery} while recovering from a divergence restart")
+        recenters = [a for a in recenters if a["cycle"] not in recovery]
         if recenters:
             v.fail(f"re-centers at cycles {[a['cycle'] for a in recenters]} without a clock offset")
 
