@@ -628,21 +628,20 @@ def check_common(v):
         v.fail(f"{len(c.soft)} output beats for {s.beats} valid input beats")
 
     # Without a clock offset nothing walks, and a re-center would slip a
-    # symbol. After a divergence restart the taps can settle off center, and a
-    # re-center before the next lock is then part of that recovery.
+    # symbol. A dead input runs the gain up, the signal returns overdriven and
+    # the taps can settle off center, so a re-center from the dead input to the
+    # first lock after it is part of that recovery.
     if s.link.config.clock_ppm == 0:
         recenters = actions_between(c.model, c.t0, c.model.cycle, ("recenter",))
-        diverged = [a["cycle"] for a in actions_between(c.model, c.t0, c.model.cycle, ("restart",))
-                    if a.get("event") == RST_DIV]
-        rises, _ = lock_edges(c.model, c.t0, c.model.cycle - 1)
-
-        def recovering(cycle):
-            return any(d < cycle and not any(d < r <= cycle for r in rises) for d in diverged)
-
-        recovery = [a["cycle"] for a in recenters if recovering(a["cycle"])]
-        if recovery:
-            v.note(f"re-centers at cycles {recovery} while recovering from a divergence restart")
-        recenters = [a for a in recenters if a["cycle"] not in recovery]
+        if "dead_at" in s.info:
+            dead = c.t0 + s.info["dead_at"]
+            back = dead + s.info["dead_beats"]
+            rises = [r for r in lock_edges(c.model, back, c.model.cycle - 1)[0] if r > back]
+            end = rises[0] if rises else c.model.cycle
+            recovery = [a["cycle"] for a in recenters if dead <= a["cycle"] < end]
+            if recovery:
+                v.note(f"re-centers at cycles {recovery} in the recovery from the dead input")
+            recenters = [a for a in recenters if a["cycle"] not in recovery]
         if recenters:
             v.fail(f"re-centers at cycles {[a['cycle'] for a in recenters]} without a clock offset")
 
