@@ -825,7 +825,10 @@ in the decision of the ACQ_TIMEOUT-th quiet window, at most ``(ACQ_TIMEOUT +
 values this is 65 * 6,144 = 399,360 symbols (16.0 us at 25 GBd), which is the
 acquisition timeout of 64 windows plus the one window in which the input
 died. The restart repeats every ACQ_TIMEOUT windows while the input stays
-dead, and lock returns as after any restart once the signal is back.
+dead. The gain loop raises the gain while the input is dead (to about 5.4
+times unity after 1,536 beats at the reset AGC_SHIFT), so the returning
+signal is clipped until the gain settles, and the equalizer can pass through
+rebuilds and re-centers before it locks again.
 
 **Recovery bound.** Every recovery state lasts exactly one cycle, so the
 supervisor is back in ACQUIRE (or TRACK after a re-center under lock) in the

@@ -137,6 +137,7 @@ not fail it.
 | top_timing_loop_p4 | With the timing loop closed through the testbench synthesizer at 200 ppm, the timing-error word does not settle to the clock offset. The loop gains and the start phase of the test are not established. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Dispersion limits of the lock test | The limits are fixed constants (specification section 6.8). Below about 8 dB, or with more residual ISI than the test channel leaves, a separated QPSK output cannot gain lock, and software cannot move the limits. |
+| Recovery from a dead input | The gain loop runs the gain up while the input is constant (about 5.4 times unity after 1,536 beats), so the returning signal is clipped and the equalizer passes through rebuilds and re-centers. Lock returns 81,264 and 89,856 symbols after the signal (top_corner_dead, seeds 2 and 1), close to the 100,000-symbol acquisition target. |
 | Timing of the P = 48 builds | After two rounds of RTL fixes the default build misses 1875 ps by 164 ps by the synthesizer's estimate, and the two reduced builds by 56 and 60 ps (at medium effort). In all three the latest path runs from the ready flop of the ports into the register file. The layout build meets the clock. |
 | Layout, equivalence of the routed netlist, gate-level simulation | Not built or run (make pnr does not exist yet). |
 | Random start under Verilator | top_random_init_p4 fails under Verilator alone, because an assertion of the butterfly skips unknown values that a two-state random start never has. It passes on the simulator and is left out of the coverage list. |
