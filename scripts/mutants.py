@@ -6,14 +6,15 @@
 applied to a copy of the repository and run against the test named in the row.
 
     mutants.py draw --unit UNIT --control N --data N --seed S --test TEST [--files F,F]
-    mutants.py run [--only ID,ID] [--jobs N]
+    mutants.py run --sim SIM [--only ID,ID] [--jobs N] [--proof-jobs N]
 
 draw appends rows and never rewrites existing ones. Lines are drawn with shuf
 from the unit's RTL files. The fault on a drawn line is the first operator of
 OPERATORS that applies to it.
 
 A survivor listed in dv/mutants/equivalent.tsv is proved against the original
-RTL with eqy, and counts as equivalent only when the proof passes. A row whose
+RTL with eqy, on the module that now holds its line, and counts as equivalent
+only when the proof passes. A row whose
 line is gone or no longer builds leaves the table. It is listed in the summary
 and is not a failure."""
 
@@ -125,14 +126,15 @@ def read_table():
 def draw(options):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    taken_text = {(row["file"], row["old"]) for row in rows}
+    # Text is compared across files, since a split can move a drawn line
+    taken_text = {row["old"] for row in rows}
     files = unit_files(options.unit)
     if options.files:
         files = [f for f in files if os.path.basename(f) in options.files.split(",")]
         if not files:
             sys.exit(f"none of {options.files} is in the file list of {options.unit}")
     pool = [c for c in candidates(files)
-            if (c[0], str(c[1])) not in taken and (c[0], c[3].strip()) not in taken_text]
+            if (c[0], str(c[1])) not in taken and c[3].strip() not in taken_text]
     chosen = []
     for kind, wanted in (("control", options.control), ("data", options.data)):
         picked = [c for c in shuf([c for c in pool if c[2] == kind], options.seed)][:wanted]
@@ -357,6 +359,7 @@ def run_one(row, options, claims):
         if found is None:
             return row, "LINE-GONE", ""
         relative, lines, number = found
+        row["found"] = f"{relative}:{number}"
         path = os.path.join(work, relative)
         original = list(lines)
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
@@ -388,8 +391,6 @@ def run_one(row, options, claims):
         if proof is None:
             return row, status, ""
         passed, note = proof.result()
-        if relative != row["file"]:
-            note += f", the line is now in {relative}"
         return row, "EQUIVALENT" if passed else status, note
     finally:
         shutil.rmtree(work, ignore_errors=True)
@@ -434,7 +435,8 @@ def run(options):
                 note = f"  proof: {note}"
             if status in LEAVING:
                 note += "  leaves the table"
-            print(f"{row['id']}  {status:20s} {row['file']}:{row['line']}  {row['test']}{note}", flush=True)
+            place = row.get("found", f"{row['file']}:{row['line']}")
+            print(f"{row['id']}  {status:20s} {place}  {row['test']}{note}", flush=True)
             if status in ("KILLED", "WAIVED", "EQUIVALENT"):
                 killed += 1
             elif status.startswith("SURVIVED"):
