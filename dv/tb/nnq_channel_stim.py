@@ -627,9 +627,21 @@ def check_common(v):
     if len(c.soft) != s.beats:
         v.fail(f"{len(c.soft)} output beats for {s.beats} valid input beats")
 
-    # without a clock offset nothing walks, and a re-center would slip a symbol
+    # Without a clock offset nothing walks, and a re-center would slip a
+    # symbol. A dead input runs the gain up, the signal returns overdriven and
+    # the taps can settle off center, so a re-center from the dead input to the
+    # first lock after it is part of that recovery.
     if s.link.config.clock_ppm == 0:
         recenters = actions_between(c.model, c.t0, c.model.cycle, ("recenter",))
+        if "dead_at" in s.info:
+            dead = c.t0 + s.info["dead_at"]
+            back = dead + s.info["dead_beats"]
+            rises = [r for r in lock_edges(c.model, back, c.model.cycle - 1)[0] if r > back]
+            end = rises[0] if rises else c.model.cycle
+            recovery = [a["cycle"] for a in recenters if dead <= a["cycle"] < end]
+            if recovery:
+                v.note(f"re-centers at cycles {recovery} in the recovery from the dead input")
+            recenters = [a for a in recenters if a["cycle"] not in recovery]
         if recenters:
             v.fail(f"re-centers at cycles {[a['cycle'] for a in recenters]} without a clock offset")
 
