@@ -1,3 +1,4 @@
+rtl/regs/nnq_regs_pkg.sv
 rtl/regs/nnq_regs_counters.sv
 rtl/regs/nnq_regs_taps.sv
 rtl/regs/nnq_regs.sv
