@@ -305,12 +305,16 @@ by working its cases on the model. The findings are listed below.
      - At 0.75 tap a converged filter slightly off center on an ordinary
        channel could re-center, and every second re-center slips a symbol.
      - high
-     - None needed. On the model no re-center fires on any top-level
-       channel without a clock offset (target lock, singular and step
-       seeds 1 to 4, steps 1, 10 and 20, dgd05, coupling45, dropout,
-       switch, dead, qam seeds 1 to 4).
+     - None needed. On the model no re-center fires under lock on any
+       top-level channel without a clock offset (target lock, singular and
+       step seeds 1 to 4, steps 1, 10 and 20, dgd05, coupling45, dropout,
+       switch, dead, qam seeds 1 to 4). In top_corner_dead a rebuild about
+       r = 12 after the signal returns is followed by one re-center in
+       acquisition, without a slip, which centers the filters as designed.
+       On seed 2 two re-centers (up, then down) fire in acquisition and lock
+       returns after 72,384 symbols instead of 66,912, inside the target.
      - Every top-level scenario without a clock offset fails on a
-       re-center.
+       re-center under lock.
    * - 26
      - The taps follow a clock walk with a lag that grows with the step
        exponent. At STEP_TRK = 11 and 10 ppm (P = 48) lock drops within a
@@ -325,8 +329,9 @@ by working its cases on the model. The findings are listed below.
      - The rebuild point r still uses the raw X-filter centroid, which
        after a long walk can sit on the left-over spike.
      - low
-     - Not changed (a known issue in the README).
-     - None.
+     - SX0 and SX1 are taken on the same smoothed taps.
+     - unit_supervisor (rebuild points on exact bounds), model self-test
+       of r, top_target_singular.
    * - 28
      - The wider walk sums could wrap at full-scale taps.
      - low

@@ -682,7 +682,7 @@ b_f[k]      ``w_f[k-1] + 2 w_f[k] + w_f[k+1]`` per component, with the taps
             outside 0 to 14 taken as 0
 E_k         Sum over the four filters of ``|b_f[k]|^2``
 S0, S1      Sum of E_k, and sum of ``(k - 7) * E_k``
-SX0, SX1    Sum of ``|w_xx[k]|^2 + |w_xy[k]|^2``, and the same weighted by k
+SX0, SX1    Sum of ``|b_xx[k]|^2 + |b_xy[k]|^2``, and the same weighted by k
 ==========  ================================================================
 
 The tap metrics use the bank in force in cycle t_bN + 20, which is W(t_bN +
@@ -717,17 +717,18 @@ lock. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power whose
 ``|y|^2`` stays below 32 has Q = 0 and counts as not mixed, which lies far
 below PWR_MIN at its reset value.
 
-S1 / S0 is the walk centroid, in taps from the center. It is taken on b, the
-taps smoothed by [1 2 1], because the receive filter leaves the band from
+S1 / S0 is the walk centroid, in taps from the center, and SX1 / SX0 the
+centroid of the X filters. Both are taken on b, the taps smoothed by
+[1 2 1], because the receive filter leaves the band from
 about 0.28 to 0.5 cycles per sample empty. The gradient has almost no
 component there (ADC quantization only), so the part of the center spike
 that lies in that band stays where it was loaded, and a centroid of the raw
 tap energy reads about half the walk of the response that carries the
 signal. The smoothing has a zero at 0.5 cycles per sample and no group
 delay, so a delayed response keeps its centroid and a re-center moves
-S1 / S0 by one tap. NRM and SX0, SX1 use the raw taps. With every tap at
-full scale b fits 12 bits, E_k 26 bits, S0 30 bits and S1 34 bits (signed),
-so neither sum wraps.
+S1 / S0 by one tap. NRM uses the raw taps. With every tap at full scale b
+fits 12 bits, E_k 26 bits, S0 30 bits and S1 34 bits (signed), so neither
+sum wraps.
 
 **Conditions.** The conditions of a window are listed below. T_CORR, T_DET
 and T_WALK are fields of SUP_TH.

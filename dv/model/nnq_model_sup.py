@@ -89,11 +89,12 @@ def tap_metrics(taps):
     (a, b), (c, d), (e, f), (g, h_im) = h
     det = (a * g - b * h_im - (c * e - d * f), a * h_im + b * g - (c * f + d * e))
 
-    # centroid of the in-band response, each tap smoothed by [1 2 1]
+    # centroids of the in-band response, each tap smoothed by [1 2 1]
     band = band_taps(taps)
-    per_tap = (band * band).sum(axis=2).sum(axis=0)
+    band_energy = (band * band).sum(axis=2)
+    per_tap = band_energy.sum(axis=0)
     weight = np.arange(taps.shape[1], dtype=np.int64)
-    x_energy = energy[0] + energy[1]
+    x_energy = band_energy[0] + band_energy[1]
     return {
         "H": h,
         "DET": det,

@@ -994,7 +994,8 @@ def test_reversal_point_for_centroids():
     taps = np.zeros((4, 15, 2), dtype=int)
     taps[0, 6, 0] = taps[0, 7, 1] = 100
     metrics = sup.tap_metrics(taps)
-    assert (metrics["SX0"], metrics["SX1"]) == (20000, 130000)
+    # the smoothed taps are 100, 200, 100 on 5 to 7 and 100j, 200j, 100j on 6 to 8
+    assert (metrics["SX0"], metrics["SX1"]) == (120000, 780000)
     assert sup.rebuild_point(metrics["SX0"], metrics["SX1"]) == 13
 
 
@@ -1012,7 +1013,7 @@ def test_tap_metrics_by_hand():
     # the [1 2 1] response of a lone tap holds 1 + 4 + 1 times its energy
     assert m["S0"] == 6 * m["NRM"]
     assert m["S1"] == -6 * 2500 + 6 * 2500
-    assert (m["SX0"], m["SX1"]) == (42600, 7 * 40100 + 6 * 2500)
+    assert (m["SX0"], m["SX1"]) == (6 * 42600, 6 * (7 * 40100 + 6 * 2500))
 
 
 def test_walk_centroid_on_the_band_response():
@@ -1250,7 +1251,8 @@ def test_rebuild_of_singular_bank_by_hand():
     supervisor_setup(model)
     rng = np.random.default_rng(30)
 
-    # both rows equal: wyx = wxx and wyy = wxy, centroid 6.21 so r = 12
+    # both rows equal: wyx = wxx and wyy = wxy, centroid of the smoothed X
+    # taps 3037800 / 481800 = 6.31, so r = 13
     taps = np.zeros((4, 15, 2), dtype=np.int64)
     taps[0, 6] = (200, 10)
     taps[0, 7] = (100, -20)
@@ -1269,17 +1271,17 @@ def test_rebuild_of_singular_bank_by_hand():
     assert (first["first_beat"], first["last_beat"]) == (c - 6, c + 57)
     assert first["window_end"] == c + 77 and first["cycle"] == c + 121
     assert first["conditions"]["singular"] and first["DET"] == (0, 0)
-    assert (first["SX0"], first["SX1"], first["r"]) == (53900, 334700, 12)
+    assert (first["SX0"], first["SX1"], first["r"]) == (481800, 3037800, 13)
 
     a = c + 122
-    assert model.actions[1] == {"cycle": a, "kind": "rebuild", "r": 12, "d": 1}
+    assert model.actions[1] == {"cycle": a, "kind": "rebuild", "r": 13, "d": 1}
     expect = taps.copy()
     expect[2] = 0
     expect[3] = 0
-    expect[3, 5] = (100, 20)
-    expect[3, 6] = (200, -10)
-    expect[2, 5] = (30, 0)
-    expect[2, 6] = (0, 50)
+    expect[3, 6] = (100, 20)
+    expect[3, 7] = (200, -10)
+    expect[2, 6] = (30, 0)
+    expect[2, 7] = (0, 50)
     assert np.array_equal(model.taps(a - 8)[0], taps)
     assert np.array_equal(model.taps(a - 7)[0], expect) and model.taps(a - 7)[1] == 1
     assert model.state_at(a - 1) == (sup.ACQUIRE, 0)

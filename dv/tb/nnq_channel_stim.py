@@ -627,11 +627,16 @@ def check_common(v):
     if len(c.soft) != s.beats:
         v.fail(f"{len(c.soft)} output beats for {s.beats} valid input beats")
 
-    # without a clock offset nothing walks, and a re-center would slip a symbol
+    # Without a clock offset nothing walks under lock, and a re-center there
+    # could slip a symbol. In acquisition a re-center may center the filters
+    # after a rebuild about a whole reversal point.
     if s.link.config.clock_ppm == 0:
         recenters = actions_between(c.model, c.t0, c.model.cycle, ("recenter",))
-        if recenters:
-            v.fail(f"re-centers at cycles {[a['cycle'] for a in recenters]} without a clock offset")
+        locked = [a["cycle"] for a in recenters if c.model.state_at(a["cycle"])[1]]
+        if locked:
+            v.fail(f"re-centers under lock at cycles {locked} without a clock offset")
+        elif recenters:
+            v.note(f"re-centers in acquisition at cycles {[a['cycle'] for a in recenters]}")
 
 
 def check_lock_within(v, limit, entry=0, what="lock"):

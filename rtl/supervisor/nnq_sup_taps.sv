@@ -40,13 +40,14 @@ module nnq_sup_taps
   // ---------------------------------------------------------------------------
 
   localparam int unsigned SquareW = 2 * NNQ_TAP_W - 1;
-  localparam int unsigned XEnergyW = EnergyW + 1;
+  localparam int unsigned XEnergyW = 2 * BandW + 1;
   localparam int unsigned XNormW = XEnergyW + $clog2(NNQ_NUM_TAPS);
   localparam int unsigned XMomentW = XNormW + 4;
   localparam int unsigned WeightW = 5;
   localparam int unsigned TestW = XMomentW + 3;
   localparam int unsigned RevCount = 4;
   localparam int unsigned RevFirst = 12;
+  localparam int unsigned RevFactorW = 6;
   localparam int unsigned RevEmpty = 14;
 
   typedef logic signed [NNQ_TAP_W-1:0] tap_comp_t;
@@ -126,15 +127,10 @@ module nnq_sup_taps
     end
   end
 
-  // E_k over the four filters and the X filters' share of it
-  logic [NNQ_NUM_TAPS-1:0][ TapSumW-1:0] tap_energy;
-  logic [NNQ_NUM_TAPS-1:0][XEnergyW-1:0] x_energy;
+  // Energy per tap over the four filters
+  logic [NNQ_NUM_TAPS-1:0][TapSumW-1:0] tap_energy;
 
   for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_tap
-    logic [1:0][EnergyW-1:0] x_pair;
-
-    assign x_pair = {energy[k][NNQ_W_XY], energy[k][NNQ_W_XX]};
-
     nnq_sup_tree #(
         .N     (NNQ_FILTERS),
         .IN_W  (EnergyW),
@@ -145,51 +141,24 @@ module nnq_sup_taps
         .in_i (energy[k]),
         .sum_o(tap_energy[k])
     );
-
-    // One level short of the four-filter tree, so one register aligns it
-    logic [XEnergyW-1:0] x_sum;
-
-    nnq_sup_tree #(
-        .N     (2),
-        .IN_W  (EnergyW),
-        .OUT_W (XEnergyW),
-        .SIGNED(1'b0)
-    ) u_x_tree (
-        .clk  (clk),
-        .in_i (x_pair),
-        .sum_o(x_sum)
-    );
-
-    always_ff @(posedge clk) begin
-      x_energy[k] <= x_sum;
-    end
   end
 
-  // ---------------------------------------------------------------------------
-  // Weighted energies
-  // ---------------------------------------------------------------------------
-
-  // SX1 weighs the X share by k
-  logic [NNQ_NUM_TAPS-1:0][   TapSumW-1:0] energy_q;
-  logic [NNQ_NUM_TAPS-1:0][  XEnergyW-1:0] x_energy_q;
-  logic [NNQ_NUM_TAPS-1:0][XEnergyW+4-1:0] x_moment;
+  logic [NNQ_NUM_TAPS-1:0][TapSumW-1:0] energy_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      energy_q[k]   <= tap_energy[k];
-      x_energy_q[k] <= x_energy[k];
-      x_moment[k]   <= (XEnergyW + 4)'(x_energy[k] * 4'(k));
+      energy_q[k] <= tap_energy[k];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // In-band response of the walk centroid
+  // In-band response of the centroids
   // ---------------------------------------------------------------------------
 
   // b[k] = w[k - 1] + 2 w[k] + w[k + 1], zero outside the taps. The receive
   // filter leaves the band near half the sample rate empty, so the part of the
-  // start spike that lies there never adapts, and [1 2 1] keeps it out of S0
-  // and S1 without moving the centroid of a delayed response.
+  // start spike that lies there never adapts, and [1 2 1] keeps it out of the
+  // centroids without moving the centroid of a delayed response.
   typedef logic signed [BandW-1:0] band_comp_t;
 
   localparam int unsigned BandSquareW = 2 * BandW - 1;
@@ -242,6 +211,44 @@ module nnq_sup_taps
       for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
         band_energy[k][f] <= BandEnergyW'(band_re_sq[f][k]) + BandEnergyW'(band_im_sq[f][k]);
       end
+    end
+  end
+
+  // X filters' share of the smoothed energies for the rebuild point
+  logic [NNQ_NUM_TAPS-1:0][XEnergyW-1:0] x_energy;
+
+  for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_x_tap
+    logic [1:0][BandEnergyW-1:0] x_pair;
+
+    assign x_pair = {band_energy[k][NNQ_W_XY], band_energy[k][NNQ_W_XX]};
+
+    // One level short of the four-filter tree, so one register aligns it
+    logic [XEnergyW-1:0] x_sum;
+
+    nnq_sup_tree #(
+        .N     (2),
+        .IN_W  (BandEnergyW),
+        .OUT_W (XEnergyW),
+        .SIGNED(1'b0)
+    ) u_x_tree (
+        .clk  (clk),
+        .in_i (x_pair),
+        .sum_o(x_sum)
+    );
+
+    always_ff @(posedge clk) begin
+      x_energy[k] <= x_sum;
+    end
+  end
+
+  // SX1 weighs the X share by k
+  logic [NNQ_NUM_TAPS-1:0][  XEnergyW-1:0] x_energy_q;
+  logic [NNQ_NUM_TAPS-1:0][XEnergyW+4-1:0] x_moment;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      x_energy_q[k] <= x_energy[k];
+      x_moment[k]   <= (XEnergyW + 4)'(x_energy[k] * 4'(k));
     end
   end
 
@@ -351,7 +358,7 @@ module nnq_sup_taps
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < RevCount; i++) begin
-      rev_bound_q[i] <= TestW'(x_norm) * TestW'(2 * (RevFirst + i) + 1);
+      rev_bound_q[i] <= TestW'(x_norm) * TestW'(RevFactorW'(2 * (RevFirst + i) + 1));
     end
     x_moment4_q <= TestW'(x_moment_sum) << 2;
     x_empty_q   <= (x_norm == '0);

@@ -74,16 +74,18 @@ def tap_metrics(taps):
     energy = [[taps[f][k][0] ** 2 + taps[f][k][1] ** 2 for k in range(NUM_TAPS)]
               for f in range(FILTERS)]
     e_k = [sum(energy[f][k] for f in range(FILTERS)) for k in range(NUM_TAPS)]
-    sx_k = [energy[XX][k] + energy[XY][k] for k in range(NUM_TAPS)]
     nrm = sum(e_k)
 
-    # walk centroid on b[k] = w[k - 1] + 2 w[k] + w[k + 1]
+    # centroids on b[k] = w[k - 1] + 2 w[k] + w[k + 1]
     def tap(f, k, part):
         return taps[f][k][part] if 0 <= k < NUM_TAPS else 0
 
-    band_k = [sum((tap(f, k - 1, part) + 2 * tap(f, k, part) + tap(f, k + 1, part)) ** 2
-                  for f in range(FILTERS) for part in range(2))
-              for k in range(NUM_TAPS)]
+    def band(f, k):
+        return sum((tap(f, k - 1, part) + 2 * tap(f, k, part) + tap(f, k + 1, part)) ** 2
+                   for part in range(2))
+
+    band_k = [sum(band(f, k) for f in range(FILTERS)) for k in range(NUM_TAPS)]
+    sx_k = [band(XX, k) + band(XY, k) for k in range(NUM_TAPS)]
     return {
         "det": det,
         "nrm": nrm,

@@ -90,9 +90,11 @@ def make_bank(rng, kind):
         taps[YY][center] = (rng.randint(150, 300), rng.randint(-40, 40))
     elif kind in ("edge", "shift"):
         # Energy 3:1 on taps k and k + 1 puts 4 SX1 exactly on (2 r' + 1) SX0.
-        # A clean spike two taps off center puts 16 |S1| on 32 S0.
+        # The light tap is orthogonal to the heavy one of its filter, so the
+        # smoothed energies keep 3:1. A clean spike two taps off center puts
+        # 16 |S1| on 32 S0.
         k = rng.choice([CENTER_TAP - 1, CENTER_TAP])
-        heavy, light = ((100, 0), (100, 100)), ((100, 0), (0, 0))
+        heavy, light = ((100, 0), (100, 100)), ((0, 100), (0, 0))
         first, second = (heavy, light) if rng.random() < 0.5 else (light, heavy)
         if kind == "edge":
             taps[XX][k], taps[XY][k] = first

@@ -133,7 +133,6 @@ not fail it.
 | top_corner_coupling45 (long tier) | At 45-degree equal-power coupling behind sections whose angles sum to zero, the block reports lock on mixed outputs (bit error ratio 0.2 to 0.3). Error power, correlation and determinant do not flag a mixed output. |
 | 16QAM in the layout build | With the test channel's loop settings, the P = 4 equalizer leaves noiseless 16QAM with an rms error of 10 to 17 LSB after 48,000 symbols, and the model counts about 1,500 bit errors in the last 18,000 symbols at 0.30 rad. The 16QAM top-level tests run at P = 48 only. |
 | 16QAM frequency estimate | On 16QAM with no carrier offset, the fourth-power estimate wanders by up to 130 units of 2^-16 turn per symbol (FREQ_SHIFT 8), because the middle-ring symbols add self-noise. The phase search follows the residual, and the 16QAM tests pass with it. |
-| Rebuild point after a long walk | The rebuild reverses the Y filters about twice the raw energy centroid of the X filters. After a long clock walk the part of the start spike that the equalizer cannot adapt sits away from the in-band response, so a rebuild then can center Y off the X response. The walk centroid already uses the in-band taps; the rebuild point does not. |
 | top_timing_loop_p4 | With the timing loop closed through the testbench synthesizer at 200 ppm, the timing-error word does not settle to the clock offset. The loop gains and the start phase of the test are not established. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Dead input | A constant input drops lock through the power floor, but the restart comes only through the acquisition timeout (64 windows at the reset value), unless leakage decays the taps below NORM_MIN. |
