@@ -310,11 +310,14 @@ by working its cases on the model. The findings are listed below.
        step seeds 1 to 4, steps 1, 10 and 20, dgd05, coupling45, dropout,
        switch, dead, qam seeds 1 to 4). In top_corner_dead a rebuild about
        r = 12 after the signal returns is followed by one re-center in
-       acquisition, without a slip, which centers the filters as designed.
-       On seed 2 two re-centers (up, then down) fire in acquisition and lock
-       returns after 72,384 symbols instead of 66,912, inside the target.
+       acquisition, without a slip, which centers the filters. It costs
+       windows: lock returns 89,856 symbols after the signal instead of
+       59,808 at the old threshold, inside the 100,000-symbol target. On
+       seed 2 two re-centers (up, then down) fire in acquisition and lock
+       returns after 72,384 symbols instead of 66,912.
      - Every top-level scenario without a clock offset fails on a
-       re-center under lock.
+       re-center, except one in the recovery from a dead input before the
+       next lock.
    * - 26
      - The taps follow a clock walk with a lag that grows with the step
        exponent. At STEP_TRK = 11 and 10 ppm (P = 48) lock drops within a
