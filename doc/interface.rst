@@ -615,8 +615,8 @@ The settling time and the residual error in the table are the limits that the
 tests top_timing_loop and top_timing_loop_p4 check. With the bit-exact
 detector and loop filter, the loop model settles in 1,110 to 1,290 beats at
 P = 48 with 0.012 to 0.014 samples rms, and in about 340 beats at P = 4 with
-0.035 samples rms. The loop model and the
-measurement of the detector are in ``dv/model/study_timing.py``.
+0.035 samples rms. The loop model and the measurement of the detector are in
+``dv/model/study_timing.py``.
 
 6.8 Supervisor
 --------------
