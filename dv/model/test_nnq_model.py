@@ -171,9 +171,9 @@ def test_register_reset_values():
         nm.REG_IRQ_ENABLE: 0,
         nm.REG_IRQ_RAW: 0,
         nm.REG_CTRL: 0x70,
-        nm.REG_INGEST: (256 << 16) | (12 << 8) | 10,
+        nm.REG_INGEST: (256 << 16) | (9 << 8) | 12,
         nm.REG_AGC_TARGET: 1024,
-        nm.REG_STEP: (16 << 16) | (11 << 8) | 8,
+        nm.REG_STEP: (16 << 16) | (11 << 8) | 6,
         nm.REG_R2_QPSK: 8192,
         nm.REG_R2_16QAM: 10813,
         nm.REG_RDE_R1: 1638,
@@ -183,14 +183,14 @@ def test_register_reset_values():
         nm.REG_RDE_TH23: 11469,
         nm.REG_GRAD_POS0: 0 | (6 << 8) | (12 << 16) | (18 << 24),
         nm.REG_GRAD_POS1: 24 | (30 << 8) | (36 << 16) | (42 << 24),
-        nm.REG_CR: (57 << 8) | 4,
+        nm.REG_CR: (57 << 8) | 8,
         nm.REG_SUP_CTRL: (64 << 16) | (3 << 8) | 0x17,
-        nm.REG_LOCK_TH: 2000000,
-        nm.REG_UNLOCK_TH: 4000000,
-        nm.REG_SUP_TH: (24 << 16) | (16 << 8) | 128,
-        nm.REG_NORM_MAX: 1048576,
-        nm.REG_NORM_MIN: 8192,
-        nm.REG_PWR_MIN: 4096,
+        nm.REG_LOCK_TH: 1200000,
+        nm.REG_UNLOCK_TH: 2000000,
+        nm.REG_SUP_TH: (12 << 16) | (16 << 8) | 128,
+        nm.REG_NORM_MAX: 524288,
+        nm.REG_NORM_MIN: 32768,
+        nm.REG_PWR_MIN: 16384,
         nm.REG_CNT_LOCK: 0,
         nm.REG_CNT_RST_SW: 0,
         nm.REG_SUP_ERR: 0,
@@ -221,7 +221,7 @@ def test_register_access_rules():
 
     # byte strobes and field masks
     assert not write(model, nm.REG_INGEST, 0xFFFFFFFF, strb=0b0010)
-    assert read(model, nm.REG_INGEST) == ((256 << 16) | (0x1F << 8) | 10, False)
+    assert read(model, nm.REG_INGEST) == ((256 << 16) | (0x1F << 8) | 12, False)
     assert not write(model, nm.REG_R2_QPSK, 0xFFFFFFFF)
     assert read(model, nm.REG_R2_QPSK) == (0xFFFFF, False)
 
@@ -305,9 +305,9 @@ def test_dc_update_by_hand():
         model.step(True, tens, zeros, zeros, zeros)
         if model.cycle <= t0 + 4:
             assert model.dc_state[0] == 0
-    # updates at t0 + 4 and t0 + 5: 20480 >> 10 = 20, then 20 + (20480 - 160) >> 10 = 39
+    # updates at t0 + 4 and t0 + 5: 20480 >> 12 = 5, then 5 + (20480 - 40) >> 12 = 9
     assert model.cycle == t0 + 6
-    assert list(model.dc_state) == [39, 0, 0, 0]
+    assert list(model.dc_state) == [9, 0, 0, 0]
 
     # DC_EN low zeroes D from the cycle after the first cycle it is active
     write(model, nm.REG_CTRL, 0x60)
@@ -329,8 +329,8 @@ def test_gain_update_by_hand():
     while model.cycle < t0 + 8:
         assert list(model.gain_state) == [65536] * 4
         idle(model)
-    # (1024 * 8 - 0) >> 12 = 2, made in cycle t0 + 7
-    assert list(model.gain_state) == [65538] * 4
+    # (1024 * 8 - 0) >> 9 = 16, made in cycle t0 + 7
+    assert list(model.gain_state) == [65552] * 4
 
 
 def pure_delay_setup(model, extra=()):
@@ -539,10 +539,10 @@ def test_single_tap_update_by_hand():
     assert [tuple(v) for v in model.log[t1]["e"][0]] == [(0, 0), (-177, 0), (0, 0), (0, 0)]
     assert not model.log[t1]["e"][1].any()
 
-    # g_xx[7] = -177 * 50 = -8850, delta = (-8850 + 128) >> 8 = -35
+    # g_xx[7] = -177 * 50 = -8850, delta = (-8850 + 32) >> 6 = -138
     acc = model.accumulators()
     expect = np.zeros((4, 15, 2), dtype=int)
-    expect[0, 7, 0] = 262144 - 35
+    expect[0, 7, 0] = 262144 - 138
     expect[3, 7, 0] = 262144
     assert np.array_equal(acc, expect)
     assert model.taps(t1 + 15)[0][0][7][0] == 256
@@ -867,11 +867,11 @@ import nnq_model_sup as sup  # noqa: E402
 
 
 class SupConfig:
-    """Decision thresholds at their reset values."""
+    """Decision thresholds of the hand cases below."""
 
     t_corr = 128
     t_det = 16
-    t_walk = 24
+    t_walk = 12
     norm_max = 1048576
     norm_min = 8192
     pwr_min = 4096
@@ -879,9 +879,9 @@ class SupConfig:
     unlock_th = 4000000
 
 
-def window_of(px, py, corr=None, error=0):
+def window_of(px, py, corr=None, error=0, qx=0, qy=0, qam=False):
     corr = corr or [(0, 0)] * 5
-    return {"PX": px, "PY": py, "C": corr, "E": error}
+    return {"PX": px, "PY": py, "C": corr, "E": error, "QX": qx, "QY": qy, "qam": qam}
 
 
 def test_normalization_shift_by_hand():
@@ -938,16 +938,44 @@ def test_quiet_good_bad_and_walked_by_hand():
     cond = sup.conditions(window_of(4096 * 128, 1 << 30, error=4000000), taps, SupConfig, 7)
     assert cond["bad"]
 
-    # 16 |S1| > 24 S0: 3 * 65536 * 16 > 24 * 131072 is false, one more is true
-    taps["S1"] = -3 * 65536
+    # 16 |S1| > 12 S0: 16 * 98304 > 12 * 131072 is false, one more is true
+    taps["S1"] = -98304
     assert not sup.conditions(window_of(1 << 30, 1 << 30), taps, SupConfig, 7)["walked"]
-    taps["S1"] = -3 * 65536 - 1
+    taps["S1"] = -98305
     assert sup.conditions(window_of(1 << 30, 1 << 30), taps, SupConfig, 7)["walked"]
 
     # divergence bounds are strict
     for nrm, diverged in ((8192, False), (8191, True), (1048576, False), (1048577, True)):
         taps["NRM"] = nrm
         assert sup.conditions(window_of(1 << 30, 1 << 30), taps, SupConfig, 7)["diverged"] == diverged
+
+
+def test_dispersion_test_by_hand():
+    # W = 7, G = 8: p = 56000 is 16 bits, so s = 1, p' = 28000 and the
+    # numerator is (q << 19) >> 2; the limits are 77 and 84 for QPSK, 94 and
+    # 100 for a window with 16QAM beats
+    taps = {"NRM": 131072, "DET": (65536, 0), "S0": 131072, "S1": 0}
+    den = 28000 * 28000
+    for limit, qam, key in ((77, False, "mixed"), (84, False, "mixed_keep"),
+                            (94, True, "mixed"), (100, True, "mixed_keep")):
+        q = (limit * den) >> 17
+        below = window_of(56000 * 128, 56000 * 128, qx=q * 128, qy=0, qam=qam)
+        above = window_of(56000 * 128, 56000 * 128, qx=(q + 1) * 128, qy=0, qam=qam)
+        assert not sup.conditions(below, taps, SupConfig, 7)[key]
+        assert sup.conditions(above, taps, SupConfig, 7)[key]
+        assert sup.dispersion_count((q + 1) * 128, 56000 * 128, 7, 8) == limit + 1
+
+    # a window with no output power is not mixed, one with power and no
+    # squared power counts no threshold
+    assert sup.dispersion_count(0, 0, 7, 8) == 0
+    assert sup.dispersion_count(128, 0, 7, 8) == 256
+    assert sup.dispersion_count(0, 56000 * 128, 7, 8) == 0
+
+    # a mixed window is neither good nor kept in lock at the keep limit
+    q = (84 * den) >> 17
+    cond = sup.conditions(window_of(56000 * 128, 56000 * 128, qx=(q + 1) * 128, error=10),
+                          taps, SupConfig, 7)
+    assert cond["mixed"] and cond["mixed_keep"] and cond["bad"] and not cond["good"]
 
 
 def test_reversal_point_for_centroids():
@@ -981,9 +1009,35 @@ def test_tap_metrics_by_hand():
     # (200 + 10j)(256) - (-50j)(30 + 40j) = 51200 + 2560j - (2000 - 1500j)
     assert m["DET"] == (49200, 4060)
     assert m["NRM"] == 40100 + 2500 + 2500 + 65536
-    assert m["S0"] == m["NRM"]
-    assert m["S1"] == -2500 + 2500
+    # the [1 2 1] response of a lone tap holds 1 + 4 + 1 times its energy
+    assert m["S0"] == 6 * m["NRM"]
+    assert m["S1"] == -6 * 2500 + 6 * 2500
     assert (m["SX0"], m["SX1"]) == (42600, 7 * 40100 + 6 * 2500)
+
+
+def test_walk_centroid_on_the_band_response():
+    # taps 3 and 4 of wxx at (100, -100) give b = 100, 100, -100, -100 on 2 to 5
+    taps = np.zeros((4, 15, 2), dtype=int)
+    taps[0, 3, 0] = 100
+    taps[0, 4, 0] = -100
+    m = sup.tap_metrics(taps)
+    assert (m["S0"], m["S1"]) == (40000, (-5 - 4 - 3 - 2) * 10000)
+
+    # a band-edge ripple -50, 100, -50 on 6 to 8 leaves b = -50, 0, 100, 0, -50,
+    # centered, where a spike of the same energy two taps up walks by two
+    taps = np.zeros((4, 15, 2), dtype=int)
+    taps[1, 6:9, 1] = (-50, 100, -50)
+    taps[1, 9, 0] = 100
+    m = sup.tap_metrics(taps)
+    assert m["NRM"] == 25000
+    assert m["S0"] == 2500 + 10000 + 2500 + 10000 + 40000 + 10000
+    assert m["S1"] == (-2 * 2500 + 2 * 2500) + (1 * 10000 + 2 * 40000 + 3 * 10000)
+
+    # the edge taps use zeros outside 0 to 14
+    taps = np.zeros((4, 15, 2), dtype=int)
+    taps[3, 14, 1] = -20
+    m = sup.tap_metrics(taps)
+    assert (m["S0"], m["S1"]) == (400 + 1600, 6 * 400 + 7 * 1600)
 
 
 def test_rebuild_and_recenter_on_accumulators():
@@ -1050,6 +1104,10 @@ def spec_search(y1, qs):
     return best[1]
 
 
+def no_history():
+    return np.zeros((16, 2, 0), dtype=np.int64)
+
+
 def test_nearest_level_ties():
     qs = 57
     got = [int(nm.nearest_level(np.int64(x), qs)) for x in (114, 113, 0, -1, -114, -115, 500, -500)]
@@ -1070,7 +1128,7 @@ def test_search_exact_on_rotated_16qam():
             turned = points * np.exp(1j * angle_rad)
             y1r = np.round(turned.real).astype(np.int64)
             y1i = np.round(turned.imag).astype(np.int64)
-            theta = nm.search_phase(y1r, y1i, 8, qs)
+            theta = nm.search_window(no_history(), nm.search_costs(y1r, y1i, 8, qs))
             assert list(theta) == [ph, ph], (i0, turns)
 
 
@@ -1082,7 +1140,7 @@ def test_search_against_literal_rendering():
         y1i = rng.integers(-512, 512, (2, 8))
         y1r[1, 4:] = 0
         y1i[1, 4:] = 0
-        theta = nm.search_phase(y1r, y1i, B, qs)
+        theta = nm.search_window(no_history(), nm.search_costs(y1r, y1i, B, qs))
         for pol in range(2):
             for s in range(2):
                 block = [(int(y1r[pol, n]), int(y1i[pol, n])) for n in range(s * B, (s + 1) * B)]
@@ -1166,11 +1224,16 @@ def supervisor_setup(model, ctrl=CTRL_FREEZE | CTRL_CR_BYPASS, sup_ctrl=0x16, ex
                    (nm.REG_UNLOCK_TH, 0xFFFFFFFF)] + list(extra))
 
 
-def run_beats(model, count, rng, spread=60):
+def run_beats(model, count, rng, spread=60, modulus=False):
+    """Beats of random samples, or of constant-modulus samples, which pass the
+    dispersion test."""
     arrivals = []
     for _ in range(count):
         arrivals.append(model.cycle)
-        model.step(True, *random_lanes(rng, model.S, -spread, spread))
+        if modulus:
+            model.step(True, *[rng.choice((-spread, spread), model.S) for _ in range(4)])
+        else:
+            model.step(True, *random_lanes(rng, model.S, -spread, spread))
     return arrivals
 
 
@@ -1235,7 +1298,7 @@ def test_recenter_slip_and_nco_phase():
     supervisor_setup(model, ctrl=CTRL_FREEZE | CTRL_FREQ_EN, extra=[(nm.REG_CR, (57 << 8) | 1)])
     rng = np.random.default_rng(31)
 
-    # both main taps at 9: S1 = 2 * 131072 walks down, d = 0 wraps to 1
+    # both main taps at 9: S1 = 2 S0 walks down, d = 0 wraps to 1
     taps = np.zeros((4, 15, 2), dtype=np.int64)
     taps[0, 9, 0] = taps[3, 9, 0] = 256
     load_taps(model, taps, 0)
@@ -1302,7 +1365,7 @@ def test_window_abort_after_software_load():
     rng = np.random.default_rng(32)
     load_taps(model, SPIKE, 0)
     t0 = model.cycle
-    run_beats(model, 200, rng)
+    run_beats(model, 200, rng, modulus=True)
 
     # without AUTO_EN the first good window locks: decision at t0 + 63 + 64
     first = model.decisions[0]
@@ -1314,10 +1377,10 @@ def test_window_abort_after_software_load():
     # a load made in c + 1 aborts the decision due at c + 30 and clears lock
     c = model.cycle
     while (c + 1 - t0) % 64 != 34:
-        run_beats(model, 1, rng)
+        run_beats(model, 1, rng, modulus=True)
         c = model.cycle
     issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
-    run_beats(model, 200, rng)
+    run_beats(model, 200, rng, modulus=True)
     aborted = [d for d in model.decisions if "aborted_in" in d]
     assert [(d["cycle"], d["aborted_in"]) for d in aborted] == [(c + 30, c + 1)]
     assert model.state_at(c + 1) == (sup.ACQUIRE, 0) and model.state_at(c) == (sup.TRACK, 1)
@@ -1805,3 +1868,23 @@ def test_float_snr_estimate_matches_integer_window():
                 d, e = mon.snr_window_power(total[pol], 2 * 64 * 4, qam)
                 code = mon.snr_code(d, e)
                 assert abs(code / 256 - nnq_float.window_snr_db(soft[pol], fmt, 57)) < 0.02
+
+
+def test_search_window_sums_the_history():
+    rng = np.random.default_rng(22)
+    history = rng.integers(0, 1000, (16, 2, 1))
+    costs = rng.integers(0, 1000, (16, 2, 6))
+    theta = nm.search_window(history, costs)
+    full = np.concatenate((history, costs), axis=2)
+    for pol in range(2):
+        for s in range(6):
+            window = full[:, pol, s] + full[:, pol, s + 1]
+            assert theta[pol, s] == (int(np.argmin(window)) - 8) * 1024
+
+
+def test_search_window_needs_whole_sub_blocks():
+    with pytest.raises(ValueError):
+        NnqModel(P=48, G=8, B=6)
+    for P, B in ((48, 8), (4, 4), (8, 2)):
+        model = NnqModel(P=P, G=min(8, P), B=B)
+        assert model._search_hist.shape == (16, 2, 16 // B - 1)
