@@ -24,9 +24,8 @@ PNR_PARAMS_nnq_grad_slice_t8 = CFG=nnq_pkg::NNQ_CFG_LAYOUT TAPS=8 PAD=1
 PNR_PARAMS_nnq_sup_taps      =
 PNR_PARAMS_nnq_skew_engine   =
 
-# Carrier recovery at P = 4 with sub-blocks of 4 symbols: phase estimates
-# of one polarization, the frequency rotator of all symbols and the phase
-# rotator of one sub-block of each polarization
+# Carrier recovery at P = 4 with sub-blocks of 4 symbols: the phase
+# estimates of one polarization, and the frequency and phase rotators
 PNR_PARAMS_nnq_phase_vv      = CFG=nnq_pkg::NNQ_CFG_LAYOUT LATENCY=20
 PNR_PARAMS_nnq_phase_bps     = CFG=nnq_pkg::NNQ_CFG_LAYOUT LATENCY=20
 PNR_MODULE_nnq_rotator_freq  = nnq_rotator
