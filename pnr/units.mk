@@ -4,7 +4,9 @@
 
 # Whole units, then the slices of the larger units, smallest first
 PNR_UNITS ?= timing decision prbs_check snr_est regs error \
-             ingest_lane bf_slice grad_slice_t7 grad_slice_t8
+             skew_engine nco grad_select sup_accum phase_vv rotator_phase \
+             rotator_freq ingest_lane freq_est tap_filter_zero tap_filter_spike \
+             bf_slice sup_beat grad_slice_t7 grad_slice_t8 sup_taps
 
 # -----------------------------------------------------------------------------
 # Slices with parameters of their own
