@@ -6,6 +6,7 @@ ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD_DIR ?= $(ROOT)/build
 JOBS      ?= $(shell nproc)
 TIER      ?= ci
+TESTLIST  ?= dv/testlist
 
 include $(ROOT)/tools/flow.mk
 include $(ROOT)/tools/synth.mk
@@ -22,53 +23,117 @@ CFG_noprbs     := NNQ_CFG_NOPRBS
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-fatal --error-limit 50 rtl/lint.vlt
 SLANG_LINT     := slang --error-limit=50
 
-.PHONY: all ci lint elab test model-test mutants coverage formal formal-cover clean tools-check
+.PHONY: all ci lint elab lint-elab test model-test mutants coverage formal formal-cover clean tools-check
 
 all: ci
 
-ci: lint elab test coverage formal mutants
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+
+# Every step runs under a time-out in seconds, sized for a 2-core machine, so
+# a step that hangs fails the run with its name instead of being cut off.
+# CI_DEADLINE (seconds since the epoch, set by .ci/run) shortens a step's
+# time-out to the time left, so a late hang is also reported by name. The
+# steps run in turn and the run fails at the end if any of them failed. Each
+# step has a session of its own, so a time-out also ends the processes that a
+# step's own time-outs had put in groups of their own.
+TIMEOUT_lint-elab := 1200
+TIMEOUT_test      := 3600
+TIMEOUT_coverage  := 2400
+TIMEOUT_formal    := 1800
+TIMEOUT_mutants   := 2400
+
+define ci_step
+	@start=$$(date +%s); rc=0; limit=$(TIMEOUT_$(1)); \
+	if [ -n "$${CI_DEADLINE:-}" ]; then \
+	  left=$$(( CI_DEADLINE - start )); \
+	  if [ $$left -lt $$limit ]; then limit=$$left; fi; \
+	  if [ $$limit -lt 1 ]; then limit=1; fi; fi; \
+	setsid -w sh -c 'echo $$$$ > $(BUILD_DIR)/ci_session; \
+	  exec timeout --kill-after=30 '$$limit' $(MAKE) --no-print-directory $(1)' || rc=$$?; \
+	echo "ci: $(1) took $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
+	  echo "ci: $(1) timed out after $$limit s"; \
+	  pkill -KILL -s $$(cat $(BUILD_DIR)/ci_session) || true; fi; \
+	if [ $$rc -ne 0 ]; then echo "ci: $(1) FAILED"; echo $(1) >> $(BUILD_DIR)/ci_failed; fi
+endef
+
+ci:
+	@mkdir -p $(BUILD_DIR); rm -f $(BUILD_DIR)/ci_failed
+	$(call ci_step,lint-elab)
+	$(call ci_step,test)
+	$(call ci_step,coverage)
+	$(call ci_step,formal)
+	$(call ci_step,mutants)
+	@if [ -s $(BUILD_DIR)/ci_failed ]; then \
+	  echo "ci: FAILED in $$(tr '\n' ' ' < $(BUILD_DIR)/ci_failed)"; exit 1; fi; \
+	echo "ci: passed"
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: $(addprefix lint-,$(BUILDS))
+# The four builds run side by side. Each check keeps its own log, -k lets
+# every check finish, and any failure fails the target.
+PARALLEL := $(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target
+
+lint:
+	@$(PARALLEL) $(addprefix verilator-lint-,$(BUILDS)) $(addprefix slang-lint-,$(BUILDS))
 
 lint-%:
+	@$(PARALLEL) verilator-lint-$* slang-lint-$*
+
+verilator-lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
-	@echo "lint $*: verilator"
 	@$(VERILATOR_LINT) --top-module nnq_top +define+NNQ_BUILD=$(CFG_$*) -f rtl/nnq.f \
 	  > $(BUILD_DIR)/lint/verilator_$*.log 2>&1; rc=$$?; \
 	  cat $(BUILD_DIR)/lint/verilator_$*.log; \
 	  if [ $$rc -ne 0 ] || grep -q '^%\(Warning\|Error\)' $(BUILD_DIR)/lint/verilator_$*.log; then \
-	    echo "lint $*: verilator FAILED"; exit 1; fi
-	@echo "lint $*: slang"
+	    echo "lint $*: verilator FAILED"; exit 1; fi; \
+	  echo "lint $*: verilator passed"
+
+slang-lint-%:
+	@mkdir -p $(BUILD_DIR)/lint
 	@$(SLANG_LINT) --top nnq_top -DNNQ_BUILD=$(CFG_$*) -f rtl/nnq.f \
 	  > $(BUILD_DIR)/lint/slang_$*.log 2>&1; rc=$$?; \
 	  cat $(BUILD_DIR)/lint/slang_$*.log; \
 	  if [ $$rc -ne 0 ] || grep -q 'warning:\|error:' $(BUILD_DIR)/lint/slang_$*.log; then \
-	    echo "lint $*: slang FAILED"; exit 1; fi
+	    echo "lint $*: slang FAILED"; exit 1; fi; \
+	  echo "lint $*: slang passed"
 
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
 
-elab: $(addprefix elab-,$(BUILDS))
+elab:
+	@$(PARALLEL) $(addprefix elab-,$(BUILDS))
+
+# Lint and elaboration together, as CI runs them
+lint-elab:
+	@$(PARALLEL) $(addprefix verilator-lint-,$(BUILDS)) $(addprefix slang-lint-,$(BUILDS)) \
+	  $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab $*"
 	@$(call ELAB_CMD,$(CFG_$*)) > $(BUILD_DIR)/elab/$*.log 2>&1; rc=$$?; \
 	  tail -n 20 $(BUILD_DIR)/elab/$*.log; \
-	  if [ $$rc -ne 0 ]; then echo "elab $*: FAILED"; exit 1; fi
+	  if [ $$rc -ne 0 ]; then echo "elab $*: FAILED"; exit 1; fi; \
+	  echo "elab $*: passed"
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 
-test: model-test
-	@python3 scripts/run_tests.py --sim "$(SIM_RUN)" --build $(BUILD_DIR)/test \
-	  --jobs $(JOBS) --tier $(TIER) dv/testlist
+# The model self-tests run beside the simulations, and both must pass
+test:
+	@mkdir -p $(BUILD_DIR)
+	@python3 -m pytest -q dv/model > $(BUILD_DIR)/model-test.log 2>&1 & model=$$!; \
+	python3 scripts/run_tests.py --sim "$(SIM_RUN)" --build $(BUILD_DIR)/test \
+	  --jobs $(JOBS) --tier $(TIER) $(TESTLIST); rc=$$?; \
+	wait $$model || rc=1; \
+	echo "model self-tests:"; tail -n 30 $(BUILD_DIR)/model-test.log; exit $$rc
 
 model-test:
 	@python3 -m pytest -q dv/model
@@ -77,8 +142,9 @@ model-test:
 # Coverage (lines and branches of dv/coverlist under Verilator)
 # -----------------------------------------------------------------------------
 
-# A total below COVERAGE_MIN fails the target. COVERAGE_REPORT=--report-only
-# prints it as a miss instead, while failed tests and bad data still fail.
+# A total below COVERAGE_MIN, or a cover point of dv/cover that is not hit and
+# not listed in dv/cover/unhit.txt, fails the target. COVERAGE_REPORT=--report-only
+# prints them as misses instead, while failed tests and bad data still fail.
 COVERAGE_DIR    ?= $(BUILD_DIR)/coverage
 COVERAGE_MIN    ?= 90
 COVERAGE_REPORT ?=
@@ -95,18 +161,25 @@ coverage:
 # Formal (proofs at the layout size, see formal/README.rst)
 # -----------------------------------------------------------------------------
 
-# abc can hang with a long TMPDIR, so it runs in /tmp
+# abc can hang with a long TMPDIR, so it runs in /tmp. The two proofs run
+# side by side.
 FORMAL_DIR ?= $(BUILD_DIR)/formal
-FORMAL_SBY := TMPDIR=/tmp timeout 900 sby -f -j $(JOBS)
+FORMAL_TIMEOUT := 900
+FORMAL_SBY     := TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -j $(JOBS)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@start=$$(date +%s); rc=0; \
 	cd $(ROOT)/formal || exit 1; \
 	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/supervisor supervisor.sby prove prove_window \
-	  > $(FORMAL_DIR)/supervisor.log 2>&1 || rc=1; \
+	  > $(FORMAL_DIR)/supervisor.log 2>&1 & supervisor=$$!; \
 	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/tap_update tap_update.sby prove \
-	  > $(FORMAL_DIR)/tap_update.log 2>&1 || rc=1; \
+	  > $(FORMAL_DIR)/tap_update.log 2>&1 & tap_update=$$!; \
+	for proof in supervisor tap_update; do \
+	  eval wait \$$$$proof; code=$$?; \
+	  if [ $$code -eq 124 ]; then echo "formal: $$proof timed out after $(FORMAL_TIMEOUT) s"; fi; \
+	  if [ $$code -ne 0 ]; then rc=1; fi; \
+	done; \
 	grep -h 'DONE\|summary: Elapsed clock' $(FORMAL_DIR)/supervisor.log $(FORMAL_DIR)/tap_update.log; \
 	echo "formal: $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -ne 0 ]; then echo "formal: FAILED"; fi; exit $$rc
@@ -119,8 +192,13 @@ formal-cover:
 # Mutants (deliberate test bugs, each applied to a copy of the repository)
 # -----------------------------------------------------------------------------
 
+# Processes of one equivalence proof
+PROOF_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 2 ] && echo $$n || echo 2)
+
 mutants:
-	@python3 scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS)
+	@start=$$(date +%s); rc=0; \
+	python3 scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS) --proof-jobs $(PROOF_JOBS) || rc=1; \
+	echo "mutants: $$(( $$(date +%s) - start )) s"; exit $$rc
 
 clean:
 	rm -rf $(BUILD_DIR)

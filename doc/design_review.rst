@@ -163,3 +163,172 @@ for them then.
      - The positions travel in the beat tag, and both units select by the
        tag.
      - top_model (positions changed under traffic, bit-exact), top_update.
+
+1.3 Dispersion test in the lock condition
+-----------------------------------------
+
+The dispersion test of the supervisor (section 6.8 of the specification) was
+added after the block was built, and the change was reviewed in the same way.
+The case that led to it and the findings of that review are listed below.
+
+.. list-table:: Dispersion test findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 16
+     - 45-degree equal-power coupling behind sections whose angles sum to
+       zero. The center spike sits on the maximum of the CMA cost of both
+       rows, the error power of the mixed state is below LOCK_TH because the
+       CMA lowers the output gain, lock is reported after 27,648 symbols on
+       mixed outputs and the tracking step holds them there (bit error ratio
+       0.2 to 0.3).
+     - high
+     - Lock also requires the dispersion ratio of both outputs below a fixed
+       limit per format, and a window above a higher limit drops lock.
+       STEP_ACQ resets to 6, so the outputs leave the saddle within the
+       100,000-symbol target.
+     - top_corner_coupling45 (seeds 1 to 4 on the bit-exact model, seed 1 on
+       the RTL), unit_supervisor, unit_supervisor_p4.
+   * - 17
+     - A partly mixed state measures 1.24 to 1.31 against a single QPSK limit
+       of 1.25, so a run of windows on either side of the limit can gain lock
+       and drop it again.
+     - medium
+     - Hysteresis: a good window needs D at or below 77 (1.20), lock is kept
+       up to 84 (1.31), and 94 and 100 for a window with 16QAM beats. The
+       largest separated window measured in TRACK is 1.14 (QPSK, 12 dB,
+       coupling corner included) and 1.39 (16QAM, 22 dB).
+     - top_target_lock (no loss after lock), top_qam, top_corner_switch.
+   * - 18
+     - The limits are fixed, so a user below about 8 dB or with more residual
+       ISI cannot move them.
+     - low
+     - None in this revision. The limits are stated in the specification
+       with the SNR below which a separated QPSK output cannot gain lock.
+     - None (limitation stated).
+   * - 19
+     - The squared-power sums could wrap at the largest window, and the
+       truncation of ``|y|^2 >> 5`` biases the ratio at small output power.
+     - low
+     - QX and QY hold 48 bits at W = 15. The power at which the truncation
+       matters (``|y|^2`` below 32) lies far below PWR_MIN, which is stated.
+     - test_nnq_model (dispersion boundary cases by hand).
+
+1.4 Phase search window
+-----------------------
+
+The 16QAM phase search was changed from one 8-symbol sub-block to a window
+of 16 symbols, and the change was reviewed in the same way. Row 20 is the
+failure that led to it, and rows 21 to 23 are the findings of its review.
+
+.. list-table:: Phase search window findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 20
+     - 16QAM without noise at 0.30 rad. A sub-block whose 8 symbols all lie
+       on one class of the middle ring fits a phase 37 degrees away as well
+       as the carrier phase. The unwrap passes the step, and the sub-block is
+       decided 39 degrees off (18 bit errors). At 22 dB on seed 4 the bit
+       error ratio is 2.5e-3.
+     - high
+     - The search sums each test phase's cost over the sub-block and the
+       sub-blocks before it, 16 symbols in all and across beats, before the
+       minimum.
+     - unit_carrier_p4 and unit_carrier_p48 (middle-ring sub-blocks at the
+       phase whose image falls on a test phase, residual frequency across
+       the search range), top_qam_phase (four phases and a 1 GHz offset),
+       top_qam and top_qam_s2 to _s4.
+   * - 21
+     - Input gap during which the carrier phase moves. A cost from before
+       the gap summed with the first sub-block after it can pick a phase
+       between the two.
+     - medium
+     - The first valid beat after a gap reads the search history as zero,
+       so its windows hold its own sub-blocks only.
+     - unit_carrier_p4 and unit_carrier_p48 (26-degree step across a gap,
+       bit-exact), top_qam_gap.
+   * - 22
+     - A sub-block length that does not divide 16 gives no whole number of
+       sub-blocks per window.
+     - low
+     - The search checks at elaboration that SUBBLOCK divides 16, and the
+       model refuses such a build.
+     - Lint and elaboration of the four builds, model self-test.
+   * - 23
+     - Seed 4 at 22 dB measures 7.1e-4 against the bound of 1e-3, a small
+       margin on one seed.
+     - low
+     - No design change. Every seed from 1 to 4 runs in the long tier, and
+       the README gives the measured ratios.
+     - top_qam and top_qam_s2 to _s4 (``make test TIER=long``).
+
+1.5 Walk metric
+---------------
+
+The walk metric was changed after top_corner_walk showed re-centers once
+per 2.9 samples of drift at 10 ppm. The change was reviewed in the same way,
+by working its cases on the model. The findings are listed below.
+
+.. list-table:: Walk metric findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 24
+     - A 10 ppm clock walk. The receive filter leaves the band near half
+       the sample rate empty, so the part of the center spike that lies
+       there never adapts. The raw energy centroid reads -1.33 taps when
+       the response has walked 4.7 taps, and one re-center fires in 5.8
+       samples of drift.
+     - high
+     - The walk centroid is taken on the taps smoothed by [1 2 1], and
+       T_WALK resets to 0.75 tap, so re-centers come once per sample and
+       the largest in-band tap stays within one tap of the center.
+     - top_corner_walk (+10 ppm) and top_corner_walk_m10 (-10 ppm),
+       unit_supervisor, model self-tests of the centroid.
+   * - 25
+     - At 0.75 tap a converged filter slightly off center on an ordinary
+       channel could re-center, and every second re-center slips a symbol.
+     - high
+     - None needed. On the model no re-center fires on any top-level
+       channel without a clock offset (target lock, singular and step
+       seeds 1 to 4, steps 1, 10 and 20, dgd05, coupling45, dropout,
+       switch, dead, qam seeds 1 to 4).
+     - Every top-level scenario without a clock offset fails on a
+       re-center.
+   * - 26
+     - The taps follow a clock walk with a lag that grows with the step
+       exponent. At STEP_TRK = 11 and 10 ppm (P = 48) lock drops within a
+       sample of drift, and at 10 the taps stop following and the output
+       slips with no flag.
+     - medium
+     - The specification gives the step that a walk needs. The walk cases
+       run open loop and program STEP_TRK = 7. In a link the timing loop
+       removes the offset.
+     - top_corner_walk, top_corner_walk_m10.
+   * - 27
+     - The rebuild point r still uses the raw X-filter centroid, which
+       after a long walk can sit on the left-over spike.
+     - low
+     - Not changed (a known issue in the README).
+     - None.
+   * - 28
+     - The wider walk sums could wrap at full-scale taps.
+     - low
+     - Widths stated in the specification and checked at elaboration.
+     - make lint and make elab on every build.

@@ -36,13 +36,13 @@ REGS = {
     "IRQ_ENABLE": (0x014, "RW",  0x000000FF, 0),
     "IRQ_RAW":    (0x018, "RO",  0x000000FF, None),
     "CTRL":       (0x040, "RW",  0x0000007F, 0x70),
-    "INGEST":     (0x044, "RW",  0x0FFF1F1F, (256 << 16) | (12 << 8) | 10),
+    "INGEST":     (0x044, "RW",  0x0FFF1F1F, (256 << 16) | (9 << 8) | 12),
     "AGC_TARGET": (0x048, "RW",  0x0000FFFF, 1024),
     "SKEW_XI":    (0x050, "RW",  0x00001FFF, 0),
     "SKEW_XQ":    (0x054, "RW",  0x00001FFF, 0),
     "SKEW_YI":    (0x058, "RW",  0x00001FFF, 0),
     "SKEW_YQ":    (0x05C, "RW",  0x00001FFF, 0),
-    "STEP":       (0x060, "RW",  0x001F1F1F, (16 << 16) | (11 << 8) | 8),
+    "STEP":       (0x060, "RW",  0x001F1F1F, (16 << 16) | (11 << 8) | 6),
     "R2_QPSK":    (0x064, "RW",  0x000FFFFF, 8192),
     "R2_16QAM":   (0x068, "RW",  0x000FFFFF, 10813),
     "RDE_R1":     (0x06C, "RW",  0x000FFFFF, 1638),
@@ -52,14 +52,14 @@ REGS = {
     "RDE_TH23":   (0x07C, "RW",  0x000FFFFF, 11469),
     "GRAD_POS0":  (0x080, "RW",  0x3F3F3F3F, None),
     "GRAD_POS1":  (0x084, "RW",  0x3F3F3F3F, None),
-    "CR":         (0x088, "RW",  0x0000FF0F, (57 << 8) | 4),
+    "CR":         (0x088, "RW",  0x0000FF0F, (57 << 8) | 8),
     "SUP_CTRL":   (0x0A0, "RW",  0xFFFF0F1F, (64 << 16) | (3 << 8) | 0x17),
-    "LOCK_TH":    (0x0A4, "RW",  0xFFFFFFFF, 2000000),
-    "UNLOCK_TH":  (0x0A8, "RW",  0xFFFFFFFF, 4000000),
-    "SUP_TH":     (0x0AC, "RW",  0x00FFFFFF, (24 << 16) | (16 << 8) | 128),
-    "NORM_MAX":   (0x0B0, "RW",  0x0FFFFFFF, 1048576),
-    "NORM_MIN":   (0x0B4, "RW",  0x0FFFFFFF, 8192),
-    "PWR_MIN":    (0x0B8, "RW",  0xFFFFFFFF, 4096),
+    "LOCK_TH":    (0x0A4, "RW",  0xFFFFFFFF, 1200000),
+    "UNLOCK_TH":  (0x0A8, "RW",  0xFFFFFFFF, 2000000),
+    "SUP_TH":     (0x0AC, "RW",  0x00FFFFFF, (12 << 16) | (16 << 8) | 128),
+    "NORM_MAX":   (0x0B0, "RW",  0x0FFFFFFF, 524288),
+    "NORM_MIN":   (0x0B4, "RW",  0x0FFFFFFF, 32768),
+    "PWR_MIN":    (0x0B8, "RW",  0xFFFFFFFF, 16384),
     "CNT_LOCK":     (0x0C0, "RC", 0x0000FFFF, None),
     "CNT_UNLOCK":   (0x0C4, "RC", 0x0000FFFF, None),
     "CNT_REBUILD":  (0x0C8, "RC", 0x0000FFFF, None),
@@ -71,7 +71,7 @@ REGS = {
     "SNR_CTRL":    (0x100, "RW", 0x0000000F, 10),
     "SNR_X":       (0x104, "RO", 0x0001FFFF, None),
     "SNR_Y":       (0x108, "RO", 0x0001FFFF, None),
-    "TED_CTRL":    (0x110, "RW", 0x001F1F01, (14 << 16) | (6 << 8)),
+    "TED_CTRL":    (0x110, "RW", 0x001F1F01, (7 << 16) | (0 << 8)),
     "TED_WORD":    (0x114, "RO", 0x0000FFFF, None),
     "TED_INTEG":   (0x118, "RO", 0xFFFFFFFF, None),
     "PRBS_CTRL":   (0x120, "RW", 0x00000013, 3),
@@ -638,8 +638,8 @@ async def test_reset_values(dut):
                 assert (data, err) == (0, 0)
 
     # Spot values typed from the reset table
-    assert build.reset_value("INGEST") == 0x01000C0A
-    assert build.reset_value("STEP") == 0x00100B08
+    assert build.reset_value("INGEST") == 0x0100090C
+    assert build.reset_value("STEP") == 0x00100B06
     expected_pos = [j * (build.p // build.g) if j < build.g else 0 for j in range(GRAD_MAX)]
     sample = bench.history[-1]
     for j in range(GRAD_MAX):
@@ -647,18 +647,18 @@ async def test_reset_values(dut):
     assert sample["cfg_dc_en"] == 1 and sample["cfg_agc_en"] == 1 and sample["cfg_freq_en"] == 1
     assert sample["cfg_fmt"] == 0 and sample["cfg_agc_gain"] == 256
     supervisor = {
-        "cfg_qam_scale": 57, "cfg_freq_shift": 4, "cfg_win_log2": 7, "cfg_auto_en": 1,
-        "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 2000000,
-        "cfg_unlock_th": 4000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 24,
-        "cfg_norm_max": 1048576, "cfg_norm_min": 8192, "cfg_pwr_min": 4096,
+        "cfg_qam_scale": 57, "cfg_freq_shift": 8, "cfg_win_log2": 7, "cfg_auto_en": 1,
+        "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 1200000,
+        "cfg_unlock_th": 2000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 12,
+        "cfg_norm_max": 524288, "cfg_norm_min": 32768, "cfg_pwr_min": 16384,
     }
     for port, value in supervisor.items():
         assert sample[port] == value, f"{port} resets to {sample[port]}"
     assert sample["sw_restart"] == 0
 
     # Monitor and timing loop fields, PRBS31 only where the checker is built
-    assert build.reset_value("TED_CTRL") == 0x000E0600
-    monitors = {"cfg_snr_log2": 10, "cfg_ted_en": 0, "cfg_kp_shift": 6, "cfg_ki_shift": 14,
+    assert build.reset_value("TED_CTRL") == 0x00070000
+    monitors = {"cfg_snr_log2": 10, "cfg_ted_en": 0, "cfg_kp_shift": 0, "cfg_ki_shift": 7,
                 "cfg_prbs_poly": 3 if build.en_prbs else 0, "cfg_prbs_inv": 0}
     for port, value in monitors.items():
         assert sample[port] == value, f"{port} resets to {sample[port]}"
@@ -784,14 +784,14 @@ async def test_commit_activation(dut):
     while bench.cycle < gap_end - 3:
         await bench.tick()
     assert all(h["cfg_activated"] == 0 for h in hist[c:])
-    assert hist[-1]["cfg_step_acq"] == 8
+    assert hist[-1]["cfg_step_acq"] == 6
     status, _ = await bench.read(offset("STATUS"))
     assert status & 1
     await bench.idle(4)
     t_a = first_valid_after(bench, c)
     assert t_a == gap_end
     assert hist[t_a]["cfg_activated"] == 0 and hist[t_a + 1]["cfg_activated"] == 1
-    assert active_word(hist[t_a], "STEP") == 0x00100B08
+    assert active_word(hist[t_a], "STEP") == 0x00100B06
     assert active_word(hist[t_a + 1], "STEP") == 0x000A0505
     status, _ = await bench.read(offset("STATUS"))
     assert status & 1 == 0
@@ -810,7 +810,7 @@ async def test_commit_activation(dut):
         await bench.tick()
     pulses = [h["cycle"] for h in hist[gap_start:] if h["cfg_activated"]]
     assert pulses == [gap_end + 1]
-    assert hist[gap_end]["cfg_freq_shift"] == 4 and hist[gap_end + 1]["cfg_freq_shift"] == 9
+    assert hist[gap_end]["cfg_freq_shift"] == 8 and hist[gap_end + 1]["cfg_freq_shift"] == 9
 
     # A commit in a cycle with a valid beat while an earlier one is pending
     gap_start, gap_end = bench.cycle + 1, bench.cycle + 12
