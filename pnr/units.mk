@@ -6,7 +6,7 @@
 PNR_UNITS ?= timing decision prbs_check snr_est regs error \
              skew_engine nco grad_select sup_accum phase_vv rotator_phase \
              rotator_freq ingest_lane freq_est tap_filter_zero tap_filter_spike \
-             bf_slice sup_beat grad_slice_t7 grad_slice_t8 sup_taps
+             bf_slice sup_beat grad_slice_t7 grad_slice_t8
 
 # -----------------------------------------------------------------------------
 # Slices with parameters of their own
