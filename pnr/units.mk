@@ -4,7 +4,9 @@
 
 # Whole units, then the slices of the larger units, smallest first
 PNR_UNITS ?= timing decision prbs_check snr_est regs error \
-             ingest_lane bf_slice grad_slice_t7 grad_slice_t8
+             skew_engine nco grad_select sup_accum phase_vv rotator_phase \
+             rotator_freq ingest_lane freq_est tap_filter_zero tap_filter_spike \
+             bf_slice sup_beat grad_slice_t7 grad_slice_t8
 
 # -----------------------------------------------------------------------------
 # Slices with parameters of their own
@@ -24,9 +26,8 @@ PNR_PARAMS_nnq_grad_slice_t8 = CFG=nnq_pkg::NNQ_CFG_LAYOUT TAPS=8 PAD=1
 PNR_PARAMS_nnq_sup_taps      =
 PNR_PARAMS_nnq_skew_engine   =
 
-# Carrier recovery at P = 4 with sub-blocks of 4 symbols: phase estimates
-# of one polarization, the frequency rotator of all symbols and the phase
-# rotator of one sub-block of each polarization
+# Carrier recovery at P = 4 with sub-blocks of 4 symbols: the phase
+# estimates of one polarization, and the frequency and phase rotators
 PNR_PARAMS_nnq_phase_vv      = CFG=nnq_pkg::NNQ_CFG_LAYOUT LATENCY=20
 PNR_PARAMS_nnq_phase_bps     = CFG=nnq_pkg::NNQ_CFG_LAYOUT LATENCY=20
 PNR_MODULE_nnq_rotator_freq  = nnq_rotator
