@@ -53,6 +53,14 @@ CTRL_16QAM = 1
 QAM_SCALE = 57
 FREQ_SHIFT = 8
 
+# STEP written with the format. The reset value (STEP_ACQ 6) is the QPSK one,
+# and 16QAM acquires at STEP_ACQ 8 because the CMA misadjustment at 6 passes
+# LOCK_TH and leaves decision errors long after lock.
+FORMAT_STEP = {
+    bits.QPSK:  (16 << 16) | (11 << 8) | 6,
+    bits.QAM16: (16 << 16) | (11 << 8) | 8,
+}
+
 # Loop and supervisor settings that converge on the test channel
 SETTINGS = dict(
     ingest=(256 << 16) | (9 << 8) | 12,
@@ -72,8 +80,10 @@ def setup_writes(fmt=bits.QPSK, **changes):
     """Register writes ending with a commit."""
     s = dict(SETTINGS, **changes)
     ctrl = CTRL_BASE | (CTRL_16QAM if fmt == bits.QAM16 else 0)
+    step = [(REG["STEP"], FORMAT_STEP[fmt])] if fmt == bits.QAM16 else []
     return [
         (REG["CTRL"], ctrl),
+        *step,
         (REG["INGEST"], s["ingest"]),
         (REG["CR"], s["cr"]),
         (REG["SUP_CTRL"], sup_ctrl(s["win_log2"], s["lock_count"], s["timeout"], s["auto_en"])),
@@ -527,8 +537,9 @@ SWITCH_SNR = 22.0
 def switch_scenario(P, seed, first=700, second=1500, beats=2300):
     """QPSK locked, 16QAM from beat `first`, QPSK again from beat `second`.
 
-    The commit is completed in the cycle before the switching beat, so that
-    beat is the first one tagged with the new format.
+    STEP is written with the format. The commit is completed in the cycle
+    before the switching beat, so that beat is the first one tagged with the
+    new format.
     """
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, snr_db=SWITCH_SNR,
                                 sections=10, dgd=0.03, fmt=bits.QPSK,
@@ -536,7 +547,7 @@ def switch_scenario(P, seed, first=700, second=1500, beats=2300):
     scenario = scenario_from("switch", P, cfg, setup_writes(), beats=beats,
                              fmt=None, first=first, second=second)
     for beat, fmt in ((first, bits.QAM16), (second, bits.QPSK)):
-        writes = format_switch_writes(fmt)
+        writes = [(REG["STEP"], FORMAT_STEP[fmt])] + format_switch_writes(fmt)
         for offset, write in enumerate(writes):
             scenario.ops.setdefault(beat - 1 - 4 * (len(writes) - 1 - offset), []).append(write)
     return scenario
