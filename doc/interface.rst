@@ -1151,10 +1151,30 @@ channel of the targets (DP-QPSK at 12 dB through 10 sections of 0.03-sample
 DGD). With them and no write other than CTRL, the block meets the lock,
 singular-start and rotation-step targets (``top_target_lock``,
 ``top_target_singular`` and ``top_target_step35``, which write nothing
-else). DP-16QAM needs no other value: writing FMT = 1 in CTRL is enough, and
-the lock test of the supervisor uses its 16QAM dispersion limits (section 6.8)
-for every window that holds a 16QAM beat. ``top_qam`` and
-``top_corner_switch`` run 16QAM with these values at 22 dB.
+else).
+
+DP-16QAM acquires with a smaller step than the QPSK reset value. The STEP
+value below is written with FMT = 1 in CTRL and taken by the same commit,
+and STEP is written back with FMT = 0 on a return to QPSK. Every other
+value holds for both formats, and the lock test of the supervisor uses its
+16QAM dispersion limits (section 6.8) for every window that holds a 16QAM
+beat.
+
+==============  ===============================  ===================================
+Format          STEP                             Meaning
+==============  ===============================  ===================================
+DP-QPSK         (16 << 16) | (11 << 8) | 6       Reset value, STEP_ACQ 6
+DP-16QAM        (16 << 16) | (11 << 8) | 8       STEP_ACQ 8
+==============  ===============================  ===================================
+
+At STEP_ACQ 6 the constant-modulus misadjustment on noiseless 16QAM holds
+the output error vector near -18 dB. That error power lies well within
+LOCK_TH, so lock comes after about 21,500 symbols, and at STEP_TRK the
+radius-directed error leaves isolated decision errors well past 30,000
+symbols. At STEP_ACQ 8 the same channel locks after 21,504 to 41,856
+symbols (``top_qam_gap`` on the bit-exact model, seeds 1 to 4). ``top_qam``,
+``top_qam_phase``, ``top_qam_gap`` and ``top_corner_switch`` run 16QAM with
+these values.
 
 E and the output power means sum over the G gradient positions of a beat,
 so LOCK_TH, UNLOCK_TH and PWR_MIN above hold for G = 8. A build with G = 4
