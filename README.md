@@ -108,7 +108,7 @@ top-level test bit-exact against the reference model of `dv/model`.
 | 45-degree equal-power coupling, DP-QPSK at 12 dB | lock within 100,000 symbols, never on mixed outputs | lock at 33,792, 39,936, 58,368 and 46,080 symbols on seeds 1 to 4, none on a mixed output, bit error ratio 1.5e-4 to 2.8e-4 after lock | `make test TIER=long` (top_corner_coupling45, _s2 to _s4) |
 | SNR estimate against the floating-point estimate | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) at P = 4 | `make test` (top_monitor_p4) |
 | 16QAM without noise, four fixed phases and a 1 GHz carrier offset | no requirement (test: no bit error) | no bit error after 30,000 symbols | `make test` (top_qam_phase) |
-| 16QAM at 22 dB, bit error ratio from symbol 60,000 | no requirement (test bound 1e-3) | 1.4e-4, 1.0e-5, 2.3e-5 and 7.1e-4 on seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
+| 16QAM at 22 dB, bit error ratio from symbol 60,000, STEP_ACQ 8 | no requirement (test bound 1e-3) | 4.2e-6 and 1.9e-5 on seeds 1 and 4, and 1.0e-5 and 2.1e-6 on seeds 2 and 3 on the bit-exact model | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
 | Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.3 samples of drift, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
 | Line and branch coverage | 90% | 99.4% of lines and 99.5% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
