@@ -98,6 +98,7 @@ pnr-eq:
 	  > $(EQ_DIR)/ref.log 2>&1 || { echo "pnr $(PNR_NAME): reference FAILED"; exit 1; }
 	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 	@echo "$$EQ_JOB" > $(EQ_DIR)/job.yaml
+	@grep -q '^ *input clk;' $(EQ_DIR)/in/ref.v || sed -i '/^clock:/d' $(EQ_DIR)/job.yaml
 	@echo "pnr $(PNR_NAME): equivalence in $(EQ_DIR)"
 	@cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1; rc=$$?; \
 	  echo "exit $$rc" > $(EQ_DIR)/exit.txt; tail -n 3 run.log; \
