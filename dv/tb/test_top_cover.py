@@ -55,16 +55,36 @@ class Run:
         self.rng = np.random.default_rng(self.env.seed + seed_offset)
         self.amp = 30.0
         self.period = None
+        self.last_symbols = np.zeros(2, dtype=complex)
 
     async def start(self):
         await self.env.start()
         cocotb.start_soon(self._feed())
 
+    def beats(self, count):
+        """DP-QPSK without polarization rotation, symbols on the odd samples.
+
+        The center spike reads sample 2n - 7, so with d = 0 it passes the
+        symbols themselves, and both outputs pass the dispersion test of lock.
+        """
+        P = self.env.P
+        rng = self.rng
+        symbols = (rng.choice([-1.0, 1.0], size=(2, count * P))
+                   + 1j * rng.choice([-1.0, 1.0], size=(2, count * P)))
+        previous = np.concatenate((self.last_symbols[:, None], symbols[:, :-1]), axis=1)
+        self.last_symbols = symbols[:, -1]
+        samples = np.empty((2, 2 * count * P), dtype=complex)
+        samples[:, 0::2] = 0.5 * (previous + symbols)
+        samples[:, 1::2] = symbols
+        samples = self.amp * samples + 2.0 * (rng.standard_normal(samples.shape)
+                                              + 1j * rng.standard_normal(samples.shape))
+        return st.lanes_from_complex(samples[0], samples[1], 2 * P)
+
     async def _feed(self):
         env = self.env
         while True:
             if len(env.adc.items) < 400:
-                env.adc.play(st.qpsk_beats(self.rng, 400, env.P, amp=self.amp, noise=2.0))
+                env.adc.play(self.beats(400))
             await env.tick.wait()
 
     def gap(self, first, last):
@@ -76,7 +96,7 @@ class Run:
             if index < 0:
                 raise TbError(f"cycle {env.cycle}: gap at {cycle} is already past")
             while len(items) <= index:
-                items.extend(st.qpsk_beats(self.rng, 100, env.P, amp=self.amp, noise=2.0))
+                items.extend(self.beats(100))
             items.insert(index, None)
 
     async def configure(self, values, ctrl=None):
