@@ -1,0 +1,134 @@
+# =============================================================================
+# pnr.mk : layout and equivalence of units and slices
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Tools
+# -----------------------------------------------------------------------------
+
+PNR_EXE       ?= $(shell command -v laypnr)
+PNR_CORES     ?= 3
+PNR_DIR       ?= $(BUILD_DIR)/pnr
+PNR_CONFIG    ?= $(ROOT)/pnr/config.mk
+PNR_STAGE     ?= finish
+EQ_WALL       ?= 3600
+
+# Units and slices laid out by make pnr, with their parameters
+include $(ROOT)/pnr/units.mk
+
+# -----------------------------------------------------------------------------
+# One unit or slice
+# -----------------------------------------------------------------------------
+
+# A layout is named by its unit or slice, or by a variant of pnr/units.mk
+# that gives a module other parameters
+PNR_NAME       = $(UNIT_TOP)
+PNR_MODULE     = $(or $(PNR_MODULE_$(PNR_NAME)),$(PNR_NAME))
+PNR_PARAMS     = $(if $(filter undefined,$(origin PNR_PARAMS_$(PNR_NAME))),$(UNIT_PARAMS),$(PNR_PARAMS_$(PNR_NAME)))
+PNR_SYN_DIR    = $(if $(PNR_MODULE_$(PNR_NAME)),$(SYN_DIR)/variant/$(PNR_NAME),$(SYN_DIR))
+PNR_NETLIST    = $(PNR_SYN_DIR)/unit/$(PNR_MODULE)/$(PNR_MODULE).v
+PNR_STAGES     = $(PNR_SYN_DIR)/unit/$(PNR_MODULE)/stages
+PNR_WORK       = $(PNR_DIR)/$(PNR_NAME)
+PNR_RESULTS    = $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
+PNR_REPORTS    = $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
+EQ_DIR         = $(PNR_WORK)/eq
+
+# The synthesized netlist and the SDC stand in for the flow's own synthesis.
+# Naming both with -o keeps later calls from redoing every stage.
+PNR_FLOW = cd $(PNR_WORK) && env -u MAKEFLAGS -u MAKELEVEL \
+  $(MAKE) -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(PNR_CONFIG) \
+    PNR_UNIT=$(PNR_MODULE) \
+    PNR_NAME=$(PNR_NAME) \
+    PNR_NETLIST=$(PNR_NETLIST) \
+    WORK_HOME=$(PNR_WORK) \
+    OPENROAD_EXE=$(PNR_EXE) \
+    NUM_CORES=$(PNR_CORES) \
+    -o $(PNR_RESULTS)/1_2_yosys.v \
+    -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# Reference of the RTL and job of the equivalence check
+define EQ_JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(PNR_MODULE)'
+verilog_design2_top: '$(PNR_MODULE)'
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(SYN_LIBS),'$(lib)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+budget_wall_s: $(EQ_WALL)
+threads: $(PNR_CORES)
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+$(if $(wildcard $(PNR_STAGES)),hints: ['$(PNR_STAGES)'])
+endef
+export EQ_JOB
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+.PHONY: pnr pnr-unit pnr-netlist pnr-layout pnr-eq pnr-report
+
+pnr-netlist:
+	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_MODULE) UNIT_PARAMS="$(PNR_PARAMS)" \
+	  SYN_DIR=$(PNR_SYN_DIR) SYN_THREADS=$(PNR_CORES) SYN_OPTIONS="stages $(PNR_STAGES)"
+
+pnr-layout:
+	@test -f $(PNR_NETLIST) || { echo "pnr $(PNR_NAME): no netlist $(PNR_NETLIST)"; exit 1; }
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS)
+	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(ROOT)/$(SYN_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr $(PNR_NAME): layout in $(PNR_WORK)"
+	@$(PNR_FLOW) $(PNR_STAGE) > $(PNR_WORK)/flow.log 2>&1; rc=$$?; \
+	  tail -n 5 $(PNR_WORK)/flow.log; \
+	  if [ $$rc -ne 0 ]; then echo "pnr $(PNR_NAME): layout FAILED"; exit 1; fi; \
+	  cat $(PNR_REPORTS)/6_signoff.rpt
+
+# eqcheck refuses inputs in its working folder, so they lie one below
+pnr-eq:
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr $(PNR_NAME): no routed netlist"; exit 1; }
+	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
+	@gatesyn ref --top $(PNR_MODULE) -D NNQ_BUILD=NNQ_CFG_LAYOUT $(addprefix -G ,$(PNR_PARAMS)) \
+	  -f $(SYN_FILELIST) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/findings.txt \
+	  > $(EQ_DIR)/ref.log 2>&1 || { echo "pnr $(PNR_NAME): reference FAILED"; exit 1; }
+	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+	@echo "$$EQ_JOB" > $(EQ_DIR)/job.yaml
+	@echo "pnr $(PNR_NAME): equivalence in $(EQ_DIR)"
+	@cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1; rc=$$?; \
+	  echo "exit $$rc" > $(EQ_DIR)/exit.txt; tail -n 3 run.log; \
+	  if [ $$rc -ne 0 ]; then echo "pnr $(PNR_NAME): equivalence FAILED (exit $$rc)"; exit 1; fi
+
+pnr-unit: pnr-netlist
+	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
+	@$(MAKE) --no-print-directory pnr-eq UNIT=$(UNIT)
+
+# Units one at a time, each to its end, then the table of results
+pnr:
+	@rc=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || rc=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-gate || rc=1; \
+	$(MAKE) --no-print-directory pnr-report || rc=1; exit $$rc
+
+pnr-report:
+	@python3 scripts/pnr_report.py --dir $(PNR_DIR) --gate $(GATE_DIR) --out $(PNR_DIR)/results.md $(PNR_UNITS)
+
+# -----------------------------------------------------------------------------
+# Netlist of the whole layout build in the simulator
+# -----------------------------------------------------------------------------
+
+GATE_NETLIST  ?= $(SYN_DIR)/layout/nnq_top.v
+GATE_DIR      ?= $(BUILD_DIR)/gate
+
+.PHONY: pnr-gate
+
+# A reset from an unknown state and one top-level test, on the cell models
+pnr-gate:
+	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth-layout
+	@NNQ_GATE_NETLIST=$(GATE_NETLIST) python3 scripts/run_tests.py --sim "$(SIM_RUN)" \
+	  --build $(GATE_DIR) --jobs 2 --tier long --timeout 14400 dv/gate/testlist
