@@ -271,6 +271,14 @@ unit testbench.
        test_interrupts), top_model
      -
 
+The event counters are checked at saturation by test_counter_saturation and
+have no cover point. The PRBS error counters saturate only after 2^32 - 1
+flags, which no test reaches, so their saturation is neither tested nor
+covered. The frequency accumulator F of section 6.5 has no limit to cover,
+because it stays within the range of 16 F_b, which is below 2^30 in each
+component at P = 48 (96 terms of at most 2^19), so it cannot overflow its 32
+bits.
+
 4 Cover points
 ==============
 
