@@ -50,8 +50,10 @@ there.
 
 The block specification, with every port, register, number format, loop
 timing and rule, is [doc/interface.rst](doc/interface.rst). The design review
-record is [doc/design_review.rst](doc/design_review.rst). The C register
-header is [sw/include/nnq_regs.h](sw/include/nnq_regs.h).
+record is [doc/design_review.rst](doc/design_review.rst), and the test plan,
+with the tests and cover points of every rule, is
+[doc/test_plan.rst](doc/test_plan.rst). The C register header is
+[sw/include/nnq_regs.h](sw/include/nnq_regs.h).
 
 ## Builds
 
@@ -83,7 +85,7 @@ calls `make ci`, which took 40 minutes on 8 cores.
 | `make test` | Model self-tests, unit tests and top-level tests (CI tier) |
 | `make test TIER=long` | The same plus the full-length top-level runs |
 | `make mutants` | Each planted test bug applied to a copy and run against its test |
-| `make coverage` | The coverage list under Verilator, failing below 90% of lines or branches |
+| `make coverage` | The coverage list under Verilator, failing below 90% of lines or branches or on a cover point of the test plan not hit |
 | `make formal` | The supervisor and tap update proofs (see `formal/README.rst`) |
 | `make synth-layout` | Synthesis of the layout build |
 | `make synth` | Synthesis of the default build (a long run) |
@@ -111,8 +113,9 @@ top-level test bit-exact against the reference model of `dv/model`.
 | 16QAM at 22 dB, bit error ratio from symbol 60,000 | no requirement (test bound 1e-3) | 1.4e-4, 1.0e-5, 2.3e-5 and 7.1e-4 on seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
 | Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.3 samples of drift, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
-| Line and branch coverage | 90% | 99.4% of lines and 99.5% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
-| Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded | `make formal` |
+| Line and branch coverage | 90% | 99.6% of lines and 99.1% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
+| Cover points of the test plan | every one hit | 79 of 79 | `make coverage` |
+| Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Layout build (P = 4), slow corner, 1875 ps | met | 884,811 cells, 133,392 registers, met with 10 ps to spare by the synthesizer's estimate of the layout | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,899,950 cells, 796,230 registers, missed by 164 ps by the synthesizer's estimate, which cannot time paths across the borders of the slices built once | `make synth` |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,581,559 cells, 584,768 registers, missed by 56 ps by the estimate | `make synth-no16qam SYN_EFFORT=medium` |
@@ -139,8 +142,6 @@ not fail it.
 | Dispersion limits of the lock test | The limits are fixed constants (specification section 6.8). Below about 8 dB, or with more residual ISI than the test channel leaves, a separated QPSK output cannot gain lock, and software cannot move the limits. |
 | Timing of the P = 48 builds | After two rounds of RTL fixes the default build misses 1875 ps by 164 ps by the synthesizer's estimate, and the two reduced builds by 56 and 60 ps (at medium effort). In all three the latest path runs from the ready flop of the ports into the register file. The layout build meets the clock. |
 | Layout, equivalence of the routed netlist, gate-level simulation | Not built or run (make pnr does not exist yet). |
-| Random start under Verilator | top_random_init_p4 fails under Verilator alone, because an assertion of the butterfly skips unknown values that a two-state random start never has. It passes on the simulator and is left out of the coverage list. |
-| Cover points | The test plan has no cover points yet, so the coverage target counts lines and branches only. |
 
 ## Repository
 
