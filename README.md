@@ -110,8 +110,8 @@ top-level test bit-exact against the reference model of `dv/model`.
 | 45-degree equal-power coupling, DP-QPSK at 12 dB | lock within 100,000 symbols, never on mixed outputs | lock at 33,792, 39,936, 58,368 and 46,080 symbols on seeds 1 to 4, none on a mixed output, bit error ratio 1.5e-4 to 2.8e-4 after lock | `make test TIER=long` (top_corner_coupling45, _s2 to _s4) |
 | SNR estimate against the floating-point estimate | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) at P = 4 | `make test` (top_monitor_p4) |
 | 16QAM without noise, four fixed phases and a 1 GHz carrier offset | no requirement (test: no bit error) | no bit error after 30,000 symbols | `make test` (top_qam_phase) |
-| 16QAM at 22 dB, bit error ratio from symbol 60,000 | no requirement (test bound 1e-3) | 1.4e-4, 1.0e-5, 2.3e-5 and 7.1e-4 on seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
-| Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.3 samples of drift, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
+| 16QAM at 22 dB, bit error ratio from symbol 60,000, STEP_ACQ 8 | no requirement (test bound 1e-3) | 4.2e-6 and 1.9e-5 on seeds 1 and 4, and 1.0e-5 and 2.1e-6 on seeds 2 and 3 on the bit-exact model | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
+| Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.2 samples of drift after lock, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
 | Line and branch coverage | 90% | 99.6% of lines and 99.1% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 79 of 79 | `make coverage` |
@@ -136,10 +136,10 @@ not fail it.
 |---|---|
 | 16QAM in the layout build | With the test channel's loop settings, the P = 4 equalizer leaves noiseless 16QAM with an rms error of 10 to 17 LSB after 48,000 symbols, and the model counts about 1,500 bit errors in the last 18,000 symbols at 0.30 rad. The 16QAM top-level tests run at P = 48 only. |
 | 16QAM frequency estimate | On 16QAM with no carrier offset, the fourth-power estimate wanders by up to 130 units of 2^-16 turn per symbol (FREQ_SHIFT 8), because the middle-ring symbols add self-noise. The phase search follows the residual, and the 16QAM tests pass with it. |
-| Rebuild point after a long walk | The rebuild reverses the Y filters about twice the raw energy centroid of the X filters. After a long clock walk the part of the start spike that the equalizer cannot adapt sits away from the in-band response, so a rebuild then can center Y off the X response. The walk centroid already uses the in-band taps; the rebuild point does not. |
 | top_timing_loop_p4 | With the timing loop closed through the testbench synthesizer at 200 ppm, the timing-error word does not settle to the clock offset. The loop gains and the start phase of the test are not established. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Dispersion limits of the lock test | The limits are fixed constants (specification section 6.8). Below about 8 dB, or with more residual ISI than the test channel leaves, a separated QPSK output cannot gain lock, and software cannot move the limits. |
+| Recovery from a dead input | The gain loop runs the gain up while the input is constant (about 5.4 times unity after 1,536 beats), so the returning signal is clipped and the equalizer passes through rebuilds and re-centers. Lock returns 81,264 and 89,856 symbols after the signal (top_corner_dead, seeds 2 and 1), close to the 100,000-symbol acquisition target. |
 | Timing of the P = 48 builds | After two rounds of RTL fixes the default build misses 1875 ps by 164 ps by the synthesizer's estimate, and the two reduced builds by 56 and 60 ps (at medium effort). In all three the latest path runs from the ready flop of the ports into the register file. The layout build meets the clock. |
 | Layout, equivalence of the routed netlist, gate-level simulation | Not built or run (make pnr does not exist yet). |
 
