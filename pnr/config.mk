@@ -39,9 +39,10 @@ export CORE_ASPECT_RATIO      ?= 1
 export CORE_MARGIN            ?= 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
-# The gradient select has more pins than every second track of its edge
-# holds, so its pins take every track
-ifeq ($(PNR_NAME),nnq_grad_select)
+# The gradient select and the supervisor's state machine have more pins
+# than every second track of their edges holds, so their pins take every
+# track
+ifneq ($(filter nnq_grad_select nnq_sup_fsm,$(PNR_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 

@@ -4,9 +4,10 @@
 
 # Whole units, then the slices of the larger units, smallest first
 PNR_UNITS ?= timing decision prbs_check snr_est regs error \
-             skew_engine nco grad_select sup_accum phase_vv rotator_phase \
-             rotator_freq ingest_lane freq_est tap_filter_zero tap_filter_spike \
-             bf_slice sup_beat grad_slice_t7 grad_slice_t8
+             sup_quot_walk sup_quot_det sup_quot_corr nco skew_engine \
+             sup_fsm sup_disp grad_select phase_vv sup_ratio sup_accum \
+             rotator_phase rotator_freq ingest_lane freq_est tap_filter_spike \
+             tap_filter_zero bf_slice sup_beat grad_slice_t7 grad_slice_t8
 
 # -----------------------------------------------------------------------------
 # Slices with parameters of their own
@@ -40,3 +41,16 @@ PNR_MODULE_nnq_tap_filter_spike = nnq_tap_filter
 PNR_PARAMS_nnq_tap_filter_spike = CFG=nnq_pkg::NNQ_CFG_LAYOUT SPIKE=1
 PNR_MODULE_nnq_tap_filter_zero  = nnq_tap_filter
 PNR_PARAMS_nnq_tap_filter_zero  = CFG=nnq_pkg::NNQ_CFG_LAYOUT SPIKE=0
+
+# Dispersion counters of the supervisor, lift of the layout build (G = 4)
+PNR_PARAMS_nnq_sup_disp      = LIFT=18
+
+# Ratio and quotients of the supervisor at the layout build's widths
+PNR_PARAMS_nnq_sup_ratio     = CORR_W=38 GAIN_W=14 NORM_W=26
+PNR_MODULE_nnq_sup_quot_corr = nnq_sup_quot
+PNR_PARAMS_nnq_sup_quot_corr = DIVIDEND_W=40 DIVISOR_W=32 STRICT=1
+PNR_MODULE_nnq_sup_quot_det  = nnq_sup_quot
+PNR_PARAMS_nnq_sup_quot_det  = DIVIDEND_W=40 DIVISOR_W=32 STRICT=0
+PNR_MODULE_nnq_sup_quot_walk = nnq_sup_quot
+PNR_PARAMS_nnq_sup_quot_walk = DIVIDEND_W=38 DIVISOR_W=30 STRICT=1
+PNR_PARAMS_nnq_sup_fsm       = NORM_W=26 MOMENT_W=34
