@@ -41,11 +41,11 @@ there.
 | Butterfly | Four complex 15-tap T/2-spaced FIRs with decimation by two, 10-bit taps, 14-sample history, carry-save trees, built from slices |
 | Error | CMA error with R2 per format, radius-directed error for 16QAM, gradient positions carried in the beat tag, error power per beat |
 | Tap update | Block gradient over the gradient positions, 20-bit accumulators, power-of-two step from acquisition to tracking, leakage, freeze, software tap load, restart, rebuild and re-center with stale updates discarded, loop delay of 16 clocks |
-| Supervisor | Lock from the error power with hysteresis, singularity from the X-Y correlation and the tap determinant, divergence from the tap norm, walk from the energy centroid, recovery actions, event counters and interrupts |
+| Supervisor | Lock from the error power with hysteresis and from the dispersion ratio of each output, singularity from the X-Y correlation and the tap determinant, divergence from the tap norm, walk from the energy centroid of the in-band taps, recovery actions, event counters and interrupts, reset values that meet the QPSK targets |
 | Carrier recovery | Fourth-power frequency estimate and NCO with slip compensation, Viterbi-Viterbi (QPSK) per sub-block and 16-phase blind phase search (16QAM) over a 16-symbol window, unwrap across beats, second rotation |
 | Decision | QPSK and 16QAM slicers, differential quadrant decoding across beats, rotation-invariant inner bits |
 | Monitors | EVM-based SNR estimate per polarization in 1/256 dB, PRBS checker (PRBS7 to PRBS31) with sync and error counters |
-| Timing | Gardner detector on the ingest output with a PI loop filter and the 16-bit timing-error word |
+| Timing | Gardner detector on the ingest output with a PI loop filter and the 16-bit timing-error word, reset gains that settle a 200 ppm offset through the synthesizer |
 | Registers | APB4 slave, shadow, staging and active configuration, commit at a beat boundary, tap snapshot and load buffer, interrupts |
 
 The block specification, with every port, register, number format, loop
@@ -89,6 +89,7 @@ calls `make ci`, which took 40 minutes on 8 cores.
 | `make formal` | The supervisor and tap update proofs (see `formal/README.rst`) |
 | `make synth-layout` | Synthesis of the layout build |
 | `make synth` | Synthesis of the default build (a long run) |
+| `make pnr` | Layout and equivalence of every unit and slice of `pnr/units.mk`, netlist tests, results table (a long run outside CI) |
 
 The tools behind each target, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
@@ -97,7 +98,9 @@ The tools behind each target, and their versions, are listed in
 
 The figures below were measured on the RTL with the make target named in each
 row. Target figures are those of the requirements. The simulator runs every
-top-level test bit-exact against the reference model of `dv/model`.
+top-level test bit-exact against the reference model of `dv/model`. The
+target runs write only the format (and, for the singular start, the tap
+load), so they measure the register reset values.
 
 | Figure | Target | Measured | Target name or test |
 |---|---|---|---|
@@ -105,43 +108,154 @@ top-level test bit-exact against the reference model of `dv/model`.
 | ADC-to-bit latency | constant, at most 64 clocks | 53 clocks in every mode | `make test` (top_latency, top_latency_p4) |
 | Lock, DP-QPSK at 12 dB, 10 sections of 0.03-sample DGD | within 100,000 symbols | 27,648 symbols on seed 1 | `make test` (top_target_lock) |
 | The same, seeds 2 to 4 | within 100,000 symbols | all lock within the target | `make test TIER=long` (top_target_lock_s2 to _s4) |
-| Singular start, two distinct polarizations | within 200,000 symbols | distinct from symbol 8,832, lock at 27,840 (seed 1) | `make test` (top_target_singular) |
-| Rotation step of 35 degrees under lock | back in lock within 50,000 symbols, no restart | lock lost 9,216 symbols after the step, back after 33,792, no restart | `make test` (top_target_step35) |
+| SNR estimate after lock against the floating-point estimate on the same symbols, P = 48 | within 0.3 dB | at most 0.009 dB over 22 windows of 3,072 symbols, both polarizations (seed 1) | `make test` (top_target_lock) |
+| The same at P = 4 | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) | `make test` (top_monitor_p4) |
+| Singular start, two distinct polarizations | within 200,000 symbols | distinct from symbol 8,832, lock at 27,840 (seed 1), seeds 2 to 4 within the target | `make test` (top_target_singular), `make test TIER=long` (_s2 to _s4) |
+| Rotation step of 35 degrees under lock | back in lock within 50,000 symbols, no restart | lock lost 9,216 symbols after the step, back after 33,792, no restart (seed 1), seeds 2 to 4 and steps of 1, 10 and 20 degrees within the target | `make test` (top_target_step35), `make test TIER=long` (_s2 to _s4, top_target_step1, 10, 20) |
+| Lock on programmed supervisor values (window 2^6, LOCK_COUNT 4, STEP_ACQ 7) | within 100,000 symbols | 18,432 symbols | `make test` (top_target_programmed) |
 | 45-degree equal-power coupling, DP-QPSK at 12 dB | lock within 100,000 symbols, never on mixed outputs | lock at 33,792, 39,936, 58,368 and 46,080 symbols on seeds 1 to 4, none on a mixed output, bit error ratio 1.5e-4 to 2.8e-4 after lock | `make test TIER=long` (top_corner_coupling45, _s2 to _s4) |
-| SNR estimate against the floating-point estimate | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) at P = 4 | `make test` (top_monitor_p4) |
-| 16QAM without noise, four fixed phases and a 1 GHz carrier offset | no requirement (test: no bit error) | no bit error after 30,000 symbols | `make test` (top_qam_phase) |
-| 16QAM at 22 dB, bit error ratio from symbol 60,000, STEP_ACQ 8 | no requirement (test bound 1e-3) | 4.2e-6 and 1.9e-5 on seeds 1 and 4, and 1.0e-5 and 2.1e-6 on seeds 2 and 3 on the bit-exact model | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
-| Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.2 samples of drift after lock, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
+| 16QAM without noise, four fixed phases and a 1 GHz carrier offset | no bit error (test) | no bit error after 30,000 symbols | `make test` (top_qam_phase) |
+| 16QAM without noise, 26-degree carrier step during an input gap | no bit error after the 16 symbols of the search window (test) | 5 symbols in error among the 16, none elsewhere (seed 1) | `make test` (top_qam_gap) |
+| 16QAM at 22 dB with STEP_ACQ 8, bit error ratio from symbol 60,000 | test bound 1e-3 | 4.2e-6 and 1.9e-5 on seeds 1 and 4 | `make test TIER=long` (top_qam, top_qam_s4) |
+| Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.2 samples of drift after lock, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
+| Closed timing loop at +200 and -200 ppm, reset gains | settles within the stated time and residual (specification section 6.7.4) | P = 4: settled at beats 341 and 335, 0.035 samples rms (limits 1,000 beats, 0.08). P = 48: beats 1,145 and 1,186, 0.012 and 0.013 samples rms (limits 2,000 beats, 0.02) | `make test` (top_timing_loop_p4), `make test TIER=long` (top_timing_loop) |
+| Relock after a dead input | within the acquisition target of 100,000 symbols | 89,856 symbols (seed 1) and 72,384 (seed 2) after the signal returns | `make test` (top_corner_dead), `make test TIER=long` (_s2) |
 | Line and branch coverage | 90% | 99.6% of lines and 99.1% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 79 of 79 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
-| Layout build (P = 4), slow corner, 1875 ps | met | 884,811 cells, 133,392 registers, met with 10 ps to spare by the synthesizer's estimate of the layout | `make synth-layout` |
-| Default build (P = 48), slow corner, 1875 ps | met | 5,899,950 cells, 796,230 registers, missed by 164 ps by the synthesizer's estimate, which cannot time paths across the borders of the slices built once | `make synth` |
-| Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,581,559 cells, 584,768 registers, missed by 56 ps by the estimate | `make synth-no16qam SYN_EFFORT=medium` |
-| Build without the PRBS checker (P = 48) | synthesizes, 1875 ps | 6,019,888 cells, 795,681 registers, missed by 60 ps by the estimate | `make synth-noprbs SYN_EFFORT=medium` |
+| Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | MUTANT_FIGURE | `make mutants` |
+| Layout build (P = 4), slow corner, 1875 ps | met | 886,872 cells, met with 19 ps to spare by the synthesizer's estimate of the layout, measured before the dispersion test and the in-band walk centroid were added | `make synth-layout` |
+| Default build (P = 48), slow corner, 1875 ps | met | 5,899,950 cells, missed by 164 ps by the synthesizer's estimate, measured before the fixes of the ready flop and the register read path, and not measured since | `make synth` |
+| Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,581,559 cells, missed by 56 ps by the estimate, measured before the same fixes | `make synth-no16qam SYN_EFFORT=medium` |
+| Build without the PRBS checker (P = 48) | synthesizes, 1875 ps | 6,019,888 cells, missed by 60 ps by the estimate, measured before the same fixes | `make synth-noprbs SYN_EFFORT=medium` |
+
+The full build synthesizes each slice module once for all its places, so
+the synthesizer's estimate does not time the paths that cross a slice
+border. Each slice was therefore built alone at its P = 48 size under the
+port budgets of `syn/nnq.sdc` (`make synth-unit SYN_EFFORT=medium`), where
+it meets 1875 ps: the butterfly slice with 0 ps to spare, the gradient slice
+with 25 ps, the tap filter with 1 ps and the ingest lane with 10 ps. The
+other side of each border was read only from the paths that the full
+build's estimate lists, so the whole cross-border path is not timed.
 
 The simulator runs the default build (P = 48) at about 60 to 250 clocks per
 second under cocotb, with the model in lockstep, and the layout build at
 about 500 to 1,000. The reference model runs about 1,700 to 2,000 beats per
 second at P = 48.
 
+## Layout
+
+The layout build (P = 4, `NNQ_CFG_LAYOUT`) has 884,811 cells by
+`make synth-layout` (on the RTL before the latest supervisor, register,
+tap bank, carrier and butterfly changes), far more than one layout may hold (40,000 cells), so
+`make pnr` lays it out unit by unit and the larger units slice by slice.
+Each unit or slice is synthesized alone with the parameters it has in the
+layout build, laid out by the stock OpenROAD-flow-scripts flow on ASAP7
+from `pnr/config.mk` and the block's own constraints `syn/nnq.sdc`, and its
+routed netlist is proved equal to its RTL. Every port carries the separate
+minimum and maximum input and output delays of that SDC. A unit laid out
+alone sees the reset synchronizer's output on `rst_n`, which is timed like
+any other input, recovery and removal included. A slice laid out once
+stands for each of its instances. The units, slices and their parameters
+are listed in `pnr/units.mk`, and `make pnr-unit UNIT=NAME` runs one of
+them.
+
+The table below shows how the laid-out units and slices cover the layout
+build. Cells in the build are those of `make synth-layout`.
+
+| Unit | Cells in the build | Laid out (instances) | Not laid out |
+|---|---|---|---|
+| Timing, decision, PRBS checker, SNR estimate, registers, error | 69,534 | each whole unit (1) | nothing |
+| Ingest | 61,646 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1) | the unit's own tag pipeline and skew-set swap |
+| Butterfly | 182,134 | `nnq_bf_slice`, one symbol (8) | the unit's own sample window and tag pipeline |
+| Tap update | 313,528 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1) | the window delay and write control of the unit, and the own logic of the tap bank |
+| Supervisor | 74,269 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2) | `nnq_sup_taps` (over the limit alone), the unit's own logic |
+| Carrier recovery | 183,642 | `nnq_freq_est` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each) | `nnq_phase_bps` (2, over the limit alone), `nnq_unwrap` (2), the delay lines, the unit's own logic |
+| Top level and reset synchronizer | 58 | nothing | all |
+
+The results are listed below. Each unit or slice was run by `make
+pnr-layout` and `make pnr-eq`, the two recipes that `make pnr` runs for
+every entry of `pnr/units.mk` (`make pnr` itself was not run as one
+command), and the table was written by `make pnr-report`. Each figure is
+measured on the routed
+design with extracted parasitics, at 1875 ps, at the WC corner (0.63 V,
+100 C) and the BC corner (0.77 V, 25 C). Setup is required at WC and hold
+at BC, and the other two columns are given for reference. Cells are the
+logic cells after layout, without fillers and taps. The report script
+(`scripts/pnr_report.py`) fails on a missing report or figure and on a
+figure past its limit, so it fails now on the setup miss of
+`nnq_grad_select`.
+
+| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Unrouted nets | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| nnq_timing | 5,082 | 156.4 | 11.1 | 862.1 | 40.0 | 0 | 0 | equivalent |
+| nnq_decision | 2,088 | 829.0 | 8.2 | 958.7 | 46.3 | 0 | 0 | equivalent |
+| nnq_prbs_check | 1,157 | 604.1 | 8.7 | 858.7 | 46.8 | 0 | 0 | equivalent |
+| nnq_snr_est | 20,483 | 232.4 | 11.6 | 785.4 | 42.6 | 0 | 0 | equivalent |
+| nnq_regs | 21,623 | 165.0 | 26.9 | 257.2 | 43.6 | 0 | 0 | equivalent |
+| nnq_error | 25,362 | 94.3 | 17.1 | 884.3 | 40.8 | 0 | 0 | equivalent |
+| nnq_sup_quot_walk | 532 | 104.3 | 15.1 | 673.7 | 76.7 | 0 | 0 | equivalent |
+| nnq_sup_quot_det | 543 | 113.3 | 13.7 | 674.0 | 76.2 | 0 | 0 | equivalent |
+| nnq_sup_quot_corr | 568 | 84.2 | 14.2 | 633.4 | 70.8 | 0 | 0 | equivalent |
+| nnq_nco | 771 | 588.1 | 9.2 | 930.5 | 56.7 | 0 | 0 | equivalent |
+| nnq_skew_engine | 954 | 145.2 | 10.8 | 862.7 | 52.8 | 0 | 0 | equivalent |
+| nnq_sup_fsm | 1,201 | 90.6 | 9.7 | 215.0 | 76.8 | 0 | 0 | equivalent |
+| nnq_sup_disp | 1,344 | 264.0 | 16.2 | 707.6 | 46.2 | 0 | 0 | equivalent |
+| nnq_grad_select | 7,443 | -20.3 | 154.8 | 151.4 | 229.3 | 0 | 0 | equivalent |
+| nnq_phase_vv | 7,744 | 76.2 | 11.8 | 603.6 | 42.6 | 0 | 0 | equivalent |
+| nnq_sup_ratio | 8,042 | 114.9 | 15.7 | 621.4 | 47.0 | 0 | 0 | equivalent |
+| nnq_sup_accum | 8,538 | 47.5 | 22.6 | 198.0 | 54.9 | 0 | 0 | equivalent |
+| nnq_rotator_phase | 11,286 | 355.0 | 26.3 | 931.1 | 44.4 | 0 | 0 | equivalent |
+| nnq_rotator_freq | 12,068 | 358.9 | 25.1 | 924.4 | 44.7 | 0 | 0 | equivalent |
+| nnq_ingest_lane | 15,941 | 378.4 | 11.5 | 877.9 | 25.4 | 0 | 0 | equivalent |
+| nnq_freq_est | 22,693 | 113.1 | 13.3 | 914.7 | 43.9 | 0 | 0 | equivalent |
+| nnq_tap_filter_spike | 26,993 | 109.0 | 40.6 | 755.4 | 82.6 | 0 | 0 | equivalent |
+| nnq_tap_filter_zero | 27,975 | 83.3 | 33.5 | 709.8 | 55.8 | 0 | 0 | equivalent |
+| nnq_bf_slice | 26,496 | 156.8 | 13.4 | 641.4 | 46.6 | 0 | 0 | equivalent |
+| nnq_sup_beat | 29,350 | 102.3 | 11.7 | 840.3 | 42.6 | 0 | 0 | equivalent |
+| nnq_grad_slice_t7 | 28,348 | 248.4 | 6.9 | 904.8 | 32.0 | 0 | 0 | equivalent |
+| nnq_grad_slice_t8 | 32,492 | 244.4 | 16.9 | 908.5 | 26.6 | 0 | 0 | equivalent |
+
+| Netlist test | Result |
+|---|---|
+| gate_reset_x | 1 passed, 0 failed |
+| gate_model_p4 | 2 passed, 0 failed |
+
+The netlist of `make synth-layout` runs in the simulator on the platform's
+cell models (`make pnr-gate`, `dv/gate/testlist`). Started from an unknown
+state, with unknown data inputs, it leaves reset with `out_valid_o`,
+`ted_valid_o`, `pready_o`, `pslverr_o` and `irq_o` known and keeps them known
+for 200 clocks (gate_reset_x). It passes top_model_p4 bit-exact against the
+reference model at a scale of 0.05 (gate_model_p4, 5,069 ns of simulated
+time), shorter than the CI's 0.25 because the netlist runs at about two
+seconds per clock. Both ran on the same netlist, made before the latest RTL
+changes.
+
 ## Known issues
 
-The list below holds every failing test, missed target and feature not yet
-built. Tests marked known in `dv/testlist` are reported by `make test` but do
-not fail it.
+This revision is not release 1.0. The release waits for the timing of the
+P = 48 builds, the layout of the parts of the layout build that are not
+laid out yet, and netlist tests on the current RTL. The list below holds every failing test, missed or unmeasured target and
+part of the flow not yet run. Tests marked known in `dv/testlist` are
+reported by `make test` but do not fail it.
 
 | Item | State |
 |---|---|
+| Timing of the P = 48 builds | The path from the ports' ready flop into the register file and the register read paths were fixed in the RTL, but no P = 48 synthesis has run since, so the four builds are not shown to meet 1875 ps. The figures in the table predate the fixes. Paths still open by the last estimate: decision to PRBS checker (-20 ps), configuration fan-out from the register file (-11 ps), butterfly slice border (-9 ps). |
+| Slice borders | The paths across the borders of the slices built once are timed slice by slice under the port budgets, not as whole paths. |
+| Layout of nnq_grad_select | Setup misses by 20.3 ps at WC on the path from `phase_i` to `samples_o`, which has no register and which the port budgets of 40% in and 40% out leave 335 ps for. Two attempts: the first stopped at pin placement (2,673 pins), the second, with a pin on every track, gave the figures in the table. |
+| Slices over the layout limit | `nnq_phase_bps` (52,620 cells, 2 instances in the carrier) and `nnq_sup_taps` (69,359 cells) are larger than one layout may hold and are not laid out. They need slicing in the RTL. |
+| Logic of the sliced units | The own logic of the ingest, butterfly, tap update, tap bank, supervisor and carrier units around the laid-out slices, `nnq_unwrap`, the carrier delay lines and the top level are not laid out. |
+| Netlist tests | gate_reset_x and gate_model_p4 ran on a netlist of `make synth-layout` made before the latest RTL changes of the supervisor, registers, tap bank, carrier and butterfly, and gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of 0.25. |
+| top_qam_gap_s4 (long tier) | On seed 4 the bit-exact model shows one symbol in error one symbol past the 16 symbols after the gap that the test excuses. The same happens with the earlier reset values. |
 | 16QAM in the layout build | With the test channel's loop settings, the P = 4 equalizer leaves noiseless 16QAM with an rms error of 10 to 17 LSB after 48,000 symbols, and the model counts about 1,500 bit errors in the last 18,000 symbols at 0.30 rad. The 16QAM top-level tests run at P = 48 only. |
 | 16QAM frequency estimate | On 16QAM with no carrier offset, the fourth-power estimate wanders by up to 130 units of 2^-16 turn per symbol (FREQ_SHIFT 8), because the middle-ring symbols add self-noise. The phase search follows the residual, and the 16QAM tests pass with it. |
-| top_timing_loop_p4 | With the timing loop closed through the testbench synthesizer at 200 ppm, the timing-error word does not settle to the clock offset. The loop gains and the start phase of the test are not established. |
-| Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Dispersion limits of the lock test | The limits are fixed constants (specification section 6.8). Below about 8 dB, or with more residual ISI than the test channel leaves, a separated QPSK output cannot gain lock, and software cannot move the limits. |
-| Recovery from a dead input | The gain loop runs the gain up while the input is constant (about 5.4 times unity after 1,536 beats), so the returning signal is clipped and the equalizer passes through rebuilds and re-centers. Lock returns 81,264 and 89,856 symbols after the signal (top_corner_dead, seeds 2 and 1), close to the 100,000-symbol acquisition target. |
-| Timing of the P = 48 builds | After two rounds of RTL fixes the default build misses 1875 ps by 164 ps by the synthesizer's estimate, and the two reduced builds by 56 and 60 ps (at medium effort). In all three the latest path runs from the ready flop of the ports into the register file. The layout build meets the clock. |
-| Layout, equivalence of the routed netlist, gate-level simulation | Not built or run (make pnr does not exist yet). |
+| Recovery from a dead input | The gain loop runs the gain up while the input is constant (about 5.4 times unity after 1,536 beats), so the returning signal is clipped and the equalizer passes through rebuilds and re-centers before it relocks, close to the 100,000-symbol target (see the table). |
+| Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
+| Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
+| PRBS error counter limit | The saturation of the PRBS error counters at 2^32 - 1 is neither tested nor covered. |
 
 ## Repository
 
@@ -152,8 +266,11 @@ not fail it.
 | `dv/tb/` | Top-level cocotb testbench and tests |
 | `dv/unit/` | Unit testbenches of the units |
 | `dv/mutants/` | Table of deliberate test bugs |
+| `dv/cover/` | Cover points of the test plan, bound into the units |
+| `dv/gate/` | Netlist tests of the layout build |
 | `doc/` | Specification and review record |
 | `syn/` | Timing constraints |
+| `pnr/` | Layout settings and the units and slices laid out |
 | `sw/include/` | Register header |
 | `tools/` | Tool-specific make include and scripts |
 | `scripts/` | Test runner, mutant runner, coverage report, table generators |
