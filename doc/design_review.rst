@@ -102,7 +102,8 @@ The findings of the first review are listed below.
      - Layout unit by unit from one configuration and constraint file,
        with slice modules.
      - make synth and make synth-layout, cell counts per unit in the
-       README. The layout has not been run.
+       README. make pnr lays out the units and slices listed in the
+       README, with the parts not yet laid out named there.
    * - 10
      - Target runs are about two million symbols.
      - medium
@@ -116,8 +117,9 @@ The findings of the first review are listed below.
      - The slip is carried in the tag, and the NCO advances P - 1 or
        P + 1 increments on that beat.
      - unit_carrier_p4 (slips of both kinds on a continuous carrier), model
-       self-test of the phase across a slip, top_corner_walk (a known
-       issue, see the README).
+       self-test of the phase across a slip, top_corner_walk and
+       top_corner_walk_m10 (wraps in both directions, bit-exact, each slip
+       matched by the output delay step).
 
 1.2 Second reading
 ------------------
