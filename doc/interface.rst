@@ -622,7 +622,7 @@ The detector gain was measured on the test channel (DP-QPSK, roll-off 0.1,
 10 PMD sections, 20 dB SNR) at the AGC target of 1024. The loop figures at the
 reset values are listed below. A sampling-phase error is counted in samples
 from the symbol center. The loop has settled when that error, averaged over
-256 beats, stays within the band given. The residual error is the rms of the
+256 beats, stays within 0.05 samples. The residual error is the rms of the
 per-beat error from that beat on. The loop was run closed through the
 synthesizer model of the testbench at +200 and -200 ppm, with a start error of
 0.5 samples.
@@ -635,14 +635,16 @@ Detector noise (rms per beat)  9 LSB           130 LSB
 Damping                        0.96            1.11
 Phase margin                   44 degrees      37 degrees
 Gain margin                    x 2.6           x 2.0
-Settling band                  0.05 samples    0.2 samples
-Settling time                  2,000 beats     2,000 beats
-Residual phase error (rms)     0.02 samples    0.1 samples
+Settling time                  2,000 beats     1,000 beats
+Residual phase error (rms)     0.02 samples    0.08 samples
 =============================  ==============  ==============
 
 The settling time and the residual error in the table are the limits that the
-tests top_timing_loop and top_timing_loop_p4 check. The loop model and the
-measurement of the detector are in ``dv/model/study_timing.py``.
+tests top_timing_loop and top_timing_loop_p4 check. With the bit-exact
+detector and loop filter, the loop model settles in 1,110 to 1,290 beats at
+P = 48 with 0.012 to 0.014 samples rms, and in about 340 beats at P = 4 with
+0.035 samples rms. The loop model and the measurement of the detector are in
+``dv/model/study_timing.py``.
 
 6.8 Supervisor
 --------------
@@ -682,7 +684,7 @@ b_f[k]      ``w_f[k-1] + 2 w_f[k] + w_f[k+1]`` per component, with the taps
             outside 0 to 14 taken as 0
 E_k         Sum over the four filters of ``|b_f[k]|^2``
 S0, S1      Sum of E_k, and sum of ``(k - 7) * E_k``
-SX0, SX1    Sum of ``|w_xx[k]|^2 + |w_xy[k]|^2``, and the same weighted by k
+SX0, SX1    Sum of ``|b_xx[k]|^2 + |b_xy[k]|^2``, and the same weighted by k
 ==========  ================================================================
 
 The tap metrics use the bank in force in cycle t_bN + 20, which is W(t_bN +
@@ -717,17 +719,18 @@ lock. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power whose
 ``|y|^2`` stays below 32 has Q = 0 and counts as not mixed, which lies far
 below PWR_MIN at its reset value.
 
-S1 / S0 is the walk centroid, in taps from the center. It is taken on b, the
-taps smoothed by [1 2 1], because the receive filter leaves the band from
+S1 / S0 is the walk centroid, in taps from the center, and SX1 / SX0 the
+centroid of the X filters. Both are taken on b, the taps smoothed by
+[1 2 1], because the receive filter leaves the band from
 about 0.28 to 0.5 cycles per sample empty. The gradient has almost no
 component there (ADC quantization only), so the part of the center spike
 that lies in that band stays where it was loaded, and a centroid of the raw
 tap energy reads about half the walk of the response that carries the
 signal. The smoothing has a zero at 0.5 cycles per sample and no group
 delay, so a delayed response keeps its centroid and a re-center moves
-S1 / S0 by one tap. NRM and SX0, SX1 use the raw taps. With every tap at
-full scale b fits 12 bits, E_k 26 bits, S0 30 bits and S1 34 bits (signed),
-so neither sum wraps.
+S1 / S0 by one tap. NRM uses the raw taps. With every tap at full scale b
+fits 12 bits, E_k 26 bits, S0 30 bits and S1 34 bits (signed), so neither
+sum wraps.
 
 **Conditions.** The conditions of a window are listed below. T_CORR, T_DET
 and T_WALK are fields of SUP_TH.
@@ -825,7 +828,10 @@ in the decision of the ACQ_TIMEOUT-th quiet window, at most ``(ACQ_TIMEOUT +
 values this is 65 * 6,144 = 399,360 symbols (16.0 us at 25 GBd), which is the
 acquisition timeout of 64 windows plus the one window in which the input
 died. The restart repeats every ACQ_TIMEOUT windows while the input stays
-dead, and lock returns as after any restart once the signal is back.
+dead. The gain loop raises the gain while the input is dead (to about 5.4
+times unity after 1,536 beats at the reset AGC_SHIFT), so the returning
+signal is clipped until the gain settles, and the equalizer can pass through
+rebuilds and re-centers before it locks again.
 
 **Recovery bound.** Every recovery state lasts exactly one cycle, so the
 supervisor is back in ACQUIRE (or TRACK after a re-center under lock) in the
@@ -1146,10 +1152,30 @@ channel of the targets (DP-QPSK at 12 dB through 10 sections of 0.03-sample
 DGD). With them and no write other than CTRL, the block meets the lock,
 singular-start and rotation-step targets (``top_target_lock``,
 ``top_target_singular`` and ``top_target_step35``, which write nothing
-else). DP-16QAM needs no other value: writing FMT = 1 in CTRL is enough, and
-the lock test of the supervisor uses its 16QAM dispersion limits (section 6.8)
-for every window that holds a 16QAM beat. ``top_qam`` and
-``top_corner_switch`` run 16QAM with these values at 22 dB.
+else).
+
+DP-16QAM acquires with a smaller step than the QPSK reset value. The STEP
+value below is written with FMT = 1 in CTRL and taken by the same commit,
+and STEP is written back with FMT = 0 on a return to QPSK. Every other
+value holds for both formats, and the lock test of the supervisor uses its
+16QAM dispersion limits (section 6.8) for every window that holds a 16QAM
+beat.
+
+==============  ===============================  ===================================
+Format          STEP                             Meaning
+==============  ===============================  ===================================
+DP-QPSK         (16 << 16) | (11 << 8) | 6       Reset value, STEP_ACQ 6
+DP-16QAM        (16 << 16) | (11 << 8) | 8       STEP_ACQ 8
+==============  ===============================  ===================================
+
+At STEP_ACQ 6 the constant-modulus misadjustment on noiseless 16QAM holds
+the output error vector near -18 dB. That error power lies well within
+LOCK_TH, so lock comes after about 21,500 symbols, and at STEP_TRK the
+radius-directed error leaves isolated decision errors well past 30,000
+symbols. At STEP_ACQ 8 the same channel locks after 21,504 to 41,856
+symbols (``top_qam_gap`` on the bit-exact model, seeds 1 to 4). ``top_qam``,
+``top_qam_phase``, ``top_qam_gap`` and ``top_corner_switch`` run 16QAM with
+these values.
 
 E and the output power means sum over the G gradient positions of a beat,
 so LOCK_TH, UNLOCK_TH and PWR_MIN above hold for G = 8. A build with G = 4
