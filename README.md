@@ -107,17 +107,17 @@ load), so they measure the register reset values.
 | Symbols per polarization per clock | 48 | 48, every clock, no stall | `make test` (top_latency, top_model) |
 | ADC-to-bit latency | constant, at most 64 clocks | 53 clocks in every mode | `make test` (top_latency, top_latency_p4) |
 | Lock, DP-QPSK at 12 dB, 10 sections of 0.03-sample DGD | within 100,000 symbols | 27,648 symbols on seed 1 | `make test` (top_target_lock) |
-| The same, seeds 2 to 4 | within 100,000 symbols | all lock within the target | `make test TIER=long` (top_target_lock_s2 to _s4) |
+| The same, seeds 2 to 4 | within 100,000 symbols | 27,648 symbols on each seed, bit error ratio 1.9e-4 to 2.3e-4 after convergence, SNR estimate within 0.009 dB of the floating-point estimate | `make test TIER=long` (top_target_lock_s2 to _s4) |
 | SNR estimate after lock against the floating-point estimate on the same symbols, P = 48 | within 0.3 dB | at most 0.009 dB over 22 windows of 3,072 symbols, both polarizations (seed 1) | `make test` (top_target_lock) |
 | The same at P = 4 | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) | `make test` (top_monitor_p4) |
-| Singular start, two distinct polarizations | within 200,000 symbols | distinct from symbol 8,832, lock at 27,840 (seed 1), seeds 2 to 4 within the target | `make test` (top_target_singular), `make test TIER=long` (_s2 to _s4) |
-| Rotation step of 35 degrees under lock | back in lock within 50,000 symbols, no restart | lock lost 9,216 symbols after the step, back after 33,792, no restart (seed 1), seeds 2 to 4 and steps of 1, 10 and 20 degrees within the target | `make test` (top_target_step35), `make test TIER=long` (_s2 to _s4, top_target_step1, 10, 20) |
+| Singular start, two distinct polarizations | within 200,000 symbols | distinct from symbol 8,832, lock at 27,840, the same on seeds 1 to 4 | `make test` (top_target_singular), `make test TIER=long` (_s2 to _s4) |
+| Rotation step of 35 degrees under lock | back in lock within 50,000 symbols, no restart | lock lost 9,216 symbols after the step, back after 33,792, no restart, the same on seeds 1 to 4; lock held through steps of 1, 10 and 20 degrees | `make test` (top_target_step35), `make test TIER=long` (_s2 to _s4, top_target_step1, 10, 20) |
 | Lock on programmed supervisor values (window 2^6, LOCK_COUNT 4, STEP_ACQ 7) | within 100,000 symbols | 18,432 symbols | `make test` (top_target_programmed) |
 | 45-degree equal-power coupling, DP-QPSK at 12 dB | lock within 100,000 symbols, never on mixed outputs | lock at 33,792, 39,936, 58,368 and 46,080 symbols on seeds 1 to 4, none on a mixed output, bit error ratio 1.5e-4 to 2.8e-4 after lock | `make test TIER=long` (top_corner_coupling45, _s2 to _s4) |
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
 | 16QAM without noise, four fixed phases and a 1 GHz carrier offset | no bit error (test) | no bit error after 30,000 symbols | `make test` (top_qam_phase) |
 | 16QAM without noise, 26-degree carrier step during an input gap | no bit error after the 16 symbols of the search window (test) | 5 symbols in error among the 16, none elsewhere (seed 1) | `make test` (top_qam_gap) |
-| 16QAM at 22 dB with STEP_ACQ 8, bit error ratio from symbol 60,000 | test bound 1e-3 | 4.2e-6 and 1.9e-5 on seeds 1 and 4 | `make test TIER=long` (top_qam, top_qam_s4) |
+| 16QAM at 22 dB with STEP_ACQ 8, bit error ratio from symbol 60,000 | test bound 1e-3 | 4.2e-6, 1.0e-5, 2.1e-6 and 1.9e-5 on seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
 | Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.2 samples of drift after lock, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
 | Closed timing loop at +200 and -200 ppm, reset gains | settles within the stated time and residual (specification section 6.7.4) | P = 4: settled at beats 341 and 335, 0.035 samples rms (limits 1,000 beats, 0.08). P = 48: beats 1,145 and 1,186, 0.012 and 0.013 samples rms (limits 2,000 beats, 0.02) | `make test` (top_timing_loop_p4), `make test TIER=long` (top_timing_loop) |
 | Relock after a dead input | within the acquisition target of 100,000 symbols | 89,856 symbols (seed 1) and 72,384 (seed 2) after the signal returns | `make test` (top_corner_dead), `make test TIER=long` (_s2) |
@@ -138,6 +138,9 @@ it meets 1875 ps: the butterfly slice with 0 ps to spare, the gradient slice
 with 25 ps, the tap filter with 1 ps and the ingest lane with 10 ps. The
 other side of each border was read only from the paths that the full
 build's estimate lists, so the whole cross-border path is not timed.
+
+The whole long tier (`make test TIER=long`) was run on this revision: every
+long-tier test passed but top_qam_gap_s4, a known failure.
 
 The simulator runs the default build (P = 48) at about 60 to 250 clocks per
 second under cocotb, with the model in lockstep, and the layout build at
