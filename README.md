@@ -74,12 +74,30 @@ every build), the elaboration check (no latch, loop, undriven or multiply
 driven net, every build), the model self-tests and every unit and top-level
 test of the CI tier of `dv/testlist` on the simulator, line and branch
 coverage of `dv/coverlist` under Verilator, the formal proofs of `formal/`,
-and the mutants of `dv/mutants/table.tsv`. `.ci/run` installs the Python
-packages of `dv/requirements.txt`, checks that every tool is present and
-calls `make ci`, which took 40 minutes on 8 cores.
+and the mutants of `dv/mutants/table.tsv`. `.ci/run` installs the system
+and Python packages it uses, checks that every tool is present and calls
+`make ci`. Every step runs under a time-out that fails the run with the
+step's name. Lint and elaboration of the four builds run side by side, and
+the simulator compiles each test on its own, because it keeps no compiled
+image when the cocotb interface is loaded (`tools/README.rst`).
+
+The times below were measured by running `.ci/run` on a clean clone with an
+empty HOME and `CI=true` on an 8-core machine, with nothing else running
+but the last minutes of one earlier simulation. The whole run took 26.3
+minutes.
+
+| Step | Time |
+|---|---|
+| System and Python packages, tool check | 16 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 71 s |
+| `make test` (64 tests of the CI tier and the 107 model self-tests) | 499 s |
+| `make coverage` (32 tests under Verilator) | 398 s |
+| `make formal` | 190 s |
+| `make mutants` (46 rows) | 401 s |
 
 | Target | What it runs |
 |---|---|
+| `make lint-elab` | Lint and elaboration of the four builds side by side (the CI step) |
 | `make lint` | Verilator and slang on the four builds |
 | `make elab` | Elaboration check of the four builds |
 | `make test` | Model self-tests, unit tests and top-level tests (CI tier) |
@@ -124,7 +142,7 @@ load), so they measure the register reset values.
 | Line and branch coverage | 90% | 99.6% of lines and 99.1% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 79 of 79 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
-| Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | MUTANT_FIGURE | `make mutants` |
+| Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 46 rows, 23 of them in control logic: 37 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
 | Layout build (P = 4), slow corner, 1875 ps | met | 886,872 cells, met with 19 ps to spare by the synthesizer's estimate of the layout, measured before the dispersion test and the in-band walk centroid were added | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,899,950 cells, missed by 164 ps by the synthesizer's estimate, measured before the fixes of the ready flop and the register read path, and not measured since | `make synth` |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,581,559 cells, missed by 56 ps by the estimate, measured before the same fixes | `make synth-no16qam SYN_EFFORT=medium` |
@@ -258,6 +276,9 @@ reported by `make test` but do not fail it.
 | Recovery from a dead input | The gain loop runs the gain up while the input is constant (about 5.4 times unity after 1,536 beats), so the returning signal is clipped and the equalizer passes through rebuilds and re-centers before it relocks, close to the 100,000-symbol target (see the table). |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
+| CI time on 2 cores | Not measured. Scaled from the 8-core run, `.ci/run` would take close to the 120-minute limit of CI on a 2-core machine. |
+| Mutant M05 | Caught by unit_regs in some runs although the equivalence checker proves nnq_regs_taps equal with the fault, so the simulator and the checker may size the wider sign fill differently. The cause was not found. |
+| Duplicated energy pipeline | The supervisor's tap metrics form the raw and the in-band tap energies with two pipelines of the same shape and other widths (nnq_sup_taps). |
 | PRBS error counter limit | The saturation of the PRBS error counters at 2^32 - 1 is neither tested nor covered. |
 
 ## Repository
