@@ -83,7 +83,7 @@ image when the cocotb interface is loaded (`tools/README.rst`).
 
 The times below were measured by running `.ci/run` on a clean clone with an
 empty HOME and `CI=true` on an 8-core machine, with nothing else running
-but the last minutes of one earlier simulation. The whole run took 26.3
+but the last four minutes of two earlier simulations. The whole run took 26.3
 minutes.
 
 | Step | Time |
