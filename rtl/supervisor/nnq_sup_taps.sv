@@ -39,7 +39,6 @@ module nnq_sup_taps
   // Widths
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned SquareW = 2 * NNQ_TAP_W - 1;
   localparam int unsigned XEnergyW = 2 * BandW + 1;
   localparam int unsigned XNormW = XEnergyW + $clog2(NNQ_NUM_TAPS);
   localparam int unsigned XMomentW = XNormW + 4;
@@ -106,26 +105,27 @@ module nnq_sup_taps
   // Tap energies
   // ---------------------------------------------------------------------------
 
-  logic [     SquareW-1:0]                               re_sq  [NNQ_FILTERS][NNQ_NUM_TAPS];
-  logic [     SquareW-1:0]                               im_sq  [NNQ_FILTERS][NNQ_NUM_TAPS];
-  logic [NNQ_NUM_TAPS-1:0][NNQ_FILTERS-1:0][EnergyW-1:0] energy;
+  logic [ NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][NNQ_TAP_W-1:0] tap_re;
+  logic [ NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][NNQ_TAP_W-1:0] tap_im;
+  logic [NNQ_NUM_TAPS-1:0][ NNQ_FILTERS-1:0][  EnergyW-1:0] energy;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int f = 0; f < NNQ_FILTERS; f++) begin
       for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-        re_sq[f][k] <= SquareW'(tap_comp_t'(bank_q[f][k].re) * tap_comp_t'(bank_q[f][k].re));
-        im_sq[f][k] <= SquareW'(tap_comp_t'(bank_q[f][k].im) * tap_comp_t'(bank_q[f][k].im));
+        tap_re[f][k] = bank_q[f][k].re;
+        tap_im[f][k] = bank_q[f][k].im;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int f = 0; f < NNQ_FILTERS; f++) begin
-      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-        energy[k][f] <= EnergyW'(re_sq[f][k]) + EnergyW'(im_sq[f][k]);
-      end
-    end
-  end
+  nnq_sup_energy #(
+      .COMP_W(NNQ_TAP_W)
+  ) u_energy (
+      .clk     (clk),
+      .re_i    (tap_re),
+      .im_i    (tap_im),
+      .energy_o(energy)
+  );
 
   // Energy per tap over the four filters
   logic [NNQ_NUM_TAPS-1:0][TapSumW-1:0] tap_energy;
@@ -161,7 +161,6 @@ module nnq_sup_taps
   // centroids without moving the centroid of a delayed response.
   typedef logic signed [BandW-1:0] band_comp_t;
 
-  localparam int unsigned BandSquareW = 2 * BandW - 1;
   localparam int unsigned BandEnergyW = 2 * BandW;
 
   tap_comp_t  padded_re[NNQ_FILTERS][NNQ_NUM_TAPS+2];
@@ -193,26 +192,27 @@ module nnq_sup_taps
     end
   end
 
-  logic [BandSquareW-1:0] band_re_sq[NNQ_FILTERS][NNQ_NUM_TAPS];
-  logic [BandSquareW-1:0] band_im_sq[NNQ_FILTERS][NNQ_NUM_TAPS];
+  logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][BandW-1:0] band_re_word;
+  logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][BandW-1:0] band_im_word;
   logic [NNQ_NUM_TAPS-1:0][NNQ_FILTERS-1:0][BandEnergyW-1:0] band_energy;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int f = 0; f < NNQ_FILTERS; f++) begin
       for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-        band_re_sq[f][k] <= BandSquareW'(band_re[f][k] * band_re[f][k]);
-        band_im_sq[f][k] <= BandSquareW'(band_im[f][k] * band_im[f][k]);
+        band_re_word[f][k] = band_re[f][k];
+        band_im_word[f][k] = band_im[f][k];
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int f = 0; f < NNQ_FILTERS; f++) begin
-      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-        band_energy[k][f] <= BandEnergyW'(band_re_sq[f][k]) + BandEnergyW'(band_im_sq[f][k]);
-      end
-    end
-  end
+  nnq_sup_energy #(
+      .COMP_W(BandW)
+  ) u_band_energy (
+      .clk     (clk),
+      .re_i    (band_re_word),
+      .im_i    (band_im_word),
+      .energy_o(band_energy)
+  );
 
   // X filters' share of the smoothed energies for the rebuild point
   logic [NNQ_NUM_TAPS-1:0][XEnergyW-1:0] x_energy;
