@@ -278,7 +278,6 @@ reported by `make test` but do not fail it.
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | CI time on 2 cores | Not measured. Scaled from the 8-core run, `.ci/run` would take close to the 120-minute limit of CI on a 2-core machine. |
 | Mutant M05 | Caught by unit_regs in some runs although the equivalence checker proves nnq_regs_taps equal with the fault, so the simulator and the checker may size the wider sign fill differently. The cause was not found. |
-| Duplicated energy pipeline | The supervisor's tap metrics form the raw and the in-band tap energies with two pipelines of the same shape and other widths (nnq_sup_taps). |
 | PRBS error counter limit | The saturation of the PRBS error counters at 2^32 - 1 is neither tested nor covered. |
 
 ## Repository
