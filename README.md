@@ -82,18 +82,17 @@ the simulator compiles each test on its own, because it keeps no compiled
 image when the cocotb interface is loaded (`tools/README.rst`).
 
 The times below were measured by running `.ci/run` on a clean clone with an
-empty HOME and `CI=true` on an 8-core machine, with nothing else running
-but the last four minutes of two earlier simulations. The whole run took 26.3
-minutes.
+empty HOME and `CI=true` on an 8-core machine with nothing else running. The
+whole run took 22.7 minutes.
 
 | Step | Time |
 |---|---|
-| System and Python packages, tool check | 16 s |
-| `make lint-elab` (lint and elaboration of the four builds) | 71 s |
-| `make test` (64 tests of the CI tier and the 107 model self-tests) | 499 s |
-| `make coverage` (32 tests under Verilator) | 398 s |
-| `make formal` | 190 s |
-| `make mutants` (46 rows) | 401 s |
+| System and Python packages, tool check | 12 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 62 s |
+| `make test` (64 tests of the CI tier and the 107 model self-tests) | 503 s |
+| `make coverage` (32 tests under Verilator) | 366 s |
+| `make formal` | 101 s |
+| `make mutants` (46 rows) | 318 s |
 
 | Target | What it runs |
 |---|---|
