@@ -156,8 +156,10 @@ with 25 ps, the tap filter with 1 ps and the ingest lane with 10 ps. The
 other side of each border was read only from the paths that the full
 build's estimate lists, so the whole cross-border path is not timed.
 
-The whole long tier (`make test TIER=long`) was run on this revision: every
-long-tier test passed but top_qam_gap_s4, a known failure.
+The whole long tier (`make test TIER=long`) was run on the revision before
+the supervisor's two tap energy pipelines were merged into one module, a
+change that keeps every CI test bit-exact: every long-tier test passed but
+top_qam_gap_s4, a known failure.
 
 The simulator runs the default build (P = 48) at about 60 to 250 clocks per
 second under cocotb, with the model in lockstep, and the layout build at
