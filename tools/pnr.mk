@@ -28,6 +28,19 @@ PNR_PARAMS     = $(if $(filter undefined,$(origin PNR_PARAMS_$(PNR_NAME))),$(UNI
 PNR_SYN_DIR    = $(if $(PNR_MODULE_$(PNR_NAME)),$(SYN_DIR)/variant/$(PNR_NAME),$(SYN_DIR))
 PNR_NETLIST    = $(PNR_SYN_DIR)/unit/$(PNR_MODULE)/$(PNR_MODULE).v
 PNR_STAGES     = $(PNR_SYN_DIR)/unit/$(PNR_MODULE)/stages
+
+# A glue layout holds a unit's own cells. The unit is synthesized with the
+# modules of PNR_BOXES_name as black boxes, and hollow.py cuts the boxes out
+# of the netlist into a module of the layout's name and keeps a map of the
+# cut for the equivalence check.
+PNR_BOXES      = $(strip $(PNR_BOXES_$(PNR_NAME)))
+PNR_GLUE_DIR   = $(PNR_SYN_DIR)/glue
+PNR_LAYOUT_TOP = $(if $(PNR_BOXES),$(PNR_NAME),$(PNR_MODULE))
+PNR_LAYOUT_NET = $(if $(PNR_BOXES),$(PNR_GLUE_DIR)/glue.v,$(PNR_NETLIST))
+PNR_BOX_WORD   = $(subst $(space),$(comma),$(PNR_BOXES))
+REF_BOXES      = $(if $(PNR_BOXES),$(addprefix --blackbox ,$(PNR_BOXES)) --boxes-by-parameters)
+REF_RUN        = gatesyn ref --top $(PNR_MODULE) -D NNQ_BUILD=NNQ_CFG_LAYOUT $(addprefix -G ,$(PNR_PARAMS)) \
+                   $(REF_BOXES) -f $(SYN_FILELIST)
 PNR_WORK       = $(PNR_DIR)/$(PNR_NAME)
 PNR_RESULTS    = $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
 PNR_REPORTS    = $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
@@ -38,9 +51,9 @@ EQ_DIR         = $(PNR_WORK)/eq
 PNR_FLOW = cd $(PNR_WORK) && env -u MAKEFLAGS -u MAKELEVEL \
   $(MAKE) -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(PNR_CONFIG) \
-    PNR_UNIT=$(PNR_MODULE) \
+    PNR_UNIT=$(PNR_LAYOUT_TOP) \
     PNR_NAME=$(PNR_NAME) \
-    PNR_NETLIST=$(PNR_NETLIST) \
+    PNR_NETLIST=$(PNR_LAYOUT_NET) \
     WORK_HOME=$(PNR_WORK) \
     OPENROAD_EXE=$(PNR_EXE) \
     NUM_CORES=$(PNR_CORES) \
@@ -76,12 +89,20 @@ comma := ,
 pnr-netlist:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_MODULE) UNIT_PARAMS="$(PNR_PARAMS)" \
-	  SYN_DIR=$(PNR_SYN_DIR) SYN_THREADS=$(PNR_CORES) SYN_OPTIONS="stages $(PNR_STAGES)"
+	  SYN_DIR=$(PNR_SYN_DIR) SYN_THREADS=$(PNR_CORES) \
+	  SYN_OPTIONS="stages $(PNR_STAGES)$(if $(PNR_BOXES), blackbox $(PNR_BOX_WORD))"
+ifneq ($(PNR_BOXES),)
+	@rm -rf $(PNR_GLUE_DIR) && mkdir -p $(PNR_GLUE_DIR)
+	@$(REF_RUN) -o $(PNR_GLUE_DIR)/ref.v > $(PNR_GLUE_DIR)/ref.log 2>&1 \
+	  || { echo "pnr $(PNR_NAME): boxes FAILED"; exit 1; }
+	@python3 scripts/hollow.py cut --netlist $(PNR_NETLIST) --boxes $(PNR_GLUE_DIR)/ref.v.boxes \
+	  --top $(PNR_MODULE) --glue $(PNR_NAME) --glue-out $(PNR_GLUE_DIR)/glue.v --map $(PNR_GLUE_DIR)/map.json
+endif
 
 pnr-layout:
-	@test -f $(PNR_NETLIST) || { echo "pnr $(PNR_NAME): no netlist $(PNR_NETLIST)"; exit 1; }
+	@test -f $(PNR_LAYOUT_NET) || { echo "pnr $(PNR_NAME): no netlist $(PNR_LAYOUT_NET)"; exit 1; }
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS)
-	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(PNR_LAYOUT_NET) $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(ROOT)/$(SYN_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "pnr $(PNR_NAME): layout in $(PNR_WORK)"
 	@$(PNR_FLOW) $(PNR_STAGE) > $(PNR_WORK)/flow.log 2>&1; rc=$$?; \
@@ -89,14 +110,20 @@ pnr-layout:
 	  if [ $$rc -ne 0 ]; then echo "pnr $(PNR_NAME): layout FAILED"; exit 1; fi; \
 	  cat $(PNR_REPORTS)/6_signoff.rpt
 
-# eqcheck refuses inputs in its working folder, so they lie one below
+# eqcheck refuses inputs in its working folder, so they lie one below. A glue
+# layout is checked inside a wrapper that fill writes from the map of the cut,
+# with the unit's name and ports, so a wrong map fails the proof.
 pnr-eq:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr $(PNR_NAME): no routed netlist"; exit 1; }
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
-	@gatesyn ref --top $(PNR_MODULE) -D NNQ_BUILD=NNQ_CFG_LAYOUT $(addprefix -G ,$(PNR_PARAMS)) \
-	  -f $(SYN_FILELIST) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/findings.txt \
+	@$(REF_RUN) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/findings.txt \
 	  > $(EQ_DIR)/ref.log 2>&1 || { echo "pnr $(PNR_NAME): reference FAILED"; exit 1; }
+ifneq ($(PNR_BOXES),)
+	@python3 scripts/hollow.py fill --map $(PNR_GLUE_DIR)/map.json --out $(EQ_DIR)/wrapper.v
+	@cat $(EQ_DIR)/wrapper.v $(PNR_RESULTS)/6_final.v > $(EQ_DIR)/in/net.v
+else
 	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
+endif
 	@echo "$$EQ_JOB" > $(EQ_DIR)/job.yaml
 	@grep -q '^ *input clk;' $(EQ_DIR)/in/ref.v || sed -i '/^clock:/d' $(EQ_DIR)/job.yaml
 	@echo "pnr $(PNR_NAME): equivalence in $(EQ_DIR)"

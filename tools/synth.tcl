@@ -12,6 +12,7 @@ array set opt {
   keep_size 0
   paths     20
   effort    medium
+  blackbox  {}
 }
 array set opt $argv
 
@@ -87,6 +88,16 @@ set_dont_use $opt(dont_use)
 set rtl_options [list -top $opt(top) -define NNQ_BUILD=$opt(build)]
 foreach param $opt(params) {
   lappend rtl_options -parameter $param
+}
+
+# Boxes are named by their parameters, so each set of values is its own box.
+# The list comes separated by commas, to pass as one word through make.
+set boxes [split $opt(blackbox) ,]
+foreach box $boxes {
+  lappend rtl_options -blackbox $box
+}
+if {[llength $boxes]} {
+  lappend rtl_options -boxes_by_parameters
 }
 read_rtl {*}$rtl_options $sources
 
