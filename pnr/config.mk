@@ -34,16 +34,32 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION       ?= 45
+# A glue layout has a pin for every net between the unit's own cells and
+# its slices, several thousand for the larger units, so its core is sized
+# for the pins on its edges rather than for its cells. The supervisor's glue
+# holds a few cells only, and its core is kept wide enough for the power grid.
+GLUE_UTILIZATION_nnq_sup_taps_glue    = 35
+GLUE_UTILIZATION_nnq_butterfly_glue   = 20
+GLUE_UTILIZATION_nnq_tap_update_glue  = 16
+GLUE_UTILIZATION_nnq_supervisor_glue  = 2
+
+export CORE_UTILIZATION       ?= $(or $(GLUE_UTILIZATION_$(PNR_NAME)),45)
 export CORE_ASPECT_RATIO      ?= 1
 export CORE_MARGIN            ?= 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
-# The gradient select and the supervisor's state machine have more pins
-# than every second track of their edges holds, so their pins take every
-# track
-ifneq ($(filter nnq_grad_select nnq_sup_fsm,$(PNR_NAME)),)
+# The gradient select, the supervisor's state machine and the glue layouts
+# have more pins than every second track of their edges holds, so their
+# pins take every track
+ifneq ($(filter nnq_grad_select nnq_sup_fsm %_glue,$(PNR_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The pins of a glue layout meet the pins of its slices inside the unit, not
+# the edge of the block, so they get no port buffers. The port budgets of the
+# constraints still time them, and repair buffers a pin where it needs one.
+ifneq ($(filter %_glue,$(PNR_NAME)),)
+export DONT_BUFFER_PORTS = 1
 endif
 
 # -----------------------------------------------------------------------------

@@ -9,6 +9,11 @@ PNR_UNITS ?= timing decision prbs_check snr_est regs error \
              rotator_phase rotator_freq ingest_lane freq_est tap_filter_spike \
              tap_filter_zero bf_slice sup_beat grad_slice_t7 grad_slice_t8
 
+# Slices that the glue layouts leave, then the own logic of each sliced unit
+PNR_UNITS += sup_energy_tap sup_energy_band
+PNR_UNITS += sup_taps_glue butterfly_glue ingest_glue supervisor_glue \
+             tap_update_glue carrier_glue top_glue
+
 # -----------------------------------------------------------------------------
 # Slices with parameters of their own
 # -----------------------------------------------------------------------------
@@ -54,3 +59,43 @@ PNR_PARAMS_nnq_sup_quot_det  = DIVIDEND_W=40 DIVISOR_W=32 STRICT=0
 PNR_MODULE_nnq_sup_quot_walk = nnq_sup_quot
 PNR_PARAMS_nnq_sup_quot_walk = DIVIDEND_W=38 DIVISOR_W=30 STRICT=1
 PNR_PARAMS_nnq_sup_fsm       = NORM_W=26 MOMENT_W=34
+
+# -----------------------------------------------------------------------------
+# Glue of the sliced units
+# -----------------------------------------------------------------------------
+
+# Squared tap magnitudes of the supervisor, raw taps and in-band taps
+PNR_MODULE_nnq_sup_energy_tap  = nnq_sup_energy
+PNR_PARAMS_nnq_sup_energy_tap  = COMP_W=10
+PNR_MODULE_nnq_sup_energy_band = nnq_sup_energy
+PNR_PARAMS_nnq_sup_energy_band = COMP_W=12
+
+# Each glue layout holds the unit's own cells, with the modules named in
+# PNR_BOXES as black boxes
+PNR_MODULE_nnq_sup_taps_glue     = nnq_sup_taps
+PNR_PARAMS_nnq_sup_taps_glue     =
+PNR_BOXES_nnq_sup_taps_glue      = nnq_sup_energy
+
+PNR_MODULE_nnq_butterfly_glue    = nnq_butterfly
+PNR_BOXES_nnq_butterfly_glue     = nnq_bf_slice
+
+PNR_MODULE_nnq_ingest_glue       = nnq_ingest
+PNR_BOXES_nnq_ingest_glue        = nnq_ingest_lane nnq_skew_engine
+
+PNR_MODULE_nnq_supervisor_glue   = nnq_supervisor
+PNR_BOXES_nnq_supervisor_glue    = nnq_sup_beat nnq_sup_accum nnq_sup_taps nnq_sup_ratio \
+                                   nnq_sup_quot nnq_sup_disp nnq_sup_fsm
+
+# The tap bank's own logic goes with the tap update
+PNR_MODULE_nnq_tap_update_glue   = nnq_tap_update
+PNR_BOXES_nnq_tap_update_glue    = nnq_grad_select nnq_grad_slice nnq_tap_filter
+
+# The unwrap and the delay lines go with the carrier
+PNR_MODULE_nnq_carrier_glue      = nnq_carrier
+PNR_BOXES_nnq_carrier_glue       = nnq_freq_est nnq_nco nnq_rotator nnq_phase_vv nnq_phase_bps
+
+# The reset synchronizer and the ready flop
+PNR_MODULE_nnq_top_glue          = nnq_top
+PNR_BOXES_nnq_top_glue           = nnq_regs nnq_ingest nnq_timing nnq_butterfly nnq_error \
+                                   nnq_tap_update nnq_carrier nnq_decision nnq_snr_est \
+                                   nnq_prbs_check nnq_supervisor
