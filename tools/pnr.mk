@@ -32,8 +32,11 @@ PNR_STAGES     = $(PNR_SYN_DIR)/unit/$(PNR_MODULE)/stages
 # A glue layout holds a unit's own cells. The unit is synthesized with the
 # modules of PNR_BOXES_name as black boxes, and hollow.py cuts the boxes out
 # of the netlist into a module of the layout's name and keeps a map of the
-# cut for the equivalence check.
+# cut for the equivalence check. Modules of PNR_KEEP_name cannot be boxes
+# (type parameters), so they are synthesized in place, stand beside the boxes
+# in the cut and go to the proof as synthesized.
 PNR_BOXES      = $(strip $(PNR_BOXES_$(PNR_NAME)))
+PNR_KEEP       = $(strip $(PNR_KEEP_$(PNR_NAME)))
 PNR_GLUE_DIR   = $(PNR_SYN_DIR)/glue
 PNR_LAYOUT_TOP = $(if $(PNR_BOXES),$(PNR_NAME),$(PNR_MODULE))
 PNR_LAYOUT_NET = $(if $(PNR_BOXES),$(PNR_GLUE_DIR)/glue.v,$(PNR_NETLIST))
@@ -90,13 +93,14 @@ pnr-netlist:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_MODULE) UNIT_PARAMS="$(PNR_PARAMS)" \
 	  SYN_DIR=$(PNR_SYN_DIR) SYN_THREADS=$(PNR_CORES) \
-	  SYN_OPTIONS="stages $(PNR_STAGES)$(if $(PNR_BOXES), blackbox $(PNR_BOX_WORD))"
+	  SYN_OPTIONS="stages $(PNR_STAGES)$(if $(PNR_BOXES), blackbox $(PNR_BOX_WORD))$(if $(PNR_KEEP), keep $(subst $(space),$(comma),$(PNR_KEEP)))"
 ifneq ($(PNR_BOXES),)
 	@rm -rf $(PNR_GLUE_DIR) && mkdir -p $(PNR_GLUE_DIR)
 	@$(REF_RUN) -o $(PNR_GLUE_DIR)/ref.v > $(PNR_GLUE_DIR)/ref.log 2>&1 \
 	  || { echo "pnr $(PNR_NAME): boxes FAILED"; exit 1; }
 	@python3 scripts/hollow.py cut --netlist $(PNR_NETLIST) --boxes $(PNR_GLUE_DIR)/ref.v.boxes \
-	  --top $(PNR_MODULE) --glue $(PNR_NAME) --glue-out $(PNR_GLUE_DIR)/glue.v --map $(PNR_GLUE_DIR)/map.json
+	  --top $(PNR_MODULE) --glue $(PNR_NAME) --glue-out $(PNR_GLUE_DIR)/glue.v --map $(PNR_GLUE_DIR)/map.json \
+	  $(if $(PNR_KEEP),--kept-out $(PNR_GLUE_DIR)/kept.v)
 endif
 
 pnr-layout:
@@ -119,8 +123,9 @@ pnr-eq:
 	@$(REF_RUN) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/findings.txt \
 	  > $(EQ_DIR)/ref.log 2>&1 || { echo "pnr $(PNR_NAME): reference FAILED"; exit 1; }
 ifneq ($(PNR_BOXES),)
-	@python3 scripts/hollow.py fill --map $(PNR_GLUE_DIR)/map.json --out $(EQ_DIR)/wrapper.v
-	@cat $(EQ_DIR)/wrapper.v $(PNR_RESULTS)/6_final.v > $(EQ_DIR)/in/net.v
+	@cp $(PNR_GLUE_DIR)/map.json $(EQ_DIR)/map.json
+	@python3 scripts/hollow.py fill --map $(EQ_DIR)/map.json --out $(EQ_DIR)/wrapper.v
+	@cat $(EQ_DIR)/wrapper.v $(if $(PNR_KEEP),$(PNR_GLUE_DIR)/kept.v) $(PNR_RESULTS)/6_final.v > $(EQ_DIR)/in/net.v
 else
 	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 endif

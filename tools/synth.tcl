@@ -69,7 +69,7 @@ proc present {names modules top} {
   return $found
 }
 
-set kept [present $opt(keep) $modules $opt(top)]
+set kept [present [split $opt(keep) ", "] $modules $opt(top)]
 set once [present $opt(once) $modules $opt(top)]
 
 # -----------------------------------------------------------------------------
