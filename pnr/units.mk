@@ -94,8 +94,9 @@ PNR_BOXES_nnq_tap_update_glue    = nnq_grad_select nnq_grad_slice nnq_tap_filter
 PNR_MODULE_nnq_carrier_glue      = nnq_carrier
 PNR_BOXES_nnq_carrier_glue       = nnq_freq_est nnq_nco nnq_rotator nnq_phase_vv nnq_phase_bps
 
-# The reset synchronizer and the ready flop
+# The reset synchronizer and the ready flop. The units with type parameters
+# cannot be boxes and are kept as modules of their own instead.
 PNR_MODULE_nnq_top_glue          = nnq_top
-PNR_BOXES_nnq_top_glue           = nnq_regs nnq_ingest nnq_timing nnq_butterfly nnq_error \
-                                   nnq_tap_update nnq_carrier nnq_decision nnq_snr_est \
-                                   nnq_prbs_check nnq_supervisor
+PNR_BOXES_nnq_top_glue           = nnq_timing nnq_butterfly nnq_error nnq_tap_update \
+                                   nnq_carrier nnq_snr_est nnq_prbs_check nnq_supervisor
+PNR_KEEP_nnq_top_glue            = nnq_regs nnq_ingest nnq_decision

@@ -289,11 +289,24 @@ def cut(options):
     modules = read_netlist(options.netlist)
     if options.top not in modules:
         raise NetlistError(f"{options.netlist}: no module {options.top}")
-    if len(modules) > 1:
-        others = ", ".join(sorted(set(modules) - {options.top}))
-        raise NetlistError(f"{options.netlist}: modules beside the top ({others}) are not handled")
     top = modules[options.top]
     boxes = read_boxes(options.boxes)
+
+    # Modules synthesized in place with the unit stand beside the boxes, and
+    # their netlists go to the proof as they are
+    kept = sorted(set(modules) - {options.top})
+    for name in kept:
+        module = modules[name]
+        boxes[name] = {pin: (module.ports[pin], len(module.bits_of(pin))) for pin in module.port_order}
+    if kept and not options.kept_out:
+        raise NetlistError(f"{options.netlist}: modules beside the top ({', '.join(kept)}) need --kept-out")
+    if options.kept_out:
+        with open(options.netlist) as handle:
+            text = handle.read()
+        bodies = {match.group(1): match.group(0) for match in re.finditer(
+            r"^module\s+(\S+?)\s*\(.*?^endmodule\b", text, re.DOTALL | re.MULTILINE)}
+        with open(options.kept_out, "w") as handle:
+            handle.write("".join(bodies[name] + "\n" for name in kept))
     glue_name = options.glue or f"{top.name}_glue"
 
     classes = Classes()
@@ -439,7 +452,7 @@ def cut(options):
             else:
                 pin_map[pin] = {"direction": "input",
                                 "bits": [source(classes.find(bit)) for bit in bits]}
-        box_map.append({"instance": instance, "module": cell, "pins": pin_map})
+        box_map.append({"instance": instance, "module": cell, "kept": cell in kept, "pins": pin_map})
 
     for bit, text in outputs.items():
         if text == "open":
@@ -576,7 +589,7 @@ def fill(options):
                 texts = [box_wire[f"{box['instance']}/{pin}/{index}"] for index in range(len(entry["bits"]))]
             else:
                 texts = [wire_of(text) for text in entry["bits"]]
-            connections.append(f"    .{pin}({{{', '.join(reversed(texts))}}})")
+            connections.append(f"    .{name_text(pin)}({{{', '.join(reversed(texts))}}})")
         lines.append(f"  {box['module']} {name_text(box['instance'])}(")
         lines.append(",\n".join(connections))
         lines.append("  );")
@@ -604,6 +617,7 @@ def main():
     command.add_argument("--glue", help="name of the glue module, TOP_glue unless given")
     command.add_argument("--glue-out", required=True, help="glue netlist written")
     command.add_argument("--map", required=True, help="port map written")
+    command.add_argument("--kept-out", help="netlist of the modules kept beside the boxes")
 
     command = commands.add_parser("fill")
     command.add_argument("--map", required=True)

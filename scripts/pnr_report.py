@@ -37,6 +37,20 @@ def read_equivalence(path):
     for key in ("verdict", "exit_code"):
         if key not in report:
             raise ValueError(f"{path}: no {key}")
+
+    # A glue layout is proved inside the wrapper of its map, and the proof
+    # must have compared every box of the map at its pins. Modules kept in
+    # the wrapper as synthesized are proved with the glue, not as boxes.
+    map_path = os.path.join(os.path.dirname(path), "map.json")
+    if os.path.exists(map_path):
+        with open(map_path) as handle:
+            boxes = sum(1 for box in json.load(handle)["boxes"] if not box.get("kept"))
+        compared = [text for text in report.get("assumes", []) if text.startswith("boxes, compared")]
+        if not compared:
+            raise ValueError(f"{path}: no count of boxes for the {boxes} of the map")
+        count = int(compared[0].rsplit(":", 1)[1])
+        if count != boxes:
+            raise ValueError(f"{path}: {count} boxes compared, {boxes} in the map")
     return report
 
 
