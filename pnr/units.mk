@@ -54,3 +54,22 @@ PNR_PARAMS_nnq_sup_quot_det  = DIVIDEND_W=40 DIVISOR_W=32 STRICT=0
 PNR_MODULE_nnq_sup_quot_walk = nnq_sup_quot
 PNR_PARAMS_nnq_sup_quot_walk = DIVIDEND_W=38 DIVISOR_W=30 STRICT=1
 PNR_PARAMS_nnq_sup_fsm       = NORM_W=26 MOMENT_W=34
+
+# -----------------------------------------------------------------------------
+# Phase search slices
+# -----------------------------------------------------------------------------
+
+# The 16QAM phase search at P = 4 is laid out as its four cost slices, one
+# per group of four test phases, and the window search. Each group rotates
+# by constants of its own, so each is a layout of its own.
+PNR_UNITS += bps_search bps_cost_g0 bps_cost_g1 bps_cost_g2 bps_cost_g3
+
+PNR_PARAMS_nnq_bps_search  = CFG=nnq_pkg::NNQ_CFG_LAYOUT LATENCY=20
+PNR_MODULE_nnq_bps_cost_g0 = nnq_bps_cost
+PNR_PARAMS_nnq_bps_cost_g0 = CFG=nnq_pkg::NNQ_CFG_LAYOUT FIRST=0 TESTS=4
+PNR_MODULE_nnq_bps_cost_g1 = nnq_bps_cost
+PNR_PARAMS_nnq_bps_cost_g1 = CFG=nnq_pkg::NNQ_CFG_LAYOUT FIRST=4 TESTS=4
+PNR_MODULE_nnq_bps_cost_g2 = nnq_bps_cost
+PNR_PARAMS_nnq_bps_cost_g2 = CFG=nnq_pkg::NNQ_CFG_LAYOUT FIRST=8 TESTS=4
+PNR_MODULE_nnq_bps_cost_g3 = nnq_bps_cost
+PNR_PARAMS_nnq_bps_cost_g3 = CFG=nnq_pkg::NNQ_CFG_LAYOUT FIRST=12 TESTS=4
