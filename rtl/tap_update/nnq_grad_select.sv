@@ -11,6 +11,8 @@ module nnq_grad_select
     localparam int unsigned G = CFG.GRAD_SYMS,
     localparam int unsigned WinLen = S + NNQ_HIST_BF
 ) (
+    input logic clk,
+
     input logic          [NNQ_LANES-1:0][WinLen-1:0][NNQ_BFI_W-1:0] window_i,
     input nnq_grad_pos_t                                            grad_pos_i,
     input logic                                                     phase_i,
@@ -25,12 +27,15 @@ module nnq_grad_select
   // Sample phase
   // ---------------------------------------------------------------------------
 
+  // The shifted window and the decoded position are registered here, in
+  // place of the last stage of the window delay in the tap update, to take
+  // the phase select off the path to the gradient slices.
   logic [NNQ_LANES-1:0][ShiftLen-1:0][NNQ_BFI_W-1:0] shifted;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int lane = 0; lane < NNQ_LANES; lane++) begin
       for (int i = 0; i < ShiftLen; i++) begin
-        shifted[lane][i] = phase_i ? window_i[lane][i+1] : window_i[lane][i];
+        shifted[lane][i] <= phase_i ? window_i[lane][i+1] : window_i[lane][i];
       end
     end
   end
@@ -42,14 +47,19 @@ module nnq_grad_select
   // Tap k of slot j takes window entry 2 pos + d + 14 - k. The position is
   // decoded to one-hot and the slot built as an AND-OR over every position,
   // which keeps every read inside the window.
+  logic [G-1:0][P-1:0] pos_decode;
   logic [G-1:0][P-1:0] pos_hot;
 
   always_comb begin
     for (int j = 0; j < G; j++) begin
       for (int p = 0; p < P; p++) begin
-        pos_hot[j][p] = (grad_pos_i[j] == NNQ_POS_W'(p)) || (p == P - 1 && grad_pos_i[j] > PosLast);
+        pos_decode[j][p] = (grad_pos_i[j] == NNQ_POS_W'(p)) || (p == P - 1 && grad_pos_i[j] > PosLast);
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    pos_hot <= pos_decode;
   end
 
   always_comb begin
@@ -81,7 +91,7 @@ module nnq_grad_select
   always_comb begin
     for (int j = 0; j < G; j++) begin
       if (!$isunknown(grad_pos_i[j])) begin
-        a_one_position : assert final ($onehot(pos_hot[j]));
+        a_one_position : assert final ($onehot(pos_decode[j]));
       end
     end
   end

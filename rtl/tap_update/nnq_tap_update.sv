@@ -45,6 +45,7 @@ module nnq_tap_update
   localparam int unsigned WriteOfs = NNQ_LAT_ING + NNQ_D_UPD - 1;
   localparam int unsigned ScaleOfs = WriteOfs - 1;
   localparam int unsigned WindowDelay = ErrorOfs - WindowOfs;
+  localparam int unsigned WindowStages = WindowDelay - 1;
   localparam int unsigned GradPad = ScaleOfs - ErrorOfs - 3;
   localparam int unsigned ValidDelay = WriteOfs - ErrorOfs;
   localparam int unsigned DiscardW = $clog2(NNQ_D_UPD);
@@ -71,14 +72,15 @@ module nnq_tap_update
   // ---------------------------------------------------------------------------
 
   // The raw window is delayed rather than the selected slots, which is the
-  // smaller register set in every build.
-  window_t window_q[WindowDelay];
-  select_t select_q[WindowDelay];
+  // smaller register set in every build. The selector holds the last stage
+  // of the delay.
+  window_t window_q[WindowStages];
+  select_t select_q[WindowStages];
 
   always_ff @(posedge clk) begin
     window_q[0] <= window_i;
     select_q[0] <= '{grad_pos: window_tag_i.grad_pos, phase: window_tag_i.phase};
-    for (int i = 1; i < WindowDelay; i++) begin
+    for (int i = 1; i < WindowStages; i++) begin
       window_q[i] <= window_q[i-1];
       select_q[i] <= select_q[i-1];
     end
@@ -89,9 +91,10 @@ module nnq_tap_update
   nnq_grad_select #(
       .CFG(CFG)
   ) u_select (
-      .window_i  (window_q[WindowDelay-1]),
-      .grad_pos_i(select_q[WindowDelay-1].grad_pos),
-      .phase_i   (select_q[WindowDelay-1].phase),
+      .clk       (clk),
+      .window_i  (window_q[WindowStages-1]),
+      .grad_pos_i(select_q[WindowStages-1].grad_pos),
+      .phase_i   (select_q[WindowStages-1].phase),
       .samples_o (samples)
   );
 
@@ -239,7 +242,7 @@ module nnq_tap_update
 
 `ifndef SYNTHESIS
   initial begin
-    assert (WindowDelay >= 1 && ValidDelay >= 2 && ScaleOfs >= ErrorOfs + 3)
+    assert (WindowStages >= 1 && ValidDelay >= 2 && ScaleOfs >= ErrorOfs + 3)
     else $fatal(1, "tap update pipeline does not fit the loop delay %0d", NNQ_D_UPD);
   end
 
@@ -249,10 +252,11 @@ module nnq_tap_update
   // Beat history for the alignment checks
   localparam int unsigned HistLen = WriteOfs - WindowOfs;
 
-  logic [HistLen-1:0] window_valid_hist;
-  logic               act_q;
-  logic               phase_expect_q;
-  logic               next_phase;
+  logic    [HistLen-1:0] window_valid_hist;
+  logic                  act_q;
+  logic                  phase_expect_q;
+  logic                  next_phase;
+  select_t               select_last_q;
 
   always_comb begin
     if (act_i.restart) begin
@@ -278,14 +282,19 @@ module nnq_tap_update
     end
   end
 
+  // Selection of the window held in the selector
+  always_ff @(posedge clk) begin
+    select_last_q <= select_q[WindowStages-1];
+  end
+
 
   a_tag_align :
   assert property (
     @(posedge clk) disable iff (!rst_n)
     e_tag_i.valid
     |-> window_valid_hist[ErrorOfs-WindowOfs-1]
-     && e_tag_i.grad_pos == select_q[WindowDelay-1].grad_pos
-     && e_tag_i.phase == select_q[WindowDelay-1].phase
+     && e_tag_i.grad_pos == select_last_q.grad_pos
+     && e_tag_i.phase == select_last_q.phase
   );
 
   a_discard_window :
