@@ -325,16 +325,21 @@ module nnq_top
   // Decision
   // ---------------------------------------------------------------------------
 
+  logic                                       next_valid;
+  logic [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0] next_bits;
+
   nnq_decision #(
       .CFG       (CFG),
       .out_beat_t(out_beat_t)
   ) u_decision (
-      .clk   (clk),
-      .rst_n (rst_sync_n),
-      .soft_i(cr_soft),
-      .tag_i (cr_tag),
-      .rcfg_i(rcfg),
-      .out_o (out_beat)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .soft_i      (cr_soft),
+      .tag_i       (cr_tag),
+      .rcfg_i      (rcfg),
+      .out_o       (out_beat),
+      .next_valid_o(next_valid),
+      .next_bits_o (next_bits)
   );
 
   // ---------------------------------------------------------------------------
@@ -354,15 +359,16 @@ module nnq_top
       .snr_valid_o(snr_valid)
   );
 
-  // The checker takes its format from the tag at the decision input
+  // The checker takes its format from the tag at the decision input, and its
+  // bits a clock before the decision output, into a register of its own
   nnq_prbs_check #(
       .CFG(CFG)
   ) u_prbs_check (
       .clk     (clk),
       .rst_n   (rst_sync_n),
       .tag_i   (cr_tag),
-      .valid_i (out_beat.valid),
-      .bits_i  (out_beat.bits),
+      .valid_i (next_valid),
+      .bits_i  (next_bits),
       .poly_i  (rcfg.prbs_poly),
       .invert_i(rcfg.prbs_inv),
       .clear_i (prbs_clear),
@@ -423,6 +429,13 @@ module nnq_top
       adc_beat.valid, NNQ_LAT_TOTAL
   ));
   // verilator lint_on TICKCOUNT
+
+  // verilog_format: off
+  a_prbs_copy : assert property (
+    @(posedge clk) disable iff (!rst_sync_n)
+    $past(rst_sync_n) |-> out_beat.valid == $past(next_valid) && out_beat.bits == $past(next_bits)
+  );
+  // verilog_format: on
 `endif
 
 endmodule

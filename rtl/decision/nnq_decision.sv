@@ -13,19 +13,22 @@ module nnq_decision
     },
     localparam int unsigned P = CFG.SYMS_PER_CLK
 ) (
-    input  logic                            clk,
+    input  logic                                            clk,
     // verilator lint_off SYNCASYNCNET
     // Assertions sample the reset on the clock
-    input  logic                            rst_n,
+    input  logic                                            rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  nnq_soft_t [NNQ_POLS-1:0][P-1:0] soft_i,
+    input  nnq_soft_t [NNQ_POLS-1:0][P-1:0]                 soft_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the valid flag and the format of the tag are used
-    input  nnq_tag_t                        tag_i,
+    input  nnq_tag_t                                        tag_i,
     // Only QAM_SCALE is read, and only in builds with 16QAM
-    input  nnq_rcfg_t                       rcfg_i,
+    input  nnq_rcfg_t                                       rcfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    output out_beat_t                       out_o
+    output out_beat_t                                       out_o,
+    // Valid flag and bits of the next output beat, for the PRBS checker
+    output logic                                            next_valid_o,
+    output logic      [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0] next_bits_o
 );
 
   localparam int unsigned QuadW = 2;
@@ -219,6 +222,10 @@ module nnq_decision
 
   // Packed in field order so the symbol field may carry any name
   assign out_o = out_beat_t'({valid_s3, soft_s3, bits_s3});
+
+  // Next beat, registered again inside the PRBS checker
+  assign next_valid_o = valid_s2;
+  assign next_bits_o = bits_d;
 
   // ---------------------------------------------------------------------------
   // Assertions

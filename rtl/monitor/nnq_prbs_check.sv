@@ -19,6 +19,7 @@ module nnq_prbs_check
     // The tag gives the format and, for the assertions, the valid flag
     input  nnq_tag_t                                             tag_i,
     // verilator lint_on UNUSEDSIGNAL
+    // Valid flag and bits one clock before the decision output
     input  logic                                                 valid_i,
     input  logic     [NNQ_POLS-1:0][      P-1:0][NNQ_BITS_W-1:0] bits_i,
     input  logic     [  POLY_W-1:0]                              poly_i,
@@ -61,7 +62,7 @@ module nnq_prbs_check
     // Format alignment
     // -------------------------------------------------------------------------
 
-    // The tag is taken at the decision input, three clocks before its bits
+    // The tag is taken at the decision input, three clocks before bits_q
     nnq_fmt_e [NNQ_LAT_DEC-1:0] fmt_pipe_q;
     logic     [NNQ_LAT_DEC-1:0] valid_pipe_q;
     nnq_fmt_e                   fmt;
@@ -77,6 +78,27 @@ module nnq_prbs_check
     end
 
     assign fmt = fmt_pipe_q[NNQ_LAT_DEC-1];
+
+    // -------------------------------------------------------------------------
+    // Input register (cycle t + 52)
+    // -------------------------------------------------------------------------
+
+    // Copy of the decision's output register. The output ports pull that
+    // register towards the pins, so the flag logic reads its own copy here.
+    logic                                       valid_q;
+    logic [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0] bits_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
+      end else begin
+        valid_q <= valid_i;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      bits_q <= bits_i;
+    end
 
     // -------------------------------------------------------------------------
     // Stage 1: flags (cycle t + 53)
@@ -110,11 +132,11 @@ module nnq_prbs_check
         for (int n = 0; n < P; n++) begin
           if (fmt == NNQ_FMT_16QAM) begin
             for (int j = 0; j < NNQ_BITS_W; j++) begin
-              stream[pol][HistW+NNQ_BITS_W*n+j] = bits_i[pol][n][NNQ_BITS_W-1-j];
+              stream[pol][HistW+NNQ_BITS_W*n+j] = bits_q[pol][n][NNQ_BITS_W-1-j];
             end
           end else begin
-            stream[pol][HistW+2*n]   = bits_i[pol][n][1];
-            stream[pol][HistW+2*n+1] = bits_i[pol][n][0];
+            stream[pol][HistW+2*n]   = bits_q[pol][n][1];
+            stream[pol][HistW+2*n+1] = bits_q[pol][n][0];
           end
         end
 
@@ -140,10 +162,10 @@ module nnq_prbs_check
         history_q <= '0;
         valid_s1  <= 1'b0;
       end else begin
-        if (valid_i) begin
+        if (valid_q) begin
           history_q <= history_d;
         end
-        valid_s1 <= valid_i;
+        valid_s1 <= valid_q;
       end
     end
 
@@ -295,12 +317,12 @@ module nnq_prbs_check
     // verilog_format: off
     a_valid_aligned : assert property (
       @(posedge clk) disable iff (!rst_n)
-      valid_i == valid_pipe_q[NNQ_LAT_DEC-1]
+      valid_q == valid_pipe_q[NNQ_LAT_DEC-1]
     );
 
     a_history_held_in_gaps : assert property (
       @(posedge clk) disable iff (!rst_n)
-      !valid_i |=> $stable(history_q)
+      !valid_q |=> $stable(history_q)
     );
 
     a_state_held_in_gaps : assert property (

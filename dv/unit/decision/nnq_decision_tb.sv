@@ -25,7 +25,9 @@ module nnq_decision_tb
     output logic                                             out_valid,
     output logic [NNQ_POLS*SYMS_PER_CLK-1:0][NNQ_SOFT_W-1:0] out_re,
     output logic [NNQ_POLS*SYMS_PER_CLK-1:0][NNQ_SOFT_W-1:0] out_im,
-    output logic [NNQ_POLS*SYMS_PER_CLK-1:0][NNQ_BITS_W-1:0] out_bits
+    output logic [NNQ_POLS*SYMS_PER_CLK-1:0][NNQ_BITS_W-1:0] out_bits,
+    output logic                                             next_valid,
+    output logic [NNQ_POLS*SYMS_PER_CLK-1:0][NNQ_BITS_W-1:0] next_bits
 );
 
   localparam int unsigned P = SYMS_PER_CLK;
@@ -45,10 +47,11 @@ module nnq_decision_tb
     logic [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0] bits;
   } out_beat_t;
 
-  nnq_soft_t [NNQ_POLS-1:0][P-1:0] symbols_in;
-  nnq_tag_t                        tag;
-  nnq_rcfg_t                       rcfg;
-  out_beat_t                       out_beat;
+  nnq_soft_t [NNQ_POLS-1:0][P-1:0]                 symbols_in;
+  nnq_tag_t                                        tag;
+  nnq_rcfg_t                                       rcfg;
+  out_beat_t                                       out_beat;
+  logic      [NNQ_POLS-1:0][P-1:0][NNQ_BITS_W-1:0] beat_next_bits;
 
   for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_pol
     for (genvar n = 0; n < P; n++) begin : g_sym
@@ -57,6 +60,7 @@ module nnq_decision_tb
       assign out_re[pol*P+n]       = out_beat.symbols[pol][n].re;
       assign out_im[pol*P+n]       = out_beat.symbols[pol][n].im;
       assign out_bits[pol*P+n]     = out_beat.bits[pol][n];
+      assign next_bits[pol*P+n]    = beat_next_bits[pol][n];
     end
   end
 
@@ -73,12 +77,14 @@ module nnq_decision_tb
       .CFG       (CFG),
       .out_beat_t(out_beat_t)
   ) u_decision (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .soft_i(symbols_in),
-      .tag_i (tag),
-      .rcfg_i(rcfg),
-      .out_o (out_beat)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_i      (symbols_in),
+      .tag_i       (tag),
+      .rcfg_i      (rcfg),
+      .out_o       (out_beat),
+      .next_valid_o(next_valid),
+      .next_bits_o (beat_next_bits)
   );
 
 endmodule

@@ -201,6 +201,16 @@ class Bench:
             self.beats += 1
             self.observed.append(out_bits)
 
+        # The next beat, a clock early, as the PRBS checker takes it
+        upcoming = self.pipe[0]
+        next_valid = int(dut.next_valid.value)
+        assert next_valid == int(upcoming is not None), (
+            f"cycle {self.cycle}: next_valid {next_valid}")
+        if upcoming is not None:
+            next_bits = unpack(int(dut.next_bits.value), BITS_W, POLS * self.p)
+            assert next_bits == [b for pol in upcoming[1] for b in pol], (
+                f"cycle {self.cycle}: next bits")
+
         if rst_n and valid:
             self.pipe.append((beat, self.model.decide(beat, fmt, scale)))
         else:

@@ -22,8 +22,9 @@ def pack(values, width):
 
 
 class Bench:
-    """Bits presented in cycle c have their tag in cycle c - 3, and their
-    counter and sync update at the end of cycle c + 3."""
+    """A beat checked in cycle c has its tag in cycle c - 3 and its bits on
+    the input in cycle c - 1, and its counter and sync update at the end of
+    cycle c + 3."""
 
     def __init__(self, dut, seed):
         self.dut = dut
@@ -86,14 +87,15 @@ class Bench:
             await Timer(2, unit="ns")
         dut.rst_n.value = rst_n
 
-        # The tag leads the bits by three cycles
+        # The tag leads the check by three cycles and the input bits by two
         self.queue.append((beat, fmt) if beat is not None and rst_n else None)
         current = self.queue.pop(0)
+        arriving = self.queue[0]
         upcoming = self.queue[-1]
         dut.tag_valid.value = int(upcoming is not None)
         dut.tag_fmt.value = upcoming[1] if upcoming else self.rng.getrandbits(1)
-        dut.bits_valid.value = int(current is not None)
-        shown = current[0] if current else self.random_beat()
+        dut.bits_valid.value = int(arriving is not None)
+        shown = arriving[0] if arriving else self.random_beat()
         dut.bits.value = pack([v for pol in shown for v in pol], BITS_W)
         dut.poly.value = self.poly
         dut.invert.value = self.invert
