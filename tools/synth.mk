@@ -39,6 +39,14 @@ SYN_UNITS    := nnq_reset_sync nnq_regs nnq_ingest nnq_butterfly nnq_error \
 # Repeated slices, built once in the full build
 SYN_SLICES   := nnq_bf_slice nnq_grad_slice nnq_tap_filter nnq_ingest_lane
 
+# Units that hold slices, built alone at P = 48 for the paths across the
+# slice borders
+SYN_BORDER_UNITS := ingest butterfly tap_update
+
+# The estimate leaves paths across the borders of modules built apart untimed
+# above about 4 million cells and says so in this message
+SYN_BORDER_UNKNOWN ?= paths across borders of modules is not known
+
 # One unit or slice module at P = 4, named with or without its prefix
 UNIT         ?=
 UNIT_TOP      = $(if $(filter nnq_%,$(UNIT)),$(UNIT),nnq_$(UNIT))
@@ -73,7 +81,7 @@ SYN_RUN = mkdir -p $(SYN_DIR)/$(1) && \
   if [ $$rc -ne 0 ]; then echo "synth $(1): FAILED"; exit 1; fi; \
   cat $(SYN_DIR)/$(1)/units.txt $(SYN_DIR)/$(1)/results.txt $(SYN_DIR)/$(1)/worst_paths.txt
 
-.PHONY: synth synth-layout synth-no16qam synth-noprbs synth-unit
+.PHONY: synth synth-layout synth-no16qam synth-noprbs synth-unit synth-borders
 
 # -----------------------------------------------------------------------------
 # Targets
@@ -96,3 +104,19 @@ synth-noprbs:
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: name a module, UNIT=ingest"; exit 1; }
 	@$(call SYN_RUN,unit/$(UNIT_TOP),$(UNIT_TOP),NNQ_CFG_LAYOUT,$(UNIT_PARAMS),,$(UNIT_KEEP))
+
+# Each unit alone with its slices built once, one after the other. A run whose
+# estimate does not time the border paths fails.
+synth-borders:
+	@for unit in $(SYN_BORDER_UNITS); do \
+	  $(MAKE) --no-print-directory synth-border-$$unit || exit 1; \
+	done
+
+synth-border-%:
+	@$(call SYN_RUN,borders/nnq_$*,nnq_$*,NNQ_CFG_DEFAULT,CFG=nnq_pkg::NNQ_CFG_DEFAULT,,0,$(SYN_SLICES))
+	@log=$(SYN_DIR)/borders/nnq_$*/synth.log; \
+	  if ! grep -q 'FLOW-040' $$log; then \
+	    echo "synth borders nnq_$*: no estimate in the log"; exit 1; fi; \
+	  if grep -q '$(SYN_BORDER_UNKNOWN)' $$log; then \
+	    echo "synth borders nnq_$*: paths across the slice borders are not timed"; exit 1; fi; \
+	  echo "synth borders nnq_$*: paths across the slice borders are timed"
