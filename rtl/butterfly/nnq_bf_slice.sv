@@ -11,6 +11,7 @@ module nnq_bf_slice
     input  logic                                                      clk,
     input  logic     [NNQ_LANES-1:0][        SPAN-1:0][NNQ_BFI_W-1:0] window_i,
     input  nnq_tap_t [ NNQ_POLS-1:0][NNQ_NUM_TAPS-1:0]                taps_i,
+    // Saturated sums, registered by the butterfly
     output nnq_y_t   [     SYMS-1:0]                                  y_o
 );
 

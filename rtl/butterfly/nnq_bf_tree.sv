@@ -69,22 +69,19 @@ module nnq_bf_tree
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: saturate
+  // Saturation
   // ---------------------------------------------------------------------------
 
-  logic signed [NNQ_Y_W-1:0] y_q;
-
-  always_ff @(posedge clk) begin
+  // Registered in the butterfly, outside the slice
+  always_comb begin
     if (shifted_q > Y_MAX) begin
-      y_q <= Y_MAX[NNQ_Y_W-1:0];
+      y_o = Y_MAX[NNQ_Y_W-1:0];
     end else if (shifted_q < Y_MIN) begin
-      y_q <= Y_MIN[NNQ_Y_W-1:0];
+      y_o = Y_MIN[NNQ_Y_W-1:0];
     end else begin
-      y_q <= shifted_q[NNQ_Y_W-1:0];
+      y_o = shifted_q[NNQ_Y_W-1:0];
     end
   end
-
-  assign y_o = y_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -131,6 +131,8 @@ module nnq_butterfly
   // Slices
   // ---------------------------------------------------------------------------
 
+  nnq_y_t [NNQ_POLS-1:0][P-1:0] y_sum;
+
   for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_pol
     for (genvar g = 0; g < SLICES; g++) begin : g_slice
 
@@ -147,11 +149,26 @@ module nnq_butterfly
           .clk     (clk),
           .window_i(slice_window),
           .taps_i  (taps_q[2*pol+:NNQ_POLS]),
-          .y_o     (y_o[pol][g*SLICE_SYMS+:SLICE_SYMS])
+          .y_o     (y_sum[pol][g*SLICE_SYMS+:SLICE_SYMS])
       );
 
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+
+  // The last stage of the sum trees is registered here rather than in the
+  // slices, so that a slice port drives a single flop and the wires to the
+  // error, carrier and supervisor units start at this register.
+  nnq_y_t [NNQ_POLS-1:0][P-1:0] y_q;
+
+  always_ff @(posedge clk) begin
+    y_q <= y_sum;
+  end
+
+  assign y_o = y_q;
 
   // ---------------------------------------------------------------------------
   // Tag pipeline
