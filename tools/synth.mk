@@ -27,6 +27,7 @@ SYN_DIR      ?= $(BUILD_DIR)/syn
 SYN_FILELIST ?= rtl/nnq.f
 SYN_SDC      ?= syn/nnq.sdc
 SYN_THREADS  ?= $(JOBS)
+# 0 skips the list of worst paths, which is slow on a P = 48 build
 SYN_PATHS    ?= 20
 SYN_EFFORT   ?= high
 SYN_OPTIONS  ?=

@@ -156,16 +156,22 @@ proc distinct_paths {file count args} {
   return $found
 }
 
+# Paths 0 leaves the list out, which takes longer than the synthesis itself
+# on a build of several million cells
 set worst [open $opt(out)/worst_paths.txt w]
 puts $worst [format "%10s  %-70s %s" slack endpoint startpoint]
-puts $worst [join [distinct_paths $opt(out)/endpoints.txt $opt(paths) -path_count 2000] "\n"]
+if {$opt(paths) > 0} {
+  puts $worst [join [distinct_paths $opt(out)/endpoints.txt $opt(paths) -path_count 2000] "\n"]
+}
 
 # The same for each kept instance, named by the part before its slash
 set instances {}
-foreach cell [all_registers -cells] {
-  set name [get_full_name $cell]
-  if {[regexp {^([^/]+)/} $name - instance] && $instance ni $instances} {
-    lappend instances $instance
+if {$opt(paths) > 0} {
+  foreach cell [all_registers -cells] {
+    set name [get_full_name $cell]
+    if {[regexp {^([^/]+)/} $name - instance] && $instance ni $instances} {
+      lappend instances $instance
+    }
   }
 }
 foreach instance [lsort $instances] {
