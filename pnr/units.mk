@@ -90,9 +90,11 @@ PNR_BOXES_nnq_supervisor_glue    = nnq_sup_beat nnq_sup_accum nnq_sup_taps nnq_s
 PNR_MODULE_nnq_tap_update_glue   = nnq_tap_update
 PNR_BOXES_nnq_tap_update_glue    = nnq_grad_select nnq_grad_slice nnq_tap_filter
 
-# The unwrap and the delay lines go with the carrier
+# The unwrap, the delay lines and the phase search's own registers go with
+# the carrier
 PNR_MODULE_nnq_carrier_glue      = nnq_carrier
-PNR_BOXES_nnq_carrier_glue       = nnq_freq_est nnq_nco nnq_rotator nnq_phase_vv nnq_phase_bps
+PNR_BOXES_nnq_carrier_glue       = nnq_freq_est nnq_nco nnq_rotator nnq_phase_vv nnq_bps_cost \
+                                   nnq_bps_search
 
 # The reset synchronizer and the ready flop. The units with type parameters
 # cannot be boxes and are kept as modules of their own instead.
@@ -100,3 +102,22 @@ PNR_MODULE_nnq_top_glue          = nnq_top
 PNR_BOXES_nnq_top_glue           = nnq_timing nnq_butterfly nnq_error nnq_tap_update \
                                    nnq_carrier nnq_snr_est nnq_prbs_check nnq_supervisor
 PNR_KEEP_nnq_top_glue            = nnq_regs nnq_ingest nnq_decision
+
+# -----------------------------------------------------------------------------
+# Phase search slices
+# -----------------------------------------------------------------------------
+
+# The 16QAM phase search at P = 4 is laid out as its four cost slices, one
+# per group of four test phases, and the window search. Each group rotates
+# by constants of its own, so each is a layout of its own.
+PNR_UNITS += bps_search bps_cost_g0 bps_cost_g1 bps_cost_g2 bps_cost_g3
+
+PNR_PARAMS_nnq_bps_search  = CFG=nnq_pkg::NNQ_CFG_LAYOUT LATENCY=20
+PNR_MODULE_nnq_bps_cost_g0 = nnq_bps_cost
+PNR_PARAMS_nnq_bps_cost_g0 = CFG=nnq_pkg::NNQ_CFG_LAYOUT FIRST=0 TESTS=4
+PNR_MODULE_nnq_bps_cost_g1 = nnq_bps_cost
+PNR_PARAMS_nnq_bps_cost_g1 = CFG=nnq_pkg::NNQ_CFG_LAYOUT FIRST=4 TESTS=4
+PNR_MODULE_nnq_bps_cost_g2 = nnq_bps_cost
+PNR_PARAMS_nnq_bps_cost_g2 = CFG=nnq_pkg::NNQ_CFG_LAYOUT FIRST=8 TESTS=4
+PNR_MODULE_nnq_bps_cost_g3 = nnq_bps_cost
+PNR_PARAMS_nnq_bps_cost_g3 = CFG=nnq_pkg::NNQ_CFG_LAYOUT FIRST=12 TESTS=4
