@@ -40,7 +40,7 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # holds a few cells only, and its core is kept wide enough for the power grid.
 GLUE_UTILIZATION_nnq_sup_taps_glue    = 35
 GLUE_UTILIZATION_nnq_butterfly_glue   = 20
-GLUE_UTILIZATION_nnq_tap_update_glue  = 16
+GLUE_UTILIZATION_nnq_tap_update_glue  = 25
 GLUE_UTILIZATION_nnq_supervisor_glue  = 2
 
 export CORE_UTILIZATION       ?= $(or $(GLUE_UTILIZATION_$(PNR_NAME)),45)
