@@ -50,6 +50,10 @@ PNR_PARAMS_nnq_tap_filter_zero  = CFG=nnq_pkg::NNQ_CFG_LAYOUT SPIKE=0
 # Dispersion counters of the supervisor, lift of the layout build (G = 4)
 PNR_PARAMS_nnq_sup_disp      = LIFT=18
 
+# Beat sums of the supervisor, whose squared width follows G (32 bits at
+# G = 4, against the default of 33 for G = 8)
+PNR_PARAMS_nnq_sup_accum     = CFG=nnq_pkg::NNQ_CFG_LAYOUT BEAT_QUAD_W=32
+
 # Ratio and quotients of the supervisor at the layout build's widths
 PNR_PARAMS_nnq_sup_ratio     = CORR_W=38 GAIN_W=14 NORM_W=26
 PNR_MODULE_nnq_sup_quot_corr = nnq_sup_quot
