@@ -189,12 +189,12 @@ build. Cells in the build are those of `make synth-layout`.
 | Unit | Cells in the build | Laid out (instances) | Not laid out |
 |---|---|---|---|
 | Timing, decision, PRBS checker, SNR estimate, registers, error | 69,534 | each whole unit (1) | nothing |
-| Ingest | 61,646 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1) | the unit's own tag pipeline and skew-set swap |
-| Butterfly | 182,134 | `nnq_bf_slice`, one symbol (8) | the unit's own sample window and tag pipeline |
-| Tap update | 313,528 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1) | the window delay and write control of the unit, and the own logic of the tap bank |
-| Supervisor | 74,269 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2) | `nnq_sup_taps` (over the limit alone), the unit's own logic |
-| Carrier recovery | 183,642 | `nnq_freq_est` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each) | `nnq_phase_bps` (2, over the limit alone), `nnq_unwrap` (2), the delay lines, the unit's own logic |
-| Top level and reset synchronizer | 58 | nothing | all |
+| Ingest | 61,646 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1), `nnq_ingest_glue` (1) | nothing |
+| Butterfly | 182,134 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
+| Tap update | 313,528 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
+| Supervisor | 74,269 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_taps_glue` (1), `nnq_supervisor_glue` (1) | nothing |
+| Carrier recovery | 183,642 | `nnq_freq_est` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
+| Top level and reset synchronizer | 58 | `nnq_top_glue` (1) | nothing |
 
 The results are listed below. Each unit or slice was run by `make
 pnr-layout` and `make pnr-eq`, the two recipes that `make pnr` runs for
