@@ -1000,8 +1000,9 @@ PRBS_ERR_X and PRBS_ERR_Y (type RC) clear as a whole on a write with all
 four strobes set, and any other write leaves them unchanged. A clear in the
 same clock as an addition leaves that addition alone in the counter.
 
-The PRBS event (interrupt bit 7) pulses in cycle t_b + 57 when beat b added a
-non-zero count to either counter.
+The PRBS event (interrupt bit 7) pulses in cycle t_b + 57 when beat b flagged
+errors (F_b > 0) on either polarization. It pulses also while a counter stands
+at its limit and does not change.
 
 7 Registers
 ===========
