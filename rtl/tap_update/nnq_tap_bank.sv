@@ -36,21 +36,10 @@ module nnq_tap_bank
     output nnq_tap_dist_t dist_o
 );
 
-  // Reversal points that a rebuild can be given, twice the centroid range
-  localparam int unsigned RevMin = 2 * NNQ_CENTER_TAP - 2;
-  localparam int unsigned RevMax = 2 * NNQ_CENTER_TAP + 2;
   localparam int unsigned LastTap = NNQ_NUM_TAPS - 1;
-
-  localparam logic signed [NNQ_ACC_W-1:0] AccMax = {1'b0, {(NNQ_ACC_W - 1) {1'b1}}};
-  localparam logic signed [NNQ_ACC_W-1:0] AccMin = {1'b1, {(NNQ_ACC_W - 1) {1'b0}}};
 
   typedef logic signed [NNQ_ACC_W-1:0] acc_t;
   typedef acc_t [NNQ_NUM_TAPS-1:0] acc_row_t;
-
-  // Negation clips -2^19 to 2^19 - 1
-  function automatic acc_t negate(input acc_t value);
-    return (value == AccMin) ? AccMax : -value;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Action decode
@@ -75,6 +64,9 @@ module nnq_tap_bank
   acc_row_t      [NNQ_FILTERS-1:0] act_re;
   acc_row_t      [NNQ_FILTERS-1:0] act_im;
   logic          [NNQ_FILTERS-1:0] act_we;
+  logic          [NNQ_FILTERS-1:0] rebuild_we;
+  acc_row_t      [NNQ_FILTERS-1:0] source_re;
+  acc_row_t      [NNQ_FILTERS-1:0] source_im;
   nnq_tap_bank_t                   bank_taps;
   nnq_tap_bank_t                   dist_taps;
 
@@ -84,24 +76,29 @@ module nnq_tap_bank
         .CFG  (CFG),
         .SPIKE(f == NNQ_W_XX || f == NNQ_W_YY)
     ) u_filter (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .restart_i   (restart),
-        .act_i       (act_we[f]),
-        .act_re_i    (act_re[f]),
-        .act_im_i    (act_im[f]),
-        .g_re_i      (g_re_i[f]),
-        .g_im_i      (g_im_i[f]),
-        .step_acq_i  (step_acq_i),
-        .step_trk_i  (step_trk_i),
-        .leak_en_i   (leak_en_i),
-        .leak_shift_i(leak_shift_i),
-        .grad_we_i   (grad_we_i),
-        .track_i     (track_i),
-        .acc_re_o    (acc_re[f]),
-        .acc_im_o    (acc_im[f]),
-        .taps_o      (bank_taps[f]),
-        .dist_o      (dist_taps[f])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .restart_i       (restart),
+        .act_i           (act_we[f]),
+        .act_re_i        (act_re[f]),
+        .act_im_i        (act_im[f]),
+        .rebuild_i       (rebuild_we[f]),
+        .rebuild_negate_i(f == NNQ_W_YX),
+        .rebuild_r_i     (act_i.rebuild_r),
+        .source_re_i     (source_re[f]),
+        .source_im_i     (source_im[f]),
+        .g_re_i          (g_re_i[f]),
+        .g_im_i          (g_im_i[f]),
+        .step_acq_i      (step_acq_i),
+        .step_trk_i      (step_trk_i),
+        .leak_en_i       (leak_en_i),
+        .leak_shift_i    (leak_shift_i),
+        .grad_we_i       (grad_we_i),
+        .track_i         (track_i),
+        .acc_re_o        (acc_re[f]),
+        .acc_im_o        (acc_im[f]),
+        .taps_o          (bank_taps[f]),
+        .dist_o          (dist_taps[f])
     );
   end
 
@@ -109,37 +106,19 @@ module nnq_tap_bank
   // Rebuild
   // ---------------------------------------------------------------------------
 
-  // wyy[k] = conj(wxx[r - k]) and wyx[k] = -conj(wxy[r - k]) on the full
-  // accumulators, with taps outside the filter taken as zero
-  acc_row_t rebuild_yy_re;
-  acc_row_t rebuild_yy_im;
-  acc_row_t rebuild_yx_re;
-  acc_row_t rebuild_yx_im;
-  acc_row_t xx_im_neg;
-  acc_row_t xy_re_neg;
-
+  // wyy is rebuilt from wxx and wyx from wxy inside the receiving filter, to
+  // keep logic off the path between two filters. The X filters are not
+  // rebuilt, and their source inputs are tied to zero.
   always_comb begin
-    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      xx_im_neg[k] = negate(acc_im[NNQ_W_XX][k]);
-      xy_re_neg[k] = negate(acc_re[NNQ_W_XY][k]);
+    for (int f = 0; f < NNQ_FILTERS; f++) begin
+      rebuild_we[f] = rebuild && (f == int'(NNQ_W_YX) || f == int'(NNQ_W_YY));
+      source_re[f]  = '0;
+      source_im[f]  = '0;
     end
-  end
-
-  always_comb begin
-    rebuild_yy_re = '0;
-    rebuild_yy_im = '0;
-    rebuild_yx_re = '0;
-    rebuild_yx_im = '0;
-    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      for (int r = RevMin; r <= RevMax; r++) begin
-        if (r - k >= 0 && r - k <= LastTap && act_i.rebuild_r == NNQ_REV_W'(r)) begin
-          rebuild_yy_re[k] = acc_re[NNQ_W_XX][r-k];
-          rebuild_yy_im[k] = xx_im_neg[r-k];
-          rebuild_yx_re[k] = xy_re_neg[r-k];
-          rebuild_yx_im[k] = acc_im[NNQ_W_XY][r-k];
-        end
-      end
-    end
+    source_re[NNQ_W_YY] = acc_re[NNQ_W_XX];
+    source_im[NNQ_W_YY] = acc_im[NNQ_W_XX];
+    source_re[NNQ_W_YX] = acc_re[NNQ_W_XY];
+    source_im[NNQ_W_YX] = acc_im[NNQ_W_XY];
   end
 
   // ---------------------------------------------------------------------------
@@ -169,14 +148,11 @@ module nnq_tap_bank
 
   always_comb begin
     for (int f = 0; f < NNQ_FILTERS; f++) begin
-      act_we[f] = load_i || recenter || (rebuild && (f == int'(NNQ_W_YX) || f == int'(NNQ_W_YY)));
+      act_we[f] = load_i || recenter;
       for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
         if (load_i) begin
           act_re[f][k] = {load_set_i.taps[f][k].re, NNQ_ACC_FRAC_W'(0)};
           act_im[f][k] = {load_set_i.taps[f][k].im, NNQ_ACC_FRAC_W'(0)};
-        end else if (rebuild) begin
-          act_re[f][k] = (f == int'(NNQ_W_YY)) ? rebuild_yy_re[k] : rebuild_yx_re[k];
-          act_im[f][k] = (f == int'(NNQ_W_YY)) ? rebuild_yy_im[k] : rebuild_yx_im[k];
         end else begin
           act_re[f][k] = shift_re[f][k];
           act_im[f][k] = shift_im[f][k];
@@ -270,12 +246,6 @@ module nnq_tap_bank
     bank_q_valid && bank_o != bank_q |-> write_q
   );
 
-  a_rebuild_point :
-  assert property (
-    @(posedge clk) disable iff (!rst_n)
-    act_i.rebuild |-> act_i.rebuild_r >= NNQ_REV_W'(RevMin) && act_i.rebuild_r <= NNQ_REV_W'(RevMax)
-  );
-
   // Accumulators expected after each action, formed here from the bank
   // before it. The formal proof of the tap update checks the same four rules.
   acc_row_t [NNQ_FILTERS-1:0] expect_re;
@@ -288,6 +258,9 @@ module nnq_tap_bank
   logic                       load_q;
   logic                       rebuild_q;
   logic                       recenter_done_q;
+
+  localparam acc_t AccMax = {1'b0, {(NNQ_ACC_W - 1) {1'b1}}};
+  localparam acc_t AccMin = {1'b1, {(NNQ_ACC_W - 1) {1'b0}}};
 
   function automatic acc_t negate_sat(input acc_t value);
     return (value == AccMin) ? AccMax : acc_t'(-value);

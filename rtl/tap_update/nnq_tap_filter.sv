@@ -22,6 +22,13 @@ module nnq_tap_filter
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_re_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_im_i,
 
+    // Rebuild source and reversal point
+    input logic                                   rebuild_i,
+    input logic                                   rebuild_negate_i,
+    input logic [   NNQ_REV_W-1:0]                rebuild_r_i,
+    input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_re_i,
+    input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_im_i,
+
     // Gradient and configuration, one cycle ahead of the write
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_i,
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_im_i,
@@ -49,6 +56,11 @@ module nnq_tap_filter
   localparam int unsigned WideW = (GradW > DeltaW) ? GradW : DeltaW;
   localparam int unsigned LeakTop = NNQ_ACC_W - 1;
   localparam logic [NNQ_SHIFT_W-1:0] LeakLimit = NNQ_SHIFT_W'(LeakTop);
+
+  // Reversal points that a rebuild can be given, twice the centroid range
+  localparam int unsigned RevMin = 2 * NNQ_CENTER_TAP - 2;
+  localparam int unsigned RevMax = 2 * NNQ_CENTER_TAP + 2;
+  localparam int unsigned LastTap = NNQ_NUM_TAPS - 1;
 
   localparam logic signed [NNQ_ACC_W-1:0] AccOne = NNQ_ACC_W'(NNQ_TAP_ONE) <<< NNQ_ACC_FRAC_W;
   localparam logic signed [SumW-1:0] AccMax = SumW'(2 ** (NNQ_ACC_W - 1) - 1);
@@ -150,6 +162,11 @@ module nnq_tap_filter
     return sum[SumW-1] ? acc_t'(AccMin) : acc_t'(AccMax);
   endfunction
 
+  // Negation clips -2^19 to 2^19 - 1
+  function automatic acc_t negate(input acc_t value);
+    return (value == acc_t'(AccMin)) ? acc_t'(AccMax) : -value;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Scaled gradient
   // ---------------------------------------------------------------------------
@@ -181,6 +198,38 @@ module nnq_tap_filter
   end
 
   // ---------------------------------------------------------------------------
+  // Rebuild
+  // ---------------------------------------------------------------------------
+
+  // w[k] = conj(s[r - k]), or -conj(s[r - k]) with rebuild_negate_i, on the
+  // full accumulators of the source filter s. Taps outside the filter are
+  // taken as zero.
+  acc_row_t source_re;
+  acc_row_t source_im;
+  acc_row_t rebuild_re;
+  acc_row_t rebuild_im;
+
+  always_comb begin
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      source_re[k] = rebuild_negate_i ? negate(source_re_i[k]) : source_re_i[k];
+      source_im[k] = rebuild_negate_i ? source_im_i[k] : negate(source_im_i[k]);
+    end
+  end
+
+  always_comb begin
+    rebuild_re = '0;
+    rebuild_im = '0;
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      for (int r = RevMin; r <= RevMax; r++) begin
+        if (r - k >= 0 && r - k <= LastTap && rebuild_r_i == NNQ_REV_W'(r)) begin
+          rebuild_re[k] = source_re[r-k];
+          rebuild_im[k] = source_im[r-k];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
 
@@ -194,6 +243,9 @@ module nnq_tap_filter
   sum_row_t sum_trk_im;
   acc_row_t next_re;
   acc_row_t next_im;
+  logic     write;
+  acc_row_t write_re;
+  acc_row_t write_im;
 
   always_comb begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
@@ -208,6 +260,12 @@ module nnq_tap_filter
     end
   end
 
+  // A bank action and a rebuild never come together. The two are merged
+  // ahead of the gradient write to keep the rebuild select off the loop.
+  assign write    = act_i || rebuild_i;
+  assign write_re = act_i ? act_re_i : rebuild_re;
+  assign write_im = act_i ? act_im_i : rebuild_im;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_re <= StartAcc;
@@ -215,9 +273,9 @@ module nnq_tap_filter
     end else if (restart_i) begin
       acc_re <= StartAcc;
       acc_im <= '0;
-    end else if (act_i) begin
-      acc_re <= act_re_i;
-      acc_im <= act_im_i;
+    end else if (write) begin
+      acc_re <= write_re;
+      acc_im <= write_im;
     end else if (grad_we_i) begin
       acc_re <= next_re;
       acc_im <= next_im;
@@ -258,7 +316,7 @@ module nnq_tap_filter
   sum_row_t sum_re_q;
   sum_row_t sum_im_q;
 
-  assign grad_lands = grad_we_i && !restart_i && !act_i;
+  assign grad_lands = grad_we_i && !restart_i && !write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,6 +335,15 @@ module nnq_tap_filter
     assert (GradW <= RoundW)
     else $fatal(1, "gradient width %0d exceeds the rounding range", GradW);
   end
+
+  a_rebuild_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(act_i && rebuild_i));
+
+  a_rebuild_point :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rebuild_i |-> rebuild_r_i >= NNQ_REV_W'(RevMin) && rebuild_r_i <= NNQ_REV_W'(RevMax)
+  );
 
   for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_assert_tap
     a_saturate_high :
