@@ -96,8 +96,15 @@ module nnq_tap_update_formal
   // ---------------------------------------------------------------------------
 
   // A rebuild keeps the X filters and the phase. Of the rebuilt Y filters, the
-  // real part of wyy and the imaginary part of wyx copy an X tap exactly; the
-  // other parts are negated on the full accumulator and are not visible here.
+  // real part of wyy and the imaginary part of wyx copy an X tap exactly. The
+  // other parts are negated on the full accumulator, so the visible tap is -t
+  // or ~t of the source tap t, as the fraction bits below t decide. ~t also
+  // covers the clipped negation of the most negative accumulator.
+  function automatic logic negated(input logic [NNQ_TAP_W-1:0] value,
+                                   input logic [NNQ_TAP_W-1:0] source);
+    return value == NNQ_TAP_W'(-source) || value == ~source;
+  endfunction
+
   logic rebuild_ok;
   logic recenter_ok;
 
@@ -112,6 +119,8 @@ module nnq_tap_update_formal
       if (source >= 0 && source < NNQ_NUM_TAPS) begin
         rebuild_ok &= (bank.taps[NNQ_W_YY][k].re == bank_q.taps[NNQ_W_XX][source].re)
                    && (bank.taps[NNQ_W_YX][k].im == bank_q.taps[NNQ_W_XY][source].im);
+        rebuild_ok &= negated(bank.taps[NNQ_W_YY][k].im, bank_q.taps[NNQ_W_XX][source].im);
+        rebuild_ok &= negated(bank.taps[NNQ_W_YX][k].re, bank_q.taps[NNQ_W_XY][source].re);
       end else begin
         rebuild_ok &= (bank.taps[NNQ_W_YY][k] == '0) && (bank.taps[NNQ_W_YX][k] == '0);
       end
