@@ -513,6 +513,18 @@ own sub-blocks only and the window fills again over the next beats.
 B (the build's SUBBLOCK) must divide 16, which the build checks at
 elaboration.
 
+The butterfly forms the first outputs after a gap from samples that arrived
+before it (section 6.2), and these outputs carry the carrier phase from
+before the gap. When the phase moved during the gap, every sub-block whose
+window holds such an output can be decided between the two phases. With D
+outputs from before the gap, these are sub-blocks 0 to ceil(D / B) + K - 2 of
+the first beat after it, that is B (ceil(D / B) + K - 1) symbols. The
+differential decoder carries a wrong quadrant on the last of them into bits
+1 and 0 of the next symbol (section 6.6). The test channel gives D = 5, so in
+the default build these are the first 16 symbols and bits 1 and 0 of the
+17th. Every later symbol keeps the quadrant rotation it had before the gap
+as long as the phase moved by less than 45 degrees.
+
 The window is causal, so its center lies (16 - B) / 2 symbols before
 the center of the sub-block (4 symbols in the default build and 6 in the
 layout build). A residual frequency of f turns per symbol after the NCO
