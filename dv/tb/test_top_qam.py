@@ -3,11 +3,13 @@
 # =============================================================================
 
 import cocotb
+import numpy as np
 
 import bits
 import channel
 import nnq_channel_stim as cs
 from nnq_env import TbError, build_options, seed
+from nnq_model import SEARCH_SPAN
 from test_top_targets import case_name, finish, run_scenario
 
 # 16QAM case with a carrier frequency offset left to the NCO and the search
@@ -20,8 +22,11 @@ GAP_PHASE_RAD = 0.30
 GAP_STEP_RAD = 0.45
 GAP_LOST = 40
 
-# Output symbols after the gap that are not checked: the search window
-GAP_EXCUSED = 16
+# Bits 3 and 2 of a 16QAM symbol, which the differential decoder does not touch
+INNER_BITS = 0b1100
+
+# Symbols compared on each side of the gap for the quadrant rotation
+GAP_ROTATION_SPAN = 2048
 
 
 def phase_builder(fmt, phase):
@@ -56,19 +61,61 @@ def gap_scenario(P, run_seed):
                        info=dict(fmt=fmt, phase=GAP_PHASE_RAD, gap_beat=gap_beat))
 
 
+def gap_fill(B, delay):
+    """Output symbols after the gap in the sub-blocks whose search window holds
+    an output that the butterfly formed from symbols sent before the gap."""
+    K = SEARCH_SPAN // B
+    blocks = -(-max(delay, 0) // B)
+    return B * (blocks + K - 1) if blocks else 0
+
+
+def gap_rotations(s, capture, alignment, first, excused):
+    """Dominant quadrant rotation of one output before and after the gap."""
+    rx = capture.soft_stream()[alignment.rx_pol]
+    tx = cs.tx_for_outputs(s, capture, "tx_quads")[alignment.tx_pol]
+    rotations = []
+    for low in (first - GAP_ROTATION_SPAN, first + excused + 1):
+        n = np.arange(low, low + GAP_ROTATION_SPAN)
+        diff = (bits.quadrant(rx[n].real, rx[n].imag) - tx[n - alignment.delay]) % 4
+        rotations.append(int(np.argmax(np.bincount(diff, minlength=4))))
+    return rotations
+
+
 def evaluate_gap(v):
-    """No bit error after settling, but for the symbols after the gap that the
-    butterfly and the search window still fill with pre-gap samples."""
+    """No bit error after settling but in the gap's fill.
+
+    The fill is every sub-block whose search window holds an output formed
+    from symbols sent before the gap, which carry the old carrier phase. The
+    next symbol may differ in bits 1 and 0 only, because the decoder takes its
+    quadrant difference against the last symbol of the fill. Its own quadrant
+    is held by the rotation check, since the outputs after the fill must keep
+    the quadrant rotation that they had before the gap.
+    """
     s = v.scenario
     fmt = s.info["fmt"]
     cs.check_no_restart(v, v.capture.t0)
     found = cs.bit_errors(s, v.capture, fmt, cs.PHASE_SETTLE[fmt])
+    rx = v.capture.bit_stream()
+    tx = cs.tx_for_outputs(s, v.capture, "tx_values")
     first = s.info["gap_beat"] * s.P
-    excused = range(first, first + GAP_EXCUSED)
-    inside = [n for a in found for n in a.error_symbols if n in excused]
-    outside = [n for a in found for n in a.error_symbols if n not in excused]
-    v.note(f"symbols in error: {len(inside)} of the first {GAP_EXCUSED} after the gap, "
-           f"{len(outside)} elsewhere")
+    inside, tail, outside = [], [], []
+    for a in found:
+        excused = gap_fill(v.model.B, a.delay)
+        for n in a.error_symbols:
+            wrong = int(rx[a.rx_pol, n] ^ tx[a.tx_pol, n - a.delay])
+            if first <= n < first + excused:
+                inside.append(n)
+            elif n == first + excused and not wrong & INNER_BITS:
+                tail.append(n)
+            else:
+                outside.append(n)
+        before, after = gap_rotations(s, v.capture, a, first, excused)
+        v.note(f"output {a.rx_pol}: fill of {excused} symbols at delay {a.delay}, "
+               f"quadrant rotation {before} before the gap and {after} after it")
+        if before != after:
+            v.fail(f"output {a.rx_pol} turned from rotation {before} to {after} across the gap")
+    v.note(f"symbols in error: {len(inside)} in the fill, {len(tail)} next to it in bits 1 "
+           f"and 0 only, {len(outside)} elsewhere")
     if outside:
         v.fail(f"{len(outside)} symbols in error outside the gap's fill, first at {outside[0]}")
     if not bits.distinct(found):
