@@ -518,12 +518,13 @@ before it (section 6.2), and these outputs carry the carrier phase from
 before the gap. When the phase moved during the gap, every sub-block whose
 window holds such an output can be decided between the two phases. With D
 outputs from before the gap, these are sub-blocks 0 to ceil(D / B) + K - 2 of
-the first beat after it, that is B (ceil(D / B) + K - 1) symbols. The
-differential decoder carries a wrong quadrant on the last of them into bits
-1 and 0 of the next symbol (section 6.6). The test channel gives D = 5, so in
-the default build these are the first 16 symbols and bits 1 and 0 of the
-17th. Every later symbol keeps the quadrant rotation it had before the gap
-as long as the phase moved by less than 45 degrees.
+the first beat after it, that is B (ceil(D / B) + K - 1) symbols. Such an
+estimate can also lie more than 45 degrees from the next one, so the unwrap
+takes a quarter-turn step and the output's quadrant rotation changes
+after the gap. The differential decoder carries a wrong quadrant on the last
+of these symbols into bits 1 and 0 of the next symbol (section 6.6). The
+test channel gives D = 5, so in the default build these are the first 16
+symbols and bits 1 and 0 of the 17th.
 
 The window is causal, so its center lies (16 - B) / 2 symbols before
 the center of the sub-block (4 symbols in the default build and 6 in the
@@ -544,7 +545,9 @@ beat. With wrapq(x) = ((x + 8192) mod 16384) - 8192::
 after which psi_prev and th_prev take the values of the last sub-block. Both
 reset to 0, so the first beat after reset starts at psi_0 = th_0. A gap holds
 them, so the first beat after a gap is unwrapped against the last sub-block
-before it and the block resumes without a quadrant jump.
+before it. If the carrier phase held still during the gap, the block
+resumes without a quadrant jump. If it moved, the sub-blocks after the gap
+can bring one (see the 16QAM estimate above).
 
 **Output.** ``y2[n] = rot(y1[n], psi_s)`` for n in sub-block s. With
 CR_BYPASS set, y2 = y. The soft outputs are ``sat_8(y2)``.

@@ -25,7 +25,7 @@ GAP_LOST = 40
 # Bits 3 and 2 of a 16QAM symbol, which the differential decoder does not touch
 INNER_BITS = 0b1100
 
-# Symbols compared on each side of the gap for the quadrant rotation
+# Symbols on each side of the gap over which the quadrant rotation is taken
 GAP_ROTATION_SPAN = 2048
 
 
@@ -69,16 +69,18 @@ def gap_fill(B, delay):
     return B * (blocks + K - 1) if blocks else 0
 
 
-def gap_rotations(s, capture, alignment, first, excused):
-    """Dominant quadrant rotation of one output before and after the gap."""
+def quadrant_turns(s, capture, alignment):
+    """Quadrant of every output symbol less that of its transmitted symbol."""
     rx = capture.soft_stream()[alignment.rx_pol]
     tx = cs.tx_for_outputs(s, capture, "tx_quads")[alignment.tx_pol]
-    rotations = []
-    for low in (first - GAP_ROTATION_SPAN, first + excused + 1):
-        n = np.arange(low, low + GAP_ROTATION_SPAN)
-        diff = (bits.quadrant(rx[n].real, rx[n].imag) - tx[n - alignment.delay]) % 4
-        rotations.append(int(np.argmax(np.bincount(diff, minlength=4))))
-    return rotations
+    n = np.arange(max(alignment.delay, 0), rx.size)
+    turns = np.full(rx.size, -1)
+    turns[n] = (bits.quadrant(rx[n].real, rx[n].imag) - tx[n - alignment.delay]) % 4
+    return turns
+
+
+def dominant(turns):
+    return int(np.argmax(np.bincount(turns, minlength=4)))
 
 
 def evaluate_gap(v):
@@ -87,9 +89,8 @@ def evaluate_gap(v):
     The fill is every sub-block whose search window holds an output formed
     from symbols sent before the gap, which carry the old carrier phase. The
     next symbol may differ in bits 1 and 0 only, because the decoder takes its
-    quadrant difference against the last symbol of the fill. Its own quadrant
-    is held by the rotation check, since the outputs after the fill must keep
-    the quadrant rotation that they had before the gap.
+    quadrant difference against the last symbol of the fill, and its own
+    quadrant must then match the rotation of the outputs after it.
     """
     s = v.scenario
     fmt = s.info["fmt"]
@@ -101,19 +102,19 @@ def evaluate_gap(v):
     inside, tail, outside = [], [], []
     for a in found:
         excused = gap_fill(v.model.B, a.delay)
+        turns = quadrant_turns(s, v.capture, a)
+        before = dominant(turns[first - GAP_ROTATION_SPAN:first])
+        after = dominant(turns[first + excused + 1:first + excused + 1 + GAP_ROTATION_SPAN])
+        v.note(f"output {a.rx_pol}: fill of {excused} symbols at delay {a.delay}, "
+               f"quadrant rotation {before} before the gap and {after} after it")
         for n in a.error_symbols:
             wrong = int(rx[a.rx_pol, n] ^ tx[a.tx_pol, n - a.delay])
             if first <= n < first + excused:
                 inside.append(n)
-            elif n == first + excused and not wrong & INNER_BITS:
+            elif n == first + excused and not wrong & INNER_BITS and turns[n] == after:
                 tail.append(n)
             else:
                 outside.append(n)
-        before, after = gap_rotations(s, v.capture, a, first, excused)
-        v.note(f"output {a.rx_pol}: fill of {excused} symbols at delay {a.delay}, "
-               f"quadrant rotation {before} before the gap and {after} after it")
-        if before != after:
-            v.fail(f"output {a.rx_pol} turned from rotation {before} to {after} across the gap")
     v.note(f"symbols in error: {len(inside)} in the fill, {len(tail)} next to it in bits 1 "
            f"and 0 only, {len(outside)} elsewhere")
     if outside:
