@@ -27,6 +27,9 @@ BITS_PER_SYMBOL = {QPSK: 2, QAM16: 4}
 QUAD_TO_BITS = np.array([0b00, 0b01, 0b11, 0b10])
 BITS_TO_QUAD = np.argsort(QUAD_TO_BITS)
 
+# Bits 3 and 2 of a 16QAM symbol, which the differential code leaves alone
+INNER_BITS = 0b1100
+
 # Fibonacci taps (x^a + x^b + 1), the usual test patterns
 PRBS_TAPS = {7: (7, 6), 9: (9, 5), 11: (11, 9), 15: (15, 14), 23: (23, 18), 31: (31, 28)}
 
@@ -278,6 +281,42 @@ def check_quadrants(rx_soft, tx_quads, start=0, delays=range(-64, 65), window=20
         result.append(Alignment(rx_pol, tx_pol, delay, rotation, int(wrong.sum()),
                                 int(wrong.size), first, first + np.flatnonzero(wrong)))
     return result
+
+
+@dataclasses.dataclass
+class GapErrors:
+    """Symbols in error after an input gap, by where they fall."""
+
+    fill: np.ndarray
+    tail: np.ndarray
+    other: np.ndarray
+    before: int
+    after: int
+
+
+def dominant_turn(turns):
+    return int(np.argmax(np.bincount(np.asarray(turns, dtype=np.int64), minlength=4)))
+
+
+def split_gap_errors(wrong, turns, first, fill, span):
+    """Split the symbols in error of one output around an input gap.
+
+    wrong holds the wrong bits of every output symbol and turns its quadrant
+    less that of its transmitted symbol. The fill is the `fill` symbols from
+    `first`. The symbol after it counts as its tail when only bits 1 and 0 are
+    wrong and its own quadrant matches the rotation of the `span` symbols after
+    it, so that its wrong bits come from the last symbol of the fill. before
+    and after are the rotations over `span` symbols on each side.
+    """
+    wrong = np.asarray(wrong, dtype=np.int64)
+    turns = np.asarray(turns, dtype=np.int64)
+    last = first + fill
+    before = dominant_turn(turns[first - span:first])
+    after = dominant_turn(turns[last + 1:last + 1 + span])
+    errors = np.flatnonzero(wrong)
+    in_fill = (errors >= first) & (errors < last)
+    is_tail = (errors == last) & ((wrong[errors] & INNER_BITS) == 0) & (turns[last] == after)
+    return GapErrors(errors[in_fill], errors[is_tail], errors[~in_fill & ~is_tail], before, after)
 
 
 def distinct(alignments):

@@ -2,6 +2,9 @@
 # test_channel.py : self-tests of the channel, bit checker and float twin
 # =============================================================================
 
+import json
+import pathlib
+
 import numpy as np
 import pytest
 
@@ -142,6 +145,62 @@ def test_cycle_slip_costs_one_symbol_of_bits():
     decoded, _ = bits.decide(slipped, bits.QPSK)
     wrong = np.flatnonzero(decoded != values)
     assert list(wrong) == [1000]
+
+
+# Output Y of the 16QAM gap case on seed 4, around the gap
+GAP_CASE = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases" / "qam_gap_s4.json"
+
+
+def gap_case(output=1):
+    case = json.loads(GAP_CASE.read_text())
+    entry = case["outputs"][output]
+    wrong = np.array(entry["wrong"], dtype=np.int64)
+    turns = np.array(entry["turns"], dtype=np.int64)
+    return wrong, turns, case["first"], entry["fill"], case["span"]
+
+
+def test_gap_split_of_seed_4():
+    wrong, turns, first, fill, span = gap_case()
+    split = bits.split_gap_errors(wrong, turns, first, fill, span)
+    assert list(split.fill - first) == [7, 8, 11, 12, 13, 14, 15]
+    assert list(split.tail - first) == [16]
+    assert split.other.size == 0
+    assert (split.before, split.after) == (0, 0)
+
+    wrong, turns, first, fill, span = gap_case(output=0)
+    split = bits.split_gap_errors(wrong, turns, first, fill, span)
+    assert split.fill.size + split.tail.size + split.other.size == 0
+
+
+def test_gap_split_refuses_inner_bit_after_fill():
+    wrong, turns, first, fill, span = gap_case()
+    wrong[first + fill] |= 0b0100
+    split = bits.split_gap_errors(wrong, turns, first, fill, span)
+    assert split.tail.size == 0
+    assert list(split.other - first) == [16]
+
+
+def test_gap_split_refuses_error_past_tail():
+    wrong, turns, first, fill, span = gap_case()
+    wrong[first + fill + 1] ^= 0b0001
+    split = bits.split_gap_errors(wrong, turns, first, fill, span)
+    assert list(split.other - first) == [17]
+
+
+def test_gap_split_refuses_tail_off_its_quadrant():
+    wrong, turns, first, fill, span = gap_case()
+    turns[first + fill] = (turns[first + fill] + 1) % 4
+    split = bits.split_gap_errors(wrong, turns, first, fill, span)
+    assert list(split.other - first) == [16]
+
+
+def test_gap_split_takes_quadrant_jump_at_tail():
+    # The unwrap can step a quarter turn between the fill and the next sub-block.
+    wrong, turns, first, fill, span = gap_case()
+    turns[first + fill:] = (turns[first + fill:] + 1) % 4
+    split = bits.split_gap_errors(wrong, turns, first, fill, span)
+    assert list(split.tail - first) == [16]
+    assert (split.before, split.after) == (0, 1)
 
 
 # -----------------------------------------------------------------------------

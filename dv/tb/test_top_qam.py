@@ -22,9 +22,6 @@ GAP_PHASE_RAD = 0.30
 GAP_STEP_RAD = 0.45
 GAP_LOST = 40
 
-# Bits 3 and 2 of a 16QAM symbol, which the differential decoder does not touch
-INNER_BITS = 0b1100
-
 # Symbols on each side of the gap over which the quadrant rotation is taken
 GAP_ROTATION_SPAN = 2048
 
@@ -42,7 +39,7 @@ def offset_scenario(P, run_seed):
                             cs.setup_writes(fmt=fmt), fmt=fmt, phase=OFFSET_PHASE_RAD)
 
 
-def gap_scenario(P, run_seed):
+def gap_scenario(P, run_seed, step=GAP_STEP_RAD):
     """Noiseless 16QAM whose carrier phase steps during a gap after settling.
 
     The same seed gives the same symbols at both phases, so the beats after
@@ -52,13 +49,13 @@ def gap_scenario(P, run_seed):
     links = [channel.generate(channel.ChannelConfig(symbols=cs.PHASE_SYMBOLS[fmt], seed=run_seed,
                                                     fmt=fmt, sections=2, dgd=0.03,
                                                     carrier_phase_rad=phase))
-             for phase in (GAP_PHASE_RAD, GAP_PHASE_RAD + GAP_STEP_RAD)]
+             for phase in (GAP_PHASE_RAD, GAP_PHASE_RAD + step)]
     before, after = (cs.beats_of(link, P) for link in links)
     gap_beat = cs.PHASE_SETTLE[fmt] // P + 64
     entries = before[:gap_beat] + [None] * GAP_LOST + after[gap_beat:]
     source = list(range(len(before)))
-    return cs.Scenario(f"qamgap_{fmt}", P, links[0], cs.setup_writes(fmt=fmt), entries, source,
-                       info=dict(fmt=fmt, phase=GAP_PHASE_RAD, gap_beat=gap_beat))
+    return cs.Scenario(f"qamgap_{fmt}_{step:g}", P, links[0], cs.setup_writes(fmt=fmt), entries,
+                       source, info=dict(fmt=fmt, phase=GAP_PHASE_RAD, gap_beat=gap_beat))
 
 
 def gap_fill(B, delay):
@@ -74,23 +71,18 @@ def quadrant_turns(s, capture, alignment):
     rx = capture.soft_stream()[alignment.rx_pol]
     tx = cs.tx_for_outputs(s, capture, "tx_quads")[alignment.tx_pol]
     n = np.arange(max(alignment.delay, 0), rx.size)
-    turns = np.full(rx.size, -1)
+    turns = np.zeros(rx.size, dtype=np.int64)
     turns[n] = (bits.quadrant(rx[n].real, rx[n].imag) - tx[n - alignment.delay]) % 4
     return turns
 
 
-def dominant(turns):
-    return int(np.argmax(np.bincount(turns, minlength=4)))
-
-
 def evaluate_gap(v):
-    """No bit error after settling but in the gap's fill.
+    """No bit error after settling but in the gap's fill and its tail.
 
     The fill is every sub-block whose search window holds an output formed
     from symbols sent before the gap, which carry the old carrier phase. The
-    next symbol may differ in bits 1 and 0 only, because the decoder takes its
-    quadrant difference against the last symbol of the fill, and its own
-    quadrant must then match the rotation of the outputs after it.
+    tail is bits 1 and 0 of the next symbol, which the decoder takes against
+    the last symbol of the fill (bits.split_gap_errors).
     """
     s = v.scenario
     fmt = s.info["fmt"]
@@ -99,26 +91,23 @@ def evaluate_gap(v):
     rx = v.capture.bit_stream()
     tx = cs.tx_for_outputs(s, v.capture, "tx_values")
     first = s.info["gap_beat"] * s.P
-    inside, tail, outside = [], [], []
+    inside = tail = 0
+    outside = []
     for a in found:
         excused = gap_fill(v.model.B, a.delay)
-        turns = quadrant_turns(s, v.capture, a)
-        before = dominant(turns[first - GAP_ROTATION_SPAN:first])
-        after = dominant(turns[first + excused + 1:first + excused + 1 + GAP_ROTATION_SPAN])
-        v.note(f"output {a.rx_pol}: fill of {excused} symbols at delay {a.delay}, "
-               f"quadrant rotation {before} before the gap and {after} after it")
-        for n in a.error_symbols:
-            wrong = int(rx[a.rx_pol, n] ^ tx[a.tx_pol, n - a.delay])
-            if first <= n < first + excused:
-                inside.append(n)
-            elif n == first + excused and not wrong & INNER_BITS and turns[n] == after:
-                tail.append(n)
-            else:
-                outside.append(n)
-    v.note(f"symbols in error: {len(inside)} in the fill, {len(tail)} next to it in bits 1 "
-           f"and 0 only, {len(outside)} elsewhere")
+        wrong = np.zeros(rx.shape[1], dtype=np.int64)
+        n = a.error_symbols
+        wrong[n] = (rx[a.rx_pol, n] ^ tx[a.tx_pol, n - a.delay]) & 0xF
+        split = bits.split_gap_errors(wrong, quadrant_turns(s, v.capture, a), first, excused,
+                                      GAP_ROTATION_SPAN)
+        v.note(f"output {a.rx_pol}: fill of {excused} symbols at delay {a.delay}, quadrant "
+               f"rotation {split.before} before the gap and {split.after} after it")
+        inside += split.fill.size
+        tail += split.tail.size
+        outside.extend(split.other.tolist())
+    v.note(f"symbols in error: {inside} in the fill, {tail} in its tail, {len(outside)} elsewhere")
     if outside:
-        v.fail(f"{len(outside)} symbols in error outside the gap's fill, first at {outside[0]}")
+        v.fail(f"{len(outside)} symbols in error outside the gap's fill, first at {min(outside)}")
     if not bits.distinct(found):
         v.fail("both outputs on one polarization")
 
@@ -133,7 +122,8 @@ async def qam(dut):
     16QAM with a 1 GHz carrier offset, each run from reset, with no bit error
     after convergence.
     +NNQ_CASE=gap: noiseless 16QAM with a carrier phase step of 26 degrees
-    during an input gap, with no bit error after convergence."""
+    during an input gap, with no bit error after convergence.
+    +NNQ_CASE=gap_still: the same gap without the phase step."""
     name = case_name()
     if not build_options()[0]:
         raise TbError("16QAM cases need a build with 16QAM")
@@ -152,6 +142,9 @@ async def qam(dut):
         finish(verdicts)
     elif name == "gap":
         _, verdict = await run_scenario(dut, lambda P, factory: gap_scenario(P, seed()))
+        finish([verdict])
+    elif name == "gap_still":
+        _, verdict = await run_scenario(dut, lambda P, factory: gap_scenario(P, seed(), step=0.0))
         finish([verdict])
     else:
         raise TbError(f"unknown case {name}")
