@@ -40,7 +40,7 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # holds a few cells only, and its core is kept wide enough for the power grid.
 GLUE_UTILIZATION_nnq_sup_taps_glue    = 35
 GLUE_UTILIZATION_nnq_butterfly_glue   = 20
-GLUE_UTILIZATION_nnq_tap_update_glue  = 25
+GLUE_UTILIZATION_nnq_tap_update_glue  = 18
 GLUE_UTILIZATION_nnq_supervisor_glue  = 2
 
 export CORE_UTILIZATION       ?= $(or $(GLUE_UTILIZATION_$(PNR_NAME)),45)
@@ -66,9 +66,14 @@ endif
 # Repair
 # -----------------------------------------------------------------------------
 
-# Setup is repaired on every late end, not on the worst few
+# Setup is repaired on every late end, not on the worst few. The tap
+# update's glue fans the load request out to every action input of the tap
+# bank, and repair is asked for 20 ps more there, so that the buffer tree of
+# that select is built for the whole port budget.
+GLUE_SETUP_MARGIN_nnq_tap_update_glue = 20
+
 export TNS_END_PERCENT     = 100
-export SETUP_SLACK_MARGIN ?= 0
+export SETUP_SLACK_MARGIN ?= $(or $(GLUE_SETUP_MARGIN_$(PNR_NAME)),0)
 export HOLD_SLACK_MARGIN  ?= 5
 
 # -----------------------------------------------------------------------------
