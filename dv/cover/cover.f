@@ -6,4 +6,5 @@ dv/cover/nnq_ingest_cover.sv
 dv/cover/nnq_lane_cover.sv
 dv/cover/nnq_timing_cover.sv
 dv/cover/nnq_prbs_cover.sv
+dv/cover/nnq_prbs_limit_cover.sv
 dv/cover/nnq_cover_bind.sv

@@ -110,3 +110,12 @@ bind nnq_prbs_check nnq_prbs_cover u_cover (
     .poly (poly_i),
     .sync (sync_o)
 );
+
+bind nnq_prbs_check nnq_prbs_limit_cover #(
+    .EN_PRBS(CFG.EN_PRBS),
+    .COUNT_W(COUNT_W)
+) u_limit_cover (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear_i)
+);
