@@ -230,6 +230,11 @@ The monitor rules are checked as follows.
    * - PRBS check of every polynomial, sync, error count and event (6.10)
      - unit_prbs_p4 (test_patterns_and_formats), top_monitor_p4
      - c_sync_prbs7, c_sync_prbs15, c_sync_prbs23, c_sync_prbs31
+   * - PRBS error counters stop at 2^32 - 1, also when one beat crosses
+       the limit, and restart from 0 on a clear or reset (6.10.4)
+     - unit_prbs_limit_p4, unit_prbs_limit_p48
+     - c_limit_cross_x, c_limit_hold_x, c_limit_clear_x, and the same
+       for y
 
 3.5 Registers
 -------------
@@ -272,9 +277,11 @@ unit testbench.
      -
 
 The event counters are checked at saturation by test_counter_saturation and
-have no cover point. The PRBS error counters saturate only after 2^32 - 1
-flags, which no test reaches, so their saturation is neither tested nor
-covered. The frequency accumulator F of section 6.5 has no limit to cover,
+have no cover point. The PRBS error counters would need 2^32 - 1 flags to
+reach their limit, so unit_prbs_limit_p4 and unit_prbs_limit_p48 write the
+stored counts (``count_q`` of ``nnq_prbs_check``) a few flags below it from
+the testbench while no beat is in flight, after a clear, and then send bit
+errors. The frequency accumulator F of section 6.5 has no limit to cover,
 because it stays within the range of 16 F_b, which is below 2^30 in each
 component at P = 48 (96 terms of at most 2^19), so it cannot overflow its 32
 bits.
@@ -346,6 +353,13 @@ the tests of ``dv/coverlist`` unless ``dv/cover/unhit.txt`` lists it.
      - A commit becomes active in the cycle in which a swap is due
    * - nnq_prbs_cover.c_sync_prbs7 to c_sync_prbs31
      - The checker is in SYNC with each polynomial selected
+   * - nnq_prbs_limit_cover.c_limit_cross_x, c_limit_cross_y
+     - An addition carries a PRBS error counter past 2^32 - 1 from below
+       the limit
+   * - nnq_prbs_limit_cover.c_limit_hold_x, c_limit_hold_y
+     - A non-zero addition meets a PRBS error counter at its limit
+   * - nnq_prbs_limit_cover.c_limit_clear_x, c_limit_clear_y
+     - A clear reaches a PRBS error counter at its limit
    * - nnq_apb_cover.c_read_rw to c_write_rc
      - A read and a write of each access type complete without error
    * - nnq_apb_cover.c_write_rw_strobed
