@@ -123,7 +123,7 @@ async def test_counter_stops_at_limit(dut):
     assert min(held) > 0, f"no addition met a full counter {held}"
     assert ports(bench) == [COUNT_MAX, COUNT_MAX]
 
-    # Random data flags about half its bits until the sync is lost
+    # Three beats of random data, one short of a loss of sync
     for _ in range(3):
         await bench.tick(bench.random_beat())
     await bench.drain()
