@@ -232,7 +232,8 @@ The monitor rules are checked as follows.
      - c_sync_prbs7, c_sync_prbs15, c_sync_prbs23, c_sync_prbs31
    * - PRBS error counters stop at 2^32 - 1, also when one beat crosses
        the limit, and restart from 0 on a clear or reset (6.10.4)
-     - unit_prbs_limit_p4, unit_prbs_limit_p48
+     - unit_prbs_limit_p4, unit_prbs_limit_p48, top_prbs_limit_p4 (read
+       and clear through the registers)
      - c_limit_cross_x, c_limit_hold_x, c_limit_clear_x, and the same
        for y
 
@@ -281,7 +282,8 @@ have no cover point. The PRBS error counters would need 2^32 - 1 flags to
 reach their limit, so unit_prbs_limit_p4 and unit_prbs_limit_p48 write the
 stored counts (``count_q`` of ``nnq_prbs_check``) a few flags below it from
 the testbench while no beat is in flight, after a clear, and then send bit
-errors. The frequency accumulator F of section 6.5 has no limit to cover,
+errors. top_prbs_limit_p4 writes them to the limit in the top level and reads
+and clears them through PRBS_ERR_X and PRBS_ERR_Y. The frequency accumulator F of section 6.5 has no limit to cover,
 because it stays within the range of 16 F_b, which is below 2^30 in each
 component at P = 48 (96 terms of at most 2^19), so it cannot overflow its 32
 bits.
