@@ -123,10 +123,11 @@ async def test_counter_stops_at_limit(dut):
     assert min(held) > 0, f"no addition met a full counter {held}"
     assert ports(bench) == [COUNT_MAX, COUNT_MAX]
 
-    # Three beats of random data, one short of a loss of sync
-    for _ in range(3):
+    # Random data, counted until the sync is lost and ignored in HUNT
+    for _ in range(40):
         await bench.tick(bench.random_beat())
     await bench.drain()
+    assert bench.sync == [0, 0]
     assert ports(bench) == [COUNT_MAX, COUNT_MAX]
     dut._log.info(f"additions that met a full counter {held}")
 
