@@ -1001,8 +1001,9 @@ four strobes set, and any other write leaves them unchanged. A clear in the
 same clock as an addition leaves that addition alone in the counter.
 
 The PRBS event (interrupt bit 7) pulses in cycle t_b + 57 when beat b flagged
-errors (F_b > 0) on either polarization. It pulses also while a counter stands
-at its limit and does not change.
+errors (F_b > 0) on a polarization whose state was SYNC before the beat's own
+update. It pulses also while that counter stands at its limit and does not
+change. Flags in HUNT raise no event.
 
 7 Registers
 ===========
