@@ -12,11 +12,15 @@ draw appends rows and never rewrites existing ones. Lines are drawn with shuf
 from the unit's RTL files. The fault on a drawn line is the first operator of
 OPERATORS that applies to it.
 
+Every test named by the selected rows also runs once on a copy without a
+fault. A row counts as caught only when its test passes there, and a test
+that fails without the fault fails the run.
+
 A survivor listed in dv/mutants/equivalent.tsv is proved against the original
 RTL with eqy, on the module that now holds its line, and counts as equivalent
-only when the proof passes. A row whose
-line is gone or no longer builds leaves the table. It is listed in the summary
-and is not a failure."""
+only when the proof passes. A claimed row that its test catches although the
+proof passes fails the run. A row whose line is gone or no longer builds
+leaves the table. It is listed in the summary and is not a failure."""
 
 import argparse
 import concurrent.futures
@@ -27,6 +31,7 @@ import subprocess
 import sys
 import tempfile
 import time
+import xml.etree.ElementTree as ElementTree
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
@@ -35,6 +40,7 @@ EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
 MAX_WAIVERS = 2
 # A row whose line no longer builds or no longer exists leaves the table
 LEAVING = ("LINE-GONE", "NO-BUILD")
+COPIED = ("rtl", "dv", "scripts", "tools", "sw")
 # A wall-clock time-out is never a kill: the row then counts as a survivor
 TEST_TIMEOUT = 1800
 PROOF_TIMEOUT = 1800
@@ -349,6 +355,15 @@ def locate(row, work):
     return hits[0] if len(hits) == 1 else None
 
 
+def copy_repository(prefix):
+    work = tempfile.mkdtemp(prefix=prefix)
+    for folder in COPIED:
+        if os.path.isdir(os.path.join(ROOT, folder)):
+            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
+                            ignore=shutil.ignore_patterns("__pycache__"))
+    return work
+
+
 def run_test(row, options, work, folder):
     build = os.path.join(work, folder)
     result = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
@@ -360,13 +375,44 @@ def run_test(row, options, work, folder):
     return result, os.path.join(build, row["test"], "results.xml")
 
 
-def run_one(row, options, claims):
-    work = tempfile.mkdtemp(prefix=f"mutant_{row['id']}_")
+def failed_cases(results):
+    """Names of the failed test cases, or None when the file cannot be read."""
     try:
-        for folder in ("rtl", "dv", "scripts", "tools", "sw"):
-            if os.path.isdir(os.path.join(ROOT, folder)):
-                shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
-                                ignore=shutil.ignore_patterns("__pycache__"))
+        root = ElementTree.parse(results).getroot()
+    except (OSError, ElementTree.ParseError):
+        return None
+    return [case.get("name") for case in root.iter("testcase")
+            if case.find("failure") is not None or case.find("error") is not None]
+
+
+def failure_note(result, results):
+    cases = failed_cases(results)
+    if cases:
+        more = f" and {len(cases) - 3} more" if len(cases) > 3 else ""
+        return ", ".join(cases[:3]) + more
+    return f"exit status {result.returncode} with no failed case"
+
+
+def run_baseline(test, options):
+    """The test on a copy without a fault. A test that already fails there
+    would count every row of it as caught, so its rows cannot be judged."""
+    work = copy_repository(f"baseline_{test}_")
+    try:
+        result, results = run_test({"test": test}, options, work, "build")
+        if "TIMEOUT" in result.stdout:
+            return False, "timed out"
+        if not os.path.exists(results):
+            return False, "did not run"
+        if result.returncode != 0:
+            return False, f"failed ({failure_note(result, results)})"
+        return True, "passed"
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run_one(row, options, claims):
+    work = copy_repository(f"mutant_{row['id']}_")
+    try:
         found = locate(row, work)
         if found is None:
             return row, "LINE-GONE", ""
@@ -397,13 +443,20 @@ def run_one(row, options, claims):
                 return row, "ERROR", "the test does not run without the fault either"
             return row, "NO-BUILD", ""
         elif result.returncode != 0:
-            return row, "KILLED", ""
+            caught = f"caught by {failure_note(result, results)}"
+            if proof is None:
+                return row, "KILLED", caught
+            # A fault proved harmless cannot fail a sound test, so one of the two is wrong
+            passed, note = proof.result()
+            if passed:
+                return row, "CONFLICT", f"{caught}, yet proof: {note}"
+            return row, "KILLED", f"{caught}, proof: {note}"
         else:
             status = "SURVIVED"
         if proof is None:
             return row, status, ""
         passed, note = proof.result()
-        return row, "EQUIVALENT" if passed else status, note
+        return row, "EQUIVALENT" if passed else status, f"proof: {note}"
     finally:
         shutil.rmtree(work, ignore_errors=True)
 
@@ -431,20 +484,31 @@ def run(options):
         print("no mutants in the table")
         print("0 passed, 1 failed")
         return 1
-    killed = survived = other = 0
+    killed = survived = other = broken = 0
     leaving = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        # Rows with a proof take longest, so they start first
+        # Rows with a proof take longest, so they start first, then the baselines
         rows.sort(key=lambda row: row["id"] not in claims)
-        futures = [pool.submit(run_one, row, options, claims) for row in rows]
+        claimed = [row for row in rows if row["id"] in claims]
+        futures = [pool.submit(run_one, row, options, claims) for row in claimed]
+        baselines = {test: pool.submit(run_baseline, test, options)
+                     for test in sorted({row["test"] for row in rows})}
+        futures += [pool.submit(run_one, row, options, claims) for row in rows[len(claimed):]]
+
+        for test, baseline in sorted(baselines.items()):
+            passed, note = baseline.result()
+            print(f"baseline  {'PASS' if passed else 'FAIL':20s} {test}  {note}", flush=True)
+            if not passed:
+                broken += 1
+
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
+            passed, _ = baselines[row["test"]].result()
             if status.startswith("SURVIVED") and row["id"] in waivers:
                 status = "WAIVED"
-            if status == "ERROR":
-                note = f"  {note}"
-            elif note:
-                note = f"  proof: {note}"
+            if not passed and status not in LEAVING and status != "EQUIVALENT":
+                status, note = "NO-BASELINE", f"{row['test']} fails without the fault"
+            note = f"  {note}" if note else ""
             if status in LEAVING:
                 note += "  leaves the table"
             place = row.get("found", f"{row['file']}:{row['line']}")
@@ -460,12 +524,13 @@ def run(options):
     leaving.sort()
     gone = f" ({', '.join(leaving)})" if leaving else ""
     print(f"mutants: {killed} killed, proved equivalent or waived, {survived} survived, "
-          f"{other} could not run, {len(leaving)} left the table{gone}")
+          f"{other} could not run, {len(leaving)} left the table{gone}, "
+          f"{broken} of {len(baselines)} tests failed without a fault")
     if killed + survived + other == 0:
         print("every selected mutant left the table, so nothing was checked")
         other = 1
-    print(f"{killed} passed, {survived + other} failed, {len(leaving)} left the table{gone}")
-    return 0 if survived == 0 and other == 0 else 1
+    print(f"{killed} passed, {survived + other + broken} failed, {len(leaving)} left the table{gone}")
+    return 0 if survived == 0 and other == 0 and broken == 0 else 1
 
 
 def main():
