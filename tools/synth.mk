@@ -41,8 +41,11 @@ SYN_UNITS    := nnq_reset_sync nnq_regs nnq_ingest nnq_butterfly nnq_error \
 SYN_SLICES   := nnq_bf_slice nnq_grad_slice nnq_tap_filter nnq_ingest_lane
 
 # Units that hold slices, built alone at P = 48 for the paths across the
-# slice borders
-SYN_BORDER_UNITS := ingest butterfly tap_update
+# slice borders, and the slices of each
+SYN_BORDER_UNITS      := ingest butterfly tap_update
+SYN_SLICES_ingest     := nnq_ingest_lane
+SYN_SLICES_butterfly  := nnq_bf_slice
+SYN_SLICES_tap_update := nnq_grad_slice nnq_tap_filter
 
 # The estimate leaves paths across the borders of modules built apart untimed
 # above about 4 million cells and says so in this message
@@ -114,7 +117,7 @@ synth-borders:
 	done
 
 synth-border-%:
-	@$(call SYN_RUN,borders/nnq_$*,nnq_$*,NNQ_CFG_DEFAULT,CFG=nnq_pkg::NNQ_CFG_DEFAULT,,0,$(SYN_SLICES))
+	@$(call SYN_RUN,borders/nnq_$*,nnq_$*,NNQ_CFG_DEFAULT,CFG=nnq_pkg::NNQ_CFG_DEFAULT,,0,$(SYN_SLICES_$*))
 	@log=$(SYN_DIR)/borders/nnq_$*/synth.log; \
 	  if ! grep -q 'FLOW-040' $$log; then \
 	    echo "synth borders nnq_$*: no estimate in the log"; exit 1; fi; \
