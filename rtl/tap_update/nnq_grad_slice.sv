@@ -90,21 +90,27 @@ module nnq_grad_slice
   // Sum register and alignment pad
   // ---------------------------------------------------------------------------
 
-  // The pad stages bring the gradient to the accumulator write cycle
-  grad_t [PAD:0][TAPS-1:0] pipe_re;
-  grad_t [PAD:0][TAPS-1:0] pipe_im;
+  // The pad stages bring the gradient to the accumulator write cycle. The last
+  // of the PAD + 1 stages is the input register of the tap filter.
+  if (PAD == 0) begin : g_no_pad
+    assign g_re_o = sum_re;
+    assign g_im_o = sum_im;
+  end else begin : g_pad
+    grad_t [PAD-1:0][TAPS-1:0] pipe_re;
+    grad_t [PAD-1:0][TAPS-1:0] pipe_im;
 
-  always_ff @(posedge clk) begin
-    pipe_re[0] <= sum_re;
-    pipe_im[0] <= sum_im;
-    for (int i = 1; i <= PAD; i++) begin
-      pipe_re[i] <= pipe_re[i-1];
-      pipe_im[i] <= pipe_im[i-1];
+    always_ff @(posedge clk) begin
+      pipe_re[0] <= sum_re;
+      pipe_im[0] <= sum_im;
+      for (int i = 1; i < PAD; i++) begin
+        pipe_re[i] <= pipe_re[i-1];
+        pipe_im[i] <= pipe_im[i-1];
+      end
     end
-  end
 
-  assign g_re_o = pipe_re[PAD];
-  assign g_im_o = pipe_im[PAD];
+    assign g_re_o = pipe_re[PAD-1];
+    assign g_im_o = pipe_im[PAD-1];
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -22,7 +22,7 @@ module nnq_tap_filter
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_re_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_im_i,
 
-    // Gradient and configuration, one cycle ahead of the write
+    // Gradient two cycles and configuration one cycle ahead of the write
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_i,
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_im_i,
     input logic [ NNQ_SHIFT_W-1:0]            step_acq_i,
@@ -157,18 +157,27 @@ module nnq_tap_filter
   // Both steps are scaled here, and the supervisor state picks one after the
   // loop sums, so the state is read in the write cycle without a shifter
   // behind it.
-  delta_part_t [NNQ_NUM_TAPS-1:0] acq_re_q;
-  delta_part_t [NNQ_NUM_TAPS-1:0] acq_im_q;
-  delta_part_t [NNQ_NUM_TAPS-1:0] trk_re_q;
-  delta_part_t [NNQ_NUM_TAPS-1:0] trk_im_q;
-  leak_sel_t                      leak_sel_q;
+  // The last register of the gradient slice sits here, so that a slice
+  // output drives one flop and not the fan-out of both shifters.
+  logic        [NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_q;
+  logic        [NNQ_NUM_TAPS-1:0][GradW-1:0] g_im_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0]            acq_re_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0]            acq_im_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0]            trk_re_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0]            trk_im_q;
+  leak_sel_t                                 leak_sel_q;
+
+  always_ff @(posedge clk) begin
+    g_re_q <= g_re_i;
+    g_im_q <= g_im_i;
+  end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      acq_re_q[k] <= scaled_gradient(g_re_i[k], step_acq_i);
-      acq_im_q[k] <= scaled_gradient(g_im_i[k], step_acq_i);
-      trk_re_q[k] <= scaled_gradient(g_re_i[k], step_trk_i);
-      trk_im_q[k] <= scaled_gradient(g_im_i[k], step_trk_i);
+      acq_re_q[k] <= scaled_gradient(g_re_q[k], step_acq_i);
+      acq_im_q[k] <= scaled_gradient(g_im_q[k], step_acq_i);
+      trk_re_q[k] <= scaled_gradient(g_re_q[k], step_trk_i);
+      trk_im_q[k] <= scaled_gradient(g_im_q[k], step_trk_i);
     end
   end
 
