@@ -94,7 +94,7 @@ package nnq_regs_pkg;
   localparam reg_e SnrReg[NNQ_POLS] = '{REG_SNR_X, REG_SNR_Y};
   localparam reg_e PrbsErrReg[NNQ_POLS] = '{REG_PRBS_ERR_X, REG_PRBS_ERR_Y};
 
-  // Tap windows: 64 words per filter, words 15 and up unmapped
+  // Tap window decode
   // verilog_format: off
   localparam int unsigned        TapIdxW       = 4;
   localparam int unsigned        FilterIdxW    = 2;
