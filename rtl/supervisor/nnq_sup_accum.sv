@@ -22,7 +22,7 @@ module nnq_sup_accum
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    // Beat b, error tag in cycle t_b + 18 and the rest in cycle t_b + 20
+    // Beat sums (the error tag arrives two cycles ahead of them)
     input logic                                   e_valid_i,
     input logic [NNQ_ERRPOW_W-1:0]                err_pow_i,
     input logic [    BeatPowW-1:0]                px_i,
@@ -31,7 +31,7 @@ module nnq_sup_accum
     input logic [        Lags-1:0][BeatCorrW-1:0] corr_im_i,
     input logic                                   beat_valid_i,
 
-    // Squared powers and format of the beat, one cycle after its other sums
+    // Squared powers, one cycle late
     input logic [BEAT_QUAD_W-1:0] qx_i,
     input logic [BEAT_QUAD_W-1:0] qy_i,
     input logic                   qam_i,
@@ -39,14 +39,14 @@ module nnq_sup_accum
     input logic [3:0] win_log2_i,
     input logic       act_i,
 
-    // Window that closes in this cycle, and its sums from the next
+    // Window close, sums a cycle later
     output logic                             close_o,
     output logic [WinPowW-1:0]               win_px_o,
     output logic [WinPowW-1:0]               win_py_o,
     output logic [   Lags-1:0][WinCorrW-1:0] win_corr_re_o,
     output logic [   Lags-1:0][WinCorrW-1:0] win_corr_im_o,
 
-    // Means over the window, saturated, valid from three cycles after the close
+    // Saturated window means
     output logic [31:0] err_mean_o,
     output logic [31:0] px_mean_o,
     output logic [31:0] py_mean_o,

@@ -32,7 +32,7 @@ module nnq_sup_beat
     output logic [Lags-1:0][CorrW-1:0] corr_im_o,
     output logic                       valid_o,
 
-    // Squared powers and the format, one cycle after the other sums
+    // Squared powers, one cycle late
     output logic [QuadW-1:0] qx_o,
     output logic [QuadW-1:0] qy_o,
     output logic             qam_o
@@ -87,7 +87,7 @@ module nnq_sup_beat
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < G; j++) begin
-      // pos is clamped to P - 1, and the guards say so to synthesis
+      // The guards always hold because pos is clamped, and they show synthesis the bound
       x_sel[j] <= (int'(pos[j]) < P) ? y_i[NNQ_POL_X][pos[j]] : '0;
       for (int l = 0; l < Lags; l++) begin
         y_sel[j][l] <= (int'(pos[j]) + l < P + 2 * MaxLag) ? y_pad[int'(pos[j])+l] : '0;
@@ -285,7 +285,7 @@ module nnq_sup_beat
     assign {qx_o, qy_o} = quad_pad_q[Pad-1];
   end
 
-  // The format travels with the beat to its squared powers
+  // Format and valid delay
   logic [Depth:0] qam_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -21,7 +21,7 @@ module nnq_sup_fsm
     // verilator lint_on UNUSEDSIGNAL
     input logic      close_i,
 
-    // Window metrics, settled before the decision
+    // Window metrics
     input logic [         31:0] err_mean_i,
     input logic [         31:0] px_mean_i,
     input logic [         31:0] py_mean_i,
@@ -29,7 +29,7 @@ module nnq_sup_fsm
     input logic [ MOMENT_W-1:0] moment_i,
     input logic [NNQ_REV_W-1:0] rebuild_r_i,
 
-    // Thresholds that pass each ratio test, settled before the decision
+    // Ratio test counts
     input logic [CountW-1:0] corr_count_i,
     input logic [CountW-1:0] det_count_i,
     input logic [CountW-1:0] walk_count_i,
@@ -57,8 +57,8 @@ module nnq_sup_fsm
   localparam int unsigned GoodW = 4;
   localparam int unsigned AcqW = 16;
 
-  // Dispersion limits in 1/64 to count a good window and to keep lock, for
-  // QPSK and for a window with 16QAM beats
+  // Dispersion limits in units of 1/64. A window must pass the good limit to
+  // count toward lock, and lock is kept while the keep limit is met.
   localparam logic [CountW-1:0] DispGoodQpsk = CountW'(77);
   localparam logic [CountW-1:0] DispKeepQpsk = CountW'(84);
   localparam logic [CountW-1:0] DispGood16qam = CountW'(94);
@@ -96,8 +96,8 @@ module nnq_sup_fsm
   // Conditions
   // ---------------------------------------------------------------------------
 
-  // The ratio tests compare each threshold with the count of thresholds that
-  // pass, because the threshold is read in the decision cycle itself
+  // Each threshold is compared with the count of passing thresholds, because
+  // the threshold is read in the decision cycle itself.
   logic corr_high;
   logic det_low;
 
@@ -258,8 +258,8 @@ module nnq_sup_fsm
   // Actions
   // ---------------------------------------------------------------------------
 
-  // A software restart wins over every action, a software load over a rebuild
-  // or re-center; both are actions of their own.
+  // A software restart wins over every action, and a software load wins over
+  // a rebuild or re-center. Both also count as actions.
   logic sup_restart;
   logic sup_rebuild;
   logic sup_recenter;

@@ -19,13 +19,13 @@ module nnq_sup_ratio
 
     input logic close_i,
 
-    // Window sums, from the cycle after the close
+    // Window sums
     input logic [  Lags-1:0][CORR_W-1:0] corr_re_i,
     input logic [  Lags-1:0][CORR_W-1:0] corr_im_i,
     input logic [CORR_W-2:0]             px_i,
     input logic [CORR_W-2:0]             py_i,
 
-    // Tap metrics, from their own cycles of the schedule
+    // Tap metrics
     input logic [NNQ_FILTERS-1:0][GAIN_W-1:0] gain_re_i,
     input logic [NNQ_FILTERS-1:0][GAIN_W-1:0] gain_im_i,
     input logic [     NORM_W-1:0]             norm_i,
@@ -187,7 +187,7 @@ module nnq_sup_ratio
     if (step_q >= StepW'(CorrIssue) && step_q < StepW'(PowIssue)) begin
       // |C_l'|^2, real square then imaginary square
       term = int'(step_q) - CorrIssue;
-      // The step range keeps term inside the array; the guard says so to synthesis
+      // The guard always holds within the step range, and it shows synthesis the bound
       issue_a = (term < CorrValues) ? operand_t'(corr_norm[term]) : '0;
       issue_b = issue_a;
       issue = '{

@@ -127,7 +127,7 @@ module nnq_sup_taps
       .energy_o(energy)
   );
 
-  // Energy per tap over the four filters
+  // Tap energy of all filters
   logic [NNQ_NUM_TAPS-1:0][TapSumW-1:0] tap_energy;
 
   for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_tap
@@ -214,7 +214,7 @@ module nnq_sup_taps
       .energy_o(band_energy)
   );
 
-  // X filters' share of the smoothed energies for the rebuild point
+  // X filter energies
   logic [NNQ_NUM_TAPS-1:0][XEnergyW-1:0] x_energy;
 
   for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_x_tap
@@ -241,7 +241,7 @@ module nnq_sup_taps
     end
   end
 
-  // SX1 weighs the X share by k
+  // X moment SX1
   logic [NNQ_NUM_TAPS-1:0][  XEnergyW-1:0] x_energy_q;
   logic [NNQ_NUM_TAPS-1:0][XEnergyW+4-1:0] x_moment;
 
@@ -252,7 +252,7 @@ module nnq_sup_taps
     end
   end
 
-  // E_k of the walk test, then S1 weighs it by k - 7
+  // Walk energies and moment S1
   logic [NNQ_NUM_TAPS-1:0][        BandSumW-1:0] band_tap;
   logic [NNQ_NUM_TAPS-1:0][        BandSumW-1:0] band_tap_q;
   logic [NNQ_NUM_TAPS-1:0][BandSumW+WeightW-1:0] band_moment;
@@ -351,7 +351,7 @@ module nnq_sup_taps
   // Reversal point of a rebuild
   // ---------------------------------------------------------------------------
 
-  // r counts the odd multiples (2 r' + 1) SX0, r' = 12 to 15, that 4 SX1 reaches
+  // r is 12 plus the count of bounds (2 r' + 1) SX0, r' = 12 to 15, that 4 SX1 reaches
   logic [RevCount-1:0][TestW-1:0] rev_bound_q;
   logic [   TestW-1:0]            x_moment4_q;
   logic                           x_empty_q;

@@ -207,8 +207,8 @@ module nnq_supervisor
   // Threshold counts
   // ---------------------------------------------------------------------------
 
-  // 256 |C'|^2 > T_CORR PX' PY', 256 |DET'|^2 < T_DET NRM'^2 and
-  // 16 |S1| > T_WALK S0, each solved for the threshold
+  // The tests 256 |C'|^2 > T_CORR PX' PY', 256 |DET'|^2 < T_DET NRM'^2 and
+  // 16 |S1| > T_WALK S0 are solved for the threshold, hence the shifted dividends.
   logic [CountW-1:0] corr_count;
   logic [CountW-1:0] det_count;
   logic [CountW-1:0] walk_count;
