@@ -44,7 +44,7 @@ module nnq_ingest
   // Coefficients carry ten fraction bits
   localparam int unsigned CoefOne = 1 << (NNQ_COEF_W - 2);
 
-  // Unit centre tap, a pure delay of two samples
+  // Unit center tap
   localparam logic [NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] CoefUnit =
       CoefBits'(CoefOne) << (NNQ_COEF_W * (NNQ_FD_TAPS / 2));
 

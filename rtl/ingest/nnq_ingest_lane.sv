@@ -18,8 +18,8 @@ module nnq_ingest_lane
     input logic                        valid_i,
     input logic [S-1:0][NNQ_ADC_W-1:0] samples_i,
 
-    // Active configuration, current cycle. The shifts are read one stage and
-    // the AGC target two stages ahead of their loop, to keep the loop short.
+    // Active configuration. The shifts are read one stage and the AGC target
+    // two stages ahead of their loop to keep the loop short.
     input logic                   dc_en_i,
     input logic [NNQ_SHIFT_W-1:0] dc_shift_i,
     input logic                   agc_en_i,
@@ -27,7 +27,7 @@ module nnq_ingest_lane
     input logic [ NNQ_GAIN_W-1:0] agc_gain_i,
     input logic [           15:0] agc_target_i,
 
-    // Skew set of the beat in stage 3
+    // Skew set for stage 3
     input logic [NNQ_SKEW_INT_W-1:0]                 skew_int_i,
     input logic [   NNQ_FD_TAPS-1:0][NNQ_COEF_W-1:0] coef_i,
 
@@ -207,7 +207,7 @@ module nnq_ingest_lane
   logic signed [     DcAccW-1:0] dc_drive;
 
   // The loop sum is scaled by 2^(DcShTop - n), so its result sits at a fixed
-  // position and no shift follows the adder
+  // position and no shift follows the adder.
   always_comb begin
     dc_lift  = DcShLimit - ((dc_shift_i > DcShLimit) ? DcShLimit : dc_shift_i);
     dc_drive = (DcAccW'(raw_sum_s3) <<< DcFracW) <<< dc_lift;

@@ -11,7 +11,7 @@ module nnq_skew_engine
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    // Start with the active skew values, restarts a running computation
+    // Start and skew values
     input  logic                                 start_i,
     input  logic [NNQ_LANES-1:0][NNQ_SKEW_W-1:0] skew_i,
     output logic                                 busy_o,
@@ -22,7 +22,7 @@ module nnq_skew_engine
     output logic [$clog2(NNQ_FD_TAPS)-1:0] coef_tap_o,
     output logic [         NNQ_COEF_W-1:0] coef_o,
 
-    // Integer delays, written with the last coefficient
+    // Integer delays
     output logic                                     int_we_o,
     output logic [NNQ_LANES-1:0][NNQ_SKEW_INT_W-1:0] skew_int_o
 );
@@ -42,7 +42,7 @@ module nnq_skew_engine
   localparam int unsigned LastShift = 16;
   localparam int unsigned HighW = ProdW - LastShift;
 
-  // One multiply per step, four steps per tap
+  // Four multiply steps per tap
   typedef enum logic [1:0] {
     StepPair  = 2'd0,
     StepNodeC = 2'd1,
@@ -55,7 +55,7 @@ module nnq_skew_engine
 
   localparam int unsigned EngineCycles = NNQ_LANES * NNQ_FD_TAPS * 4;
 
-  // Reciprocals of the Lagrange denominators, 65536 is 1.0
+  // Lagrange denominator reciprocals (65536 is 1.0)
   function automatic logic signed [OpBW-1:0] recip(input logic [TapW-1:0] tap);
     unique case (tap)
       3'd0, 3'd4: return 18'sd10923;
@@ -136,7 +136,7 @@ module nnq_skew_engine
   assign lane_frac = frac_q[lane_q];
   assign next_frac = frac_q[next_lane];
 
-  // Operand B of the next step within the same tap
+  // Next operand B
   always_comb begin
     unique case (step_q)
       StepPair:  next_op_b = OpBW'(node(lane_frac, node_index(tap_q, 3'd2)));
@@ -189,7 +189,7 @@ module nnq_skew_engine
   // ---------------------------------------------------------------------------
 
   // The last product is registered, then shifted and saturated in the next
-  // cycle, so the multiplier and the saturation take a cycle each
+  // cycle, so the multiplier and the saturation take a cycle each.
   logic                    high_we_q;
   logic                    high_last_q;
   logic        [LaneW-1:0] high_lane_q;
