@@ -28,7 +28,7 @@ module nnq_timing_filter
   // ---------------------------------------------------------------------------
 
   // The detector value sits at bit 16 of the integrator, which is also the
-  // position of the word
+  // position of the word.
   localparam int unsigned FracW = 16;
   localparam int unsigned OutW = INTEG_W + 2;
   localparam int unsigned WordShiftedW = OutW - FracW;
