@@ -36,7 +36,7 @@ module nnq_tap_bank
     output nnq_tap_dist_t dist_o
 );
 
-  // Reversal points that a rebuild can be given, twice the centroid range
+  // Rebuild reversal point range
   localparam int unsigned RevMin = 2 * NNQ_CENTER_TAP - 2;
   localparam int unsigned RevMax = 2 * NNQ_CENTER_TAP + 2;
   localparam int unsigned LastTap = NNQ_NUM_TAPS - 1;
