@@ -431,8 +431,8 @@ def test_twin_tracks_bit_exact_model(freeze, bound):
     result = nnq_float.run(out.lanes, cfg)
     twin = np.clip(result.soft.real, -128, 127) + 1j * np.clip(result.soft.imag, -128, 127)
 
-    # The first beats run on the angle of a zero frequency word, so the
-    # quadrant reached after them can differ; compare modulo a quarter turn.
+    # Compare modulo a quarter turn, because the first beats run on the angle of
+    # a zero frequency word and can leave the outputs in another quadrant.
     skip = 40
     distance = np.min(np.stack([np.abs(soft - twin * 1j ** k).max(axis=2) for k in range(4)]), axis=0)
     assert distance[:, skip:].max() <= bound

@@ -951,9 +951,9 @@ def test_quiet_good_bad_and_walked_by_hand():
 
 
 def test_dispersion_test_by_hand():
-    # W = 7, G = 8: p = 56000 is 16 bits, so s = 1, p' = 28000 and the
-    # numerator is (q << 19) >> 2; the limits are 77 and 84 for QPSK, 94 and
-    # 100 for a window with 16QAM beats
+    # With W = 7 and G = 8, p = 56000 is 16 bits, so s = 1, p' = 28000 and the
+    # numerator is (q << 19) >> 2. The limits are 77 and 84 for QPSK, and 94
+    # and 100 for a window with 16QAM beats.
     taps = {"NRM": 131072, "DET": (65536, 0), "S0": 131072, "S1": 0}
     den = 28000 * 28000
     for limit, qam, key in ((77, False, "mixed"), (84, False, "mixed_keep"),
@@ -1810,8 +1810,8 @@ def test_prbs_event_timing_and_clear_meeting_an_addition():
         t = model.cycle
         outputs[t] = idle(model)
 
-    # symbols leave five behind, so bit 801 is bit 811 of the output stream, in beat 101;
-    # its event pulses in t_b + 57 and irq_o follows IRQ_RAW one cycle later
+    # Symbols leave five behind, so bit 801 is bit 811 of the output stream, in beat 101.
+    # Its event pulses in t_b + 57, and irq_o follows IRQ_RAW one cycle later.
     rise = [t for t in arrivals if outputs[t + 58]["irq"] and not outputs[t + 57]["irq"]]
     assert rise == [arrivals[101]]
     assert model.prbs_state()[1][0] == 9
