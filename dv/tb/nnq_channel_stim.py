@@ -249,7 +249,7 @@ def decided_windows(model):
 # -----------------------------------------------------------------------------
 
 # An output carries a transmitted polarization when their normalized
-# correlation reaches RHO_CARRY; above 1/sqrt(2) it can carry only one.
+# correlation reaches RHO_CARRY. Above 1/sqrt(2) it can carry only one.
 RHO_CARRY = 0.75
 POL_WINDOW = 384
 POL_SUB = 32
@@ -864,8 +864,8 @@ def evaluate_switch(v):
             v.fail(f"{fmt} after the switch: {errors} errors in {count} bits, bound {BER_QAM:g}")
 
 
-# Slip kinds of the model's actions; a REPEAT puts one transmitted symbol on
-# two outputs and raises the delay by one
+# Slip kinds of the model's actions. A REPEAT puts one transmitted symbol on
+# two outputs and raises the delay by one.
 SLIP_SKIP = 1
 SLIP_REPEAT = 2
 

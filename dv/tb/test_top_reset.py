@@ -35,8 +35,8 @@ COMMAND_OFFSETS = (0, 1, 2, 6)
 SKEW_OFFSETS = (1, 2, 64, 128, 129)
 
 
-# Registers that change with traffic, left out of the reset-value table check
-# while beats run; check_quiet_registers reads them right after the release
+# Registers that change with traffic. They are left out of the reset-value
+# check while beats run, and check_quiet_registers reads them after the release.
 LIVE = ("IRQ_ENABLE", "STATUS", "IRQ_STATUS", "IRQ_RAW", "CNT_LOCK", "CNT_UNLOCK",
         "CNT_REBUILD", "CNT_RECENTER", "CNT_RST_DIV", "CNT_RST_TMO", "CNT_RST_SW", "SUP_ERR",
         "SNR_X", "SNR_Y", "TED_WORD", "TED_INTEG", "PRBS_STATUS", "PRBS_ERR_X", "PRBS_ERR_Y")
