@@ -342,3 +342,92 @@ by working its cases on the model. The findings are listed below.
      - low
      - Widths stated in the specification and checked at elaboration.
      - make lint and make elab on every build.
+
+1.6 Layout and timing closure
+-----------------------------
+
+The findings below came from laying out the layout build piece by piece,
+from the timing of the P = 48 builds and from probes of the tests. Each was
+worked to its cause before the fix.
+
+.. list-table:: Closure findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 29
+     - 16QAM without noise, a 26-degree carrier step during an input gap,
+       seed 4. The first 5 outputs after the gap are formed from samples
+       held before it, so the window of sub-block 1 holds both phases and
+       is decided 28 degrees off. The differential decoder carries that
+       quadrant into bits 1 and 0 of the next symbol, one symbol past the
+       16 that the test excused.
+     - low
+     - No design change. Section 6.5 of the specification states the fill
+       after a gap and the one-symbol differential tail, and the test takes
+       the fill from the measured delay.
+     - top_qam_gap, top_qam_gap_s4, model self-tests of the gap split.
+   * - 30
+     - Noiseless 16QAM channels that couple 0.43 to 0.59 of the power
+       across converge slowly at STEP_ACQ 8 (lock at 46,080 to 58,368
+       symbols, seed 35 after a rebuild at 110,256).
+     - low
+     - No design change. No requirement sets a 16QAM acquisition time. The
+       case is kept visible as a known failing long-tier test.
+     - top_qam_gap_still_s22 (known).
+   * - 31
+     - The gradient select had a path from its phase input to its sample
+       outputs without a register, which missed setup by 20.3 ps when laid
+       out alone under the port budgets.
+     - medium
+     - The select registers the phase-shifted window and the decoded
+       position, and the window delay is one stage shorter, so the gradient
+       sees the same samples in the same clock.
+     - unit_tap_update, unit_tap_update_p4, top_model_p4, layout of
+       nnq_grad_select.
+   * - 32
+     - The 16QAM phase search (64,292 cells at P = 4) does not fit one
+       layout.
+     - medium
+     - Split into four cost slices of four test phases each and a window
+       search module, with the same registers and latency.
+     - unit_carrier_p4, unit_carrier_p48, top_qam_phase, top_qam_gap,
+       layouts of nnq_bps_cost_g0 to _g3 and nnq_bps_search.
+   * - 33
+     - The rebuild path of the tap bank (saturating negation and reversal
+       select between two filters) had no register inside the bank and
+       missed setup by 186.6 ps in the layout of the tap update's own
+       logic.
+     - medium
+     - The receiving filter forms the reversed row itself in front of its
+       accumulator register, and the bank passes the raw source rows.
+     - unit_tap_update, unit_tap_update_p4, top_target_singular, the tap
+       update proof (negated parts added), layouts of the tap filters and of
+       nnq_tap_update_glue.
+   * - 34
+     - At P = 48 the decision's output register drove the PRBS checker as
+       well as the ports, and the path missed 1875 ps by 20 ps.
+     - medium
+     - The checker holds its own copy of the decision's output register,
+       loaded from the decision's last stage.
+     - unit_decision, unit_prbs, top_model_p4, ``make synth``.
+   * - 35
+     - The output of a butterfly slice and of a gradient slice fanned out
+       across the slice border, so the whole build could not time those
+       paths.
+     - medium
+     - The last register of each slice moved into the unit, so each slice
+       output drives one flop, and ``make synth-borders`` times every path
+       across the slice borders of a unit built alone at P = 48.
+     - unit_butterfly, unit_tap_update, ``make synth-borders``.
+   * - 36
+     - The mutant runner counted any failing test as a catch, so a test
+       that failed without the fault caught every row given to it.
+     - medium
+     - Each test named by the table first runs once without a fault, and a
+       row counts as caught only when that run passes.
+     - ``make mutants``.
