@@ -101,10 +101,13 @@ PNR_BOXES_nnq_carrier_glue       = nnq_freq_est nnq_nco nnq_rotator nnq_phase_vv
                                    nnq_bps_search
 
 # The reset synchronizer and the ready flop. The units with type parameters
-# cannot be boxes and are kept as modules of their own instead.
+# cannot be boxes and are kept as modules of their own instead, with their
+# own slices as boxes to keep the proof small.
 PNR_MODULE_nnq_top_glue          = nnq_top
 PNR_BOXES_nnq_top_glue           = nnq_timing nnq_butterfly nnq_error nnq_tap_update \
-                                   nnq_carrier nnq_snr_est nnq_prbs_check nnq_supervisor
+                                   nnq_carrier nnq_snr_est nnq_prbs_check nnq_supervisor \
+                                   nnq_ingest_lane nnq_skew_engine nnq_regs_taps \
+                                   nnq_regs_counters
 PNR_KEEP_nnq_top_glue            = nnq_regs nnq_ingest nnq_decision
 
 # -----------------------------------------------------------------------------

@@ -518,6 +518,8 @@ def cut(options):
                        for name, direction, bit in glue_ports],
         "outputs": outputs,
         "boxes": box_map,
+        "kept_boxes": sum(1 for name in kept for cell, _, _ in modules[name].instances
+                          if cell in boxes and cell not in kept),
     }
     with open(options.map, "w") as handle:
         json.dump(mapping, handle, indent=1)

@@ -40,11 +40,13 @@ def read_equivalence(path):
 
     # A glue layout is proved inside the wrapper of its map, and the proof
     # must have compared every box of the map at its pins. Modules kept in
-    # the wrapper as synthesized are proved with the glue, not as boxes.
+    # the wrapper as synthesized are proved with the glue, and the boxes
+    # inside them count.
     map_path = os.path.join(os.path.dirname(path), "map.json")
     if os.path.exists(map_path):
         with open(map_path) as handle:
-            boxes = sum(1 for box in json.load(handle)["boxes"] if not box.get("kept"))
+            mapping = json.load(handle)
+        boxes = sum(1 for box in mapping["boxes"] if not box.get("kept")) + mapping.get("kept_boxes", 0)
         compared = [text for text in report.get("assumes", []) if text.startswith("boxes, compared")]
         if not compared:
             raise ValueError(f"{path}: no count of boxes for the {boxes} of the map")
