@@ -3,11 +3,13 @@
 # =============================================================================
 
 import cocotb
+import numpy as np
 
 import bits
 import channel
 import nnq_channel_stim as cs
 from nnq_env import TbError, build_options, seed
+from nnq_model import SEARCH_SPAN
 from test_top_targets import case_name, finish, run_scenario
 
 # 16QAM case with a carrier frequency offset left to the NCO and the search
@@ -20,8 +22,8 @@ GAP_PHASE_RAD = 0.30
 GAP_STEP_RAD = 0.45
 GAP_LOST = 40
 
-# Output symbols after the gap that are not checked: the search window
-GAP_EXCUSED = 16
+# Symbols on each side of the gap over which the quadrant rotation is taken
+GAP_ROTATION_SPAN = 2048
 
 
 def phase_builder(fmt, phase):
@@ -37,7 +39,7 @@ def offset_scenario(P, run_seed):
                             cs.setup_writes(fmt=fmt), fmt=fmt, phase=OFFSET_PHASE_RAD)
 
 
-def gap_scenario(P, run_seed):
+def gap_scenario(P, run_seed, step=GAP_STEP_RAD):
     """Noiseless 16QAM whose carrier phase steps during a gap after settling.
 
     The same seed gives the same symbols at both phases, so the beats after
@@ -47,30 +49,65 @@ def gap_scenario(P, run_seed):
     links = [channel.generate(channel.ChannelConfig(symbols=cs.PHASE_SYMBOLS[fmt], seed=run_seed,
                                                     fmt=fmt, sections=2, dgd=0.03,
                                                     carrier_phase_rad=phase))
-             for phase in (GAP_PHASE_RAD, GAP_PHASE_RAD + GAP_STEP_RAD)]
+             for phase in (GAP_PHASE_RAD, GAP_PHASE_RAD + step)]
     before, after = (cs.beats_of(link, P) for link in links)
     gap_beat = cs.PHASE_SETTLE[fmt] // P + 64
     entries = before[:gap_beat] + [None] * GAP_LOST + after[gap_beat:]
     source = list(range(len(before)))
-    return cs.Scenario(f"qamgap_{fmt}", P, links[0], cs.setup_writes(fmt=fmt), entries, source,
-                       info=dict(fmt=fmt, phase=GAP_PHASE_RAD, gap_beat=gap_beat))
+    return cs.Scenario(f"qamgap_{fmt}_{step:g}", P, links[0], cs.setup_writes(fmt=fmt), entries,
+                       source, info=dict(fmt=fmt, phase=GAP_PHASE_RAD, gap_beat=gap_beat))
+
+
+def gap_fill(B, delay):
+    """Output symbols after the gap in the sub-blocks whose search window holds
+    an output that the butterfly formed from symbols sent before the gap."""
+    K = SEARCH_SPAN // B
+    blocks = -(-max(delay, 0) // B)
+    return B * (blocks + K - 1) if blocks else 0
+
+
+def quadrant_turns(s, capture, alignment):
+    """Quadrant of every output symbol less that of its transmitted symbol."""
+    rx = capture.soft_stream()[alignment.rx_pol]
+    tx = cs.tx_for_outputs(s, capture, "tx_quads")[alignment.tx_pol]
+    n = np.arange(max(alignment.delay, 0), rx.size)
+    turns = np.zeros(rx.size, dtype=np.int64)
+    turns[n] = (bits.quadrant(rx[n].real, rx[n].imag) - tx[n - alignment.delay]) % 4
+    return turns
 
 
 def evaluate_gap(v):
-    """No bit error after settling, but for the symbols after the gap that the
-    butterfly and the search window still fill with pre-gap samples."""
+    """No bit error after settling but in the gap's fill and its tail.
+
+    The fill is every sub-block whose search window holds an output formed
+    from symbols sent before the gap, which carry the old carrier phase. The
+    tail is bits 1 and 0 of the next symbol, which the decoder takes against
+    the last symbol of the fill (bits.split_gap_errors).
+    """
     s = v.scenario
     fmt = s.info["fmt"]
     cs.check_no_restart(v, v.capture.t0)
     found = cs.bit_errors(s, v.capture, fmt, cs.PHASE_SETTLE[fmt])
+    rx = v.capture.bit_stream()
+    tx = cs.tx_for_outputs(s, v.capture, "tx_values")
     first = s.info["gap_beat"] * s.P
-    excused = range(first, first + GAP_EXCUSED)
-    inside = [n for a in found for n in a.error_symbols if n in excused]
-    outside = [n for a in found for n in a.error_symbols if n not in excused]
-    v.note(f"symbols in error: {len(inside)} of the first {GAP_EXCUSED} after the gap, "
-           f"{len(outside)} elsewhere")
+    inside = tail = 0
+    outside = []
+    for a in found:
+        excused = gap_fill(v.model.B, a.delay)
+        wrong = np.zeros(rx.shape[1], dtype=np.int64)
+        n = a.error_symbols
+        wrong[n] = (rx[a.rx_pol, n] ^ tx[a.tx_pol, n - a.delay]) & 0xF
+        split = bits.split_gap_errors(wrong, quadrant_turns(s, v.capture, a), first, excused,
+                                      GAP_ROTATION_SPAN)
+        v.note(f"output {a.rx_pol}: fill of {excused} symbols at delay {a.delay}, quadrant "
+               f"rotation {split.before} before the gap and {split.after} after it")
+        inside += split.fill.size
+        tail += split.tail.size
+        outside.extend(split.other.tolist())
+    v.note(f"symbols in error: {inside} in the fill, {tail} in its tail, {len(outside)} elsewhere")
     if outside:
-        v.fail(f"{len(outside)} symbols in error outside the gap's fill, first at {outside[0]}")
+        v.fail(f"{len(outside)} symbols in error outside the gap's fill, first at {min(outside)}")
     if not bits.distinct(found):
         v.fail("both outputs on one polarization")
 
@@ -85,7 +122,8 @@ async def qam(dut):
     16QAM with a 1 GHz carrier offset, each run from reset, with no bit error
     after convergence.
     +NNQ_CASE=gap: noiseless 16QAM with a carrier phase step of 26 degrees
-    during an input gap, with no bit error after convergence."""
+    during an input gap, with no bit error after convergence.
+    +NNQ_CASE=gap_still: the same gap without the phase step."""
     name = case_name()
     if not build_options()[0]:
         raise TbError("16QAM cases need a build with 16QAM")
@@ -104,6 +142,9 @@ async def qam(dut):
         finish(verdicts)
     elif name == "gap":
         _, verdict = await run_scenario(dut, lambda P, factory: gap_scenario(P, seed()))
+        finish([verdict])
+    elif name == "gap_still":
+        _, verdict = await run_scenario(dut, lambda P, factory: gap_scenario(P, seed(), step=0.0))
         finish([verdict])
     else:
         raise TbError(f"unknown case {name}")

@@ -22,7 +22,14 @@ module nnq_tap_filter
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_re_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_im_i,
 
-    // Gradient and configuration, one cycle ahead of the write
+    // Rebuild source and reversal point
+    input logic                                   rebuild_i,
+    input logic                                   rebuild_negate_i,
+    input logic [   NNQ_REV_W-1:0]                rebuild_r_i,
+    input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_re_i,
+    input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_im_i,
+
+    // Gradient two cycles and configuration one cycle ahead of the write
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_i,
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_im_i,
     input logic [ NNQ_SHIFT_W-1:0]            step_acq_i,
@@ -49,6 +56,11 @@ module nnq_tap_filter
   localparam int unsigned WideW = (GradW > DeltaW) ? GradW : DeltaW;
   localparam int unsigned LeakTop = NNQ_ACC_W - 1;
   localparam logic [NNQ_SHIFT_W-1:0] LeakLimit = NNQ_SHIFT_W'(LeakTop);
+
+  // Reversal points that a rebuild can be given, twice the centroid range
+  localparam int unsigned RevMin = 2 * NNQ_CENTER_TAP - 2;
+  localparam int unsigned RevMax = 2 * NNQ_CENTER_TAP + 2;
+  localparam int unsigned LastTap = NNQ_NUM_TAPS - 1;
 
   localparam logic signed [NNQ_ACC_W-1:0] AccOne = NNQ_ACC_W'(NNQ_TAP_ONE) <<< NNQ_ACC_FRAC_W;
   localparam logic signed [SumW-1:0] AccMax = SumW'(2 ** (NNQ_ACC_W - 1) - 1);
@@ -150,6 +162,11 @@ module nnq_tap_filter
     return sum[SumW-1] ? acc_t'(AccMin) : acc_t'(AccMax);
   endfunction
 
+  // Negation clips -2^19 to 2^19 - 1
+  function automatic acc_t negate(input acc_t value);
+    return (value == acc_t'(AccMin)) ? acc_t'(AccMax) : -value;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Scaled gradient
   // ---------------------------------------------------------------------------
@@ -157,18 +174,27 @@ module nnq_tap_filter
   // Both steps are scaled here, and the supervisor state picks one after the
   // loop sums, so the state is read in the write cycle without a shifter
   // behind it.
-  delta_part_t [NNQ_NUM_TAPS-1:0] acq_re_q;
-  delta_part_t [NNQ_NUM_TAPS-1:0] acq_im_q;
-  delta_part_t [NNQ_NUM_TAPS-1:0] trk_re_q;
-  delta_part_t [NNQ_NUM_TAPS-1:0] trk_im_q;
-  leak_sel_t                      leak_sel_q;
+  // The last register of the gradient slice sits here, so that a slice
+  // output drives one flop and not the fan-out of both shifters.
+  logic        [NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_q;
+  logic        [NNQ_NUM_TAPS-1:0][GradW-1:0] g_im_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0]            acq_re_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0]            acq_im_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0]            trk_re_q;
+  delta_part_t [NNQ_NUM_TAPS-1:0]            trk_im_q;
+  leak_sel_t                                 leak_sel_q;
+
+  always_ff @(posedge clk) begin
+    g_re_q <= g_re_i;
+    g_im_q <= g_im_i;
+  end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      acq_re_q[k] <= scaled_gradient(g_re_i[k], step_acq_i);
-      acq_im_q[k] <= scaled_gradient(g_im_i[k], step_acq_i);
-      trk_re_q[k] <= scaled_gradient(g_re_i[k], step_trk_i);
-      trk_im_q[k] <= scaled_gradient(g_im_i[k], step_trk_i);
+      acq_re_q[k] <= scaled_gradient(g_re_q[k], step_acq_i);
+      acq_im_q[k] <= scaled_gradient(g_im_q[k], step_acq_i);
+      trk_re_q[k] <= scaled_gradient(g_re_q[k], step_trk_i);
+      trk_im_q[k] <= scaled_gradient(g_im_q[k], step_trk_i);
     end
   end
 
@@ -177,6 +203,38 @@ module nnq_tap_filter
       leak_sel_q <= '0;
     end else begin
       leak_sel_q <= leak_select(leak_en_i, leak_shift_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rebuild
+  // ---------------------------------------------------------------------------
+
+  // w[k] = conj(s[r - k]), or -conj(s[r - k]) with rebuild_negate_i, on the
+  // full accumulators of the source filter s. Taps outside the filter are
+  // taken as zero.
+  acc_row_t source_re;
+  acc_row_t source_im;
+  acc_row_t rebuild_re;
+  acc_row_t rebuild_im;
+
+  always_comb begin
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      source_re[k] = rebuild_negate_i ? negate(source_re_i[k]) : source_re_i[k];
+      source_im[k] = rebuild_negate_i ? source_im_i[k] : negate(source_im_i[k]);
+    end
+  end
+
+  always_comb begin
+    rebuild_re = '0;
+    rebuild_im = '0;
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      for (int r = RevMin; r <= RevMax; r++) begin
+        if (r - k >= 0 && r - k <= LastTap && rebuild_r_i == NNQ_REV_W'(r)) begin
+          rebuild_re[k] = source_re[r-k];
+          rebuild_im[k] = source_im[r-k];
+        end
+      end
     end
   end
 
@@ -194,6 +252,9 @@ module nnq_tap_filter
   sum_row_t sum_trk_im;
   acc_row_t next_re;
   acc_row_t next_im;
+  logic     write;
+  acc_row_t write_re;
+  acc_row_t write_im;
 
   always_comb begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
@@ -208,6 +269,12 @@ module nnq_tap_filter
     end
   end
 
+  // A bank action and a rebuild never come together. The two are merged
+  // ahead of the gradient write to keep the rebuild select off the loop.
+  assign write    = act_i || rebuild_i;
+  assign write_re = act_i ? act_re_i : rebuild_re;
+  assign write_im = act_i ? act_im_i : rebuild_im;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_re <= StartAcc;
@@ -215,9 +282,9 @@ module nnq_tap_filter
     end else if (restart_i) begin
       acc_re <= StartAcc;
       acc_im <= '0;
-    end else if (act_i) begin
-      acc_re <= act_re_i;
-      acc_im <= act_im_i;
+    end else if (write) begin
+      acc_re <= write_re;
+      acc_im <= write_im;
     end else if (grad_we_i) begin
       acc_re <= next_re;
       acc_im <= next_im;
@@ -258,7 +325,7 @@ module nnq_tap_filter
   sum_row_t sum_re_q;
   sum_row_t sum_im_q;
 
-  assign grad_lands = grad_we_i && !restart_i && !act_i;
+  assign grad_lands = grad_we_i && !restart_i && !write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,6 +344,15 @@ module nnq_tap_filter
     assert (GradW <= RoundW)
     else $fatal(1, "gradient width %0d exceeds the rounding range", GradW);
   end
+
+  a_rebuild_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(act_i && rebuild_i));
+
+  a_rebuild_point :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    rebuild_i |-> rebuild_r_i >= NNQ_REV_W'(RevMin) && rebuild_r_i <= NNQ_REV_W'(RevMax)
+  );
 
   for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_assert_tap
     a_saturate_high :
