@@ -20,7 +20,7 @@ module nnq_tap_bank
     input logic         load_i,
     input nnq_tap_set_t load_set_i,
 
-    // Gradient and configuration, one cycle ahead of the write
+    // Gradient two cycles and configuration one cycle ahead of the write
     input logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_i,
     input logic [NNQ_FILTERS-1:0][NNQ_NUM_TAPS-1:0][GradW-1:0] g_im_i,
     input logic [NNQ_SHIFT_W-1:0]                              step_acq_i,

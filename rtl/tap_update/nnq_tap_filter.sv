@@ -57,7 +57,7 @@ module nnq_tap_filter
   localparam int unsigned LeakTop = NNQ_ACC_W - 1;
   localparam logic [NNQ_SHIFT_W-1:0] LeakLimit = NNQ_SHIFT_W'(LeakTop);
 
-  // Reversal points that a rebuild can be given, twice the centroid range
+  // Rebuild reversal point range
   localparam int unsigned RevMin = 2 * NNQ_CENTER_TAP - 2;
   localparam int unsigned RevMax = 2 * NNQ_CENTER_TAP + 2;
   localparam int unsigned LastTap = NNQ_NUM_TAPS - 1;
@@ -171,11 +171,11 @@ module nnq_tap_filter
   // Scaled gradient
   // ---------------------------------------------------------------------------
 
-  // Both steps are scaled here, and the supervisor state picks one after the
-  // loop sums, so the state is read in the write cycle without a shifter
+  // The last register of the gradient slice sits here to keep each slice
+  // output on one flop instead of the fan-out of both shifters. Both steps are
+  // scaled in the next stage and the supervisor state picks one after the
+  // loop sums. The state is then read in the write cycle without a shifter
   // behind it.
-  // The last register of the gradient slice sits here, so that a slice
-  // output drives one flop and not the fan-out of both shifters.
   logic        [NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_q;
   logic        [NNQ_NUM_TAPS-1:0][GradW-1:0] g_im_q;
   delta_part_t [NNQ_NUM_TAPS-1:0]            acq_re_q;
