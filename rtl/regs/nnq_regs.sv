@@ -199,7 +199,7 @@ module nnq_regs
   assign access_phase = apb_i.psel && apb_i.penable;
 
   // The request is taken in the setup phase and has no reset, because a setup
-  // phase presented while the block is in reset is completed after the release
+  // phase presented while the block is in reset is completed after the release.
   // verilator lint_off UNUSEDSIGNAL
   // Reads of the snapshot window take the live decode
   decode_t             decode_q;
@@ -326,7 +326,7 @@ module nnq_regs
   assign activate   = pending_q && adc_valid_i;
   assign shadow_cfg = cfg_from_words(words_q);
 
-  // Staging takes the shadows at the commit, the active set takes staging on a valid beat
+  // Staging and active sets
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       staging_q   <= RcfgReset;
