@@ -359,8 +359,8 @@ module nnq_top
       .snr_valid_o(snr_valid)
   );
 
-  // The checker takes its format from the tag at the decision input, and its
-  // bits a clock before the decision output, into a register of its own
+  // The checker takes the format from the tag at the decision input and the
+  // bits from the last decision stage, into its own copy of the output register.
   nnq_prbs_check #(
       .CFG(CFG)
   ) u_prbs_check (
