@@ -35,7 +35,7 @@ module nnq_bps_search
   localparam int unsigned SumLevels = $clog2(2 * B);
   localparam int unsigned MinLevels = IndexW;
 
-  // Window of 16 symbols: the sub-block and the Span - 1 before it
+  // Window of the sub-block and the Span - 1 before it
   localparam int unsigned WindowSyms = 16;
   localparam int unsigned Span = WindowSyms / B;
   localparam int unsigned Held = Span - 1;

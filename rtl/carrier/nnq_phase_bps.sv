@@ -29,8 +29,8 @@ module nnq_phase_bps
   localparam int unsigned Tests = 16;
   localparam int unsigned CostW = 2 * (NNQ_Y_W + 1) + $clog2(2 * B);
 
-  // Four groups keep every cost slice of the layout build well inside one
-  // layout
+  // Four groups keep each cost slice of the layout build small enough to be
+  // laid out alone.
   localparam int unsigned Groups = 4;
   localparam int unsigned GroupTests = Tests / Groups;
 
