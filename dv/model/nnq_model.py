@@ -1341,7 +1341,7 @@ class NnqModel:
         else:
             beat.dphi = 0
 
-        # narrow copies keep long runs small; later stages fill in their fields
+        # narrow copies keep long runs small, and later stages fill in their fields
         if self.log_enabled:
             self.log[beat.t] = {
                 "y": beat.y.astype(np.int16), "e": beat.e.astype(np.int16),
@@ -1384,7 +1384,7 @@ class NnqModel:
         y1r, y1i = rotate(beat.y[:, :, 0], beat.y[:, :, 1], phi[None, :])
         beat.y1 = (y1r, y1i, phi0)
 
-        # phase per sub-block; a QPSK beat still leaves its last search costs
+        # phase per sub-block (a QPSK beat still leaves its last search costs)
         if beat.fmt == 0:
             beat.theta = viterbi_phase(y1r, y1i, B)
             if self.en_16qam:
