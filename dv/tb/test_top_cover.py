@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_cover.py : directed runs for the cover points of the test plan
+# test_top_cover.py : directed runs for the test plan cover points
 # =============================================================================
 
 import numpy as np
