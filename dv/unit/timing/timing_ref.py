@@ -1,5 +1,5 @@
 # =============================================================================
-# timing_ref.py : Gardner detector and loop filter, and a test signal source
+# timing_ref.py : Gardner detector, loop filter and a test signal source
 # =============================================================================
 
 import math
