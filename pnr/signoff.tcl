@@ -35,10 +35,62 @@ if {[file exists $drc_report]} {
   close $handle
 }
 
-# Ports missing a minimum or maximum delay
+# Ports without any delay
 check_setup -verbose -no_input_delay -no_output_delay > $port_file
 set handle [open $port_file]
 set port_lines [llength [lsearch -all -inline -not [split [read $handle] "\n"] {}]]
+close $handle
+
+# Ports missing a minimum or a maximum delay. check_setup passes a port that
+# has only one of the two, so the constraints are written out and read back.
+set sdc_file $::env(REPORTS_DIR)/6_signoff.sdc
+write_sdc -no_timestamp $sdc_file
+set handle [open $sdc_file]
+foreach line [split [read $handle] "\n"] {
+  if {![regexp {^set_(input|output)_delay\s} $line -> direction]} {
+    continue
+  }
+  set kinds {}
+  foreach kind {min max} {
+    if {[regexp "\\s-$kind\\s" $line]} {
+      lappend kinds $kind
+    }
+  }
+  if {$kinds eq {}} {
+    set kinds {min max}
+  }
+  if {[regexp {get_ports\s+\{([^\}]*)\}} $line -> names]
+      || [regexp {get_ports\s+([^\]\s]+)\]} $line -> names]} {
+    foreach name $names {
+      foreach kind $kinds {
+        set port_delay($direction,$kind,$name) 1
+      }
+    }
+  }
+}
+close $handle
+
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+
+set handle [open $port_file a]
+foreach bterm [$block getBTerms] {
+  set name [$bterm getName]
+  if {[$bterm getSigType] in {POWER GROUND} || $name in $clock_ports} {
+    continue
+  }
+  set direction [expr {[$bterm getIoType] eq "OUTPUT" ? "output" : "input"}]
+  foreach kind {min max} {
+    if {![info exists port_delay($direction,$kind,$name)]} {
+      puts $handle "no $kind $direction delay on $name"
+      incr port_lines
+    }
+  }
+}
 close $handle
 
 set out [open $signoff_file w]
