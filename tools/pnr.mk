@@ -126,10 +126,14 @@ pnr-report:
 GATE_NETLIST  ?= $(SYN_DIR)/layout/nnq_top.v
 GATE_DIR      ?= $(BUILD_DIR)/gate
 
+# One simulation of the layout build's netlist takes about 10 GB, so the
+# tests run one at a time
+GATE_JOBS     ?= 1
+
 .PHONY: pnr-gate
 
 # A reset from an unknown state and one top-level test, on the cell models
 pnr-gate:
 	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth-layout
 	@NNQ_GATE_NETLIST=$(GATE_NETLIST) python3 scripts/run_tests.py --sim "$(SIM_RUN)" \
-	  --build $(GATE_DIR) --jobs 2 --tier long --timeout 14400 dv/gate/testlist
+	  --build $(GATE_DIR) --jobs $(GATE_JOBS) --tier long --timeout 14400 dv/gate/testlist
