@@ -142,7 +142,7 @@ load), so they measure the register reset values.
 | Cover points of the test plan | every one hit | 79 of 79 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 46 rows, 23 of them in control logic: 37 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
-| Layout build (P = 4), slow corner, 1875 ps | met | 886,872 cells, met with 19 ps to spare by the synthesizer's estimate of the layout, measured before the dispersion test and the in-band walk centroid were added | `make synth-layout` |
+| Layout build (P = 4), slow corner, 1875 ps | met | 951,129 cells, met with 1 ps to spare by the synthesizer's estimate of the layout, on commit 9b855ce (before the last changes of the gradient slices, tap filters and tap bank) | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,899,950 cells, missed by 164 ps by the synthesizer's estimate, measured before the fixes of the ready flop and the register read path, and not measured since | `make synth` |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,581,559 cells, missed by 56 ps by the estimate, measured before the same fixes | `make synth-no16qam SYN_EFFORT=medium` |
 | Build without the PRBS checker (P = 48) | synthesizes, 1875 ps | 6,019,888 cells, missed by 60 ps by the estimate, measured before the same fixes | `make synth-noprbs SYN_EFFORT=medium` |
@@ -197,23 +197,25 @@ build. Cells in the build are those of `make synth-layout`.
 | Top level and reset synchronizer | 58 | nothing | all |
 
 The results are listed below. Each unit or slice was run by `make
-pnr-layout` and `make pnr-eq`, the two recipes that `make pnr` runs for
-every entry of `pnr/units.mk` (`make pnr` itself was not run as one
-command), and the table was written by `make pnr-report`. Each figure is
-measured on the routed
-design with extracted parasitics, at 1875 ps, at the WC corner (0.63 V,
-100 C) and the BC corner (0.77 V, 25 C). Setup is required at WC and hold
-at BC, and the other two columns are given for reference. Cells are the
-logic cells after layout, without fillers and taps. The report script
-(`scripts/pnr_report.py`) fails on a missing report or figure and on a
-figure past its limit, so it fails now on the setup miss of
-`nnq_grad_select`.
+pnr-unit UNIT=NAME` (its own synthesis, the layout and the equivalence
+proof), one at a time, and the table was written by `make pnr-report`.
+`make pnr` itself was not run as one command. The rows were laid out on
+commits 000e258 to d857b2d, and at each of them the RTL of the laid-out
+module differs from this revision in comments only. Each figure is
+measured on the routed design with extracted parasitics, at 1875 ps, at
+the WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). Setup is
+required at WC and hold at BC, and the other two columns are given for
+reference. Cells are the logic cells after layout, without fillers and
+taps. Every port of every row has both a minimum and a maximum input or
+output delay. The report script (`scripts/pnr_report.py`) fails on a
+missing report or figure and on any figure past its limit, and it fails
+now only because gate_reset_x has no result.
 
 | Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Unrouted nets | Router DRC | Equivalence |
 |---|---|---|---|---|---|---|---|---|
 | nnq_timing | 5,082 | 156.4 | 11.1 | 862.1 | 40.0 | 0 | 0 | equivalent |
-| nnq_decision | 2,088 | 829.0 | 8.2 | 958.7 | 46.3 | 0 | 0 | equivalent |
-| nnq_prbs_check | 1,157 | 604.1 | 8.7 | 858.7 | 46.8 | 0 | 0 | equivalent |
+| nnq_decision | 2,156 | 816.6 | 5.9 | 952.7 | 47.0 | 0 | 0 | equivalent |
+| nnq_prbs_check | 1,219 | 631.5 | 10.7 | 917.9 | 50.6 | 0 | 0 | equivalent |
 | nnq_snr_est | 20,483 | 232.4 | 11.6 | 785.4 | 42.6 | 0 | 0 | equivalent |
 | nnq_regs | 21,623 | 165.0 | 26.9 | 257.2 | 43.6 | 0 | 0 | equivalent |
 | nnq_error | 25,362 | 94.3 | 17.1 | 884.3 | 40.8 | 0 | 0 | equivalent |
@@ -224,7 +226,7 @@ figure past its limit, so it fails now on the setup miss of
 | nnq_skew_engine | 954 | 145.2 | 10.8 | 862.7 | 52.8 | 0 | 0 | equivalent |
 | nnq_sup_fsm | 1,201 | 90.6 | 9.7 | 215.0 | 76.8 | 0 | 0 | equivalent |
 | nnq_sup_disp | 1,344 | 264.0 | 16.2 | 707.6 | 46.2 | 0 | 0 | equivalent |
-| nnq_grad_select | 7,443 | -20.3 | 154.8 | 151.4 | 229.3 | 0 | 0 | equivalent |
+| nnq_grad_select | 8,908 | 557.8 | 37.0 | 812.7 | 115.2 | 0 | 0 | equivalent |
 | nnq_phase_vv | 7,744 | 76.2 | 11.8 | 603.6 | 42.6 | 0 | 0 | equivalent |
 | nnq_sup_ratio | 8,042 | 114.9 | 15.7 | 621.4 | 47.0 | 0 | 0 | equivalent |
 | nnq_sup_accum | 8,538 | 47.5 | 22.6 | 198.0 | 54.9 | 0 | 0 | equivalent |
@@ -232,27 +234,36 @@ figure past its limit, so it fails now on the setup miss of
 | nnq_rotator_freq | 12,068 | 358.9 | 25.1 | 924.4 | 44.7 | 0 | 0 | equivalent |
 | nnq_ingest_lane | 15,941 | 378.4 | 11.5 | 877.9 | 25.4 | 0 | 0 | equivalent |
 | nnq_freq_est | 22,693 | 113.1 | 13.3 | 914.7 | 43.9 | 0 | 0 | equivalent |
-| nnq_tap_filter_spike | 26,993 | 109.0 | 40.6 | 755.4 | 82.6 | 0 | 0 | equivalent |
-| nnq_tap_filter_zero | 27,975 | 83.3 | 33.5 | 709.8 | 55.8 | 0 | 0 | equivalent |
-| nnq_bf_slice | 26,496 | 156.8 | 13.4 | 641.4 | 46.6 | 0 | 0 | equivalent |
+| nnq_tap_filter_spike | 32,654 | 100.8 | 29.1 | 684.7 | 29.1 | 0 | 0 | equivalent |
+| nnq_tap_filter_zero | 33,094 | 87.8 | 25.2 | 660.0 | 23.0 | 0 | 0 | equivalent |
+| nnq_bf_slice | 26,514 | 145.8 | 14.2 | 638.4 | 48.2 | 0 | 0 | equivalent |
 | nnq_sup_beat | 29,350 | 102.3 | 11.7 | 840.3 | 42.6 | 0 | 0 | equivalent |
-| nnq_grad_slice_t7 | 28,348 | 248.4 | 6.9 | 904.8 | 32.0 | 0 | 0 | equivalent |
-| nnq_grad_slice_t8 | 32,492 | 244.4 | 16.9 | 908.5 | 26.6 | 0 | 0 | equivalent |
-
-| Netlist test | Result |
-|---|---|
-| gate_reset_x | 1 passed, 0 failed |
-| gate_model_p4 | 2 passed, 0 failed |
+| nnq_grad_slice_t7 | 27,520 | 246.3 | 45.3 | 905.8 | 34.5 | 0 | 0 | equivalent |
+| nnq_grad_slice_t8 | 31,615 | 240.7 | 42.9 | 900.5 | 25.9 | 0 | 0 | equivalent |
+| nnq_bps_search | 13,995 | 167.0 | 11.4 | 909.6 | 40.9 | 0 | 0 | equivalent |
+| nnq_bps_cost_g0 | 15,044 | 121.8 | 11.9 | 629.7 | 42.4 | 0 | 0 | equivalent |
+| nnq_bps_cost_g1 | 14,769 | 137.9 | 8.9 | 636.7 | 38.8 | 0 | 0 | equivalent |
+| nnq_bps_cost_g2 | 13,519 | 136.0 | 9.2 | 634.3 | 37.8 | 0 | 0 | equivalent |
+| nnq_bps_cost_g3 | 14,977 | 127.4 | 11.7 | 625.4 | 42.2 | 0 | 0 | equivalent |
 
 The netlist of `make synth-layout` runs in the simulator on the platform's
 cell models (`make pnr-gate`, `dv/gate/testlist`). Started from an unknown
-state, with unknown data inputs, it leaves reset with `out_valid_o`,
-`ted_valid_o`, `pready_o`, `pslverr_o` and `irq_o` known and keeps them known
-for 200 clocks (gate_reset_x). It passes top_model_p4 bit-exact against the
-reference model at a scale of 0.05 (gate_model_p4, 5,069 ns of simulated
-time), shorter than the CI's 0.25 because the netlist runs at about two
-seconds per clock. Both ran on the same netlist, made before the latest RTL
-changes.
+state, with unknown data inputs, it must leave reset with `out_valid_o`,
+`ted_valid_o`, `pready_o`, `pslverr_o` and `irq_o` known and keep them
+known for 200 clocks (gate_reset_x). It must also pass top_model_p4
+bit-exact against the reference model at a scale of 0.05 (gate_model_p4),
+shorter than the CI's 0.25 because the netlist runs at about two seconds
+per clock. gate_model_p4 passed both its cases (5,069 ns of simulated time,
+37 minutes) on the netlist of commit 9b855ce, whose RTL differs from this
+revision in the gradient slices, the tap filters and the tap bank.
+gate_reset_x was not run on this revision. One simulation of the netlist
+takes about 10 GB of memory, so the two tests run one at a time.
+The results of the two tests are listed below.
+
+| Netlist test | Result |
+|---|---|
+| gate_reset_x | not run on this revision |
+| gate_model_p4 | 2 passed, 0 failed |
 
 ## Known issues
 
