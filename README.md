@@ -142,7 +142,7 @@ load), so they measure the register reset values.
 | Cover points of the test plan | every one hit | 79 of 79 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 46 rows, 23 of them in control logic: 37 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
-| Layout build (P = 4), slow corner, 1875 ps | met | 951,129 cells, met with 1 ps to spare by the synthesizer's estimate of the layout, on commit 9b855ce (before the last changes of the gradient slices, tap filters and tap bank) | `make synth-layout` |
+| Layout build (P = 4), slow corner, 1875 ps | met | 950,122 cells, met with 10 ps to spare by the synthesizer's estimate of the layout | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,899,950 cells, missed by 164 ps by the synthesizer's estimate, measured before the fixes of the ready flop and the register read path, and not measured since | `make synth` |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,581,559 cells, missed by 56 ps by the estimate, measured before the same fixes | `make synth-no16qam SYN_EFFORT=medium` |
 | Build without the PRBS checker (P = 48) | synthesizes, 1875 ps | 6,019,888 cells, missed by 60 ps by the estimate, measured before the same fixes | `make synth-noprbs SYN_EFFORT=medium` |
@@ -256,9 +256,9 @@ shorter than the CI's 0.25 because the netlist runs at about two seconds
 per clock. gate_model_p4 passed both its cases (5,069 ns of simulated time,
 37 minutes) on the netlist of commit 9b855ce, whose RTL differs from this
 revision in the gradient slices, the tap filters and the tap bank.
-gate_reset_x was not run on this revision. One simulation of the netlist
-takes about 10 GB of memory, so the two tests run one at a time.
-The results of the two tests are listed below.
+Neither test was run on the netlist of this revision, so gate_reset_x has
+no result. One simulation of the netlist takes about 10 GB of memory, so
+the two tests run one at a time. The results are listed below.
 
 | Netlist test | Result |
 |---|---|
