@@ -252,7 +252,7 @@ state, with unknown data inputs, it must leave reset with `out_valid_o`,
 `ted_valid_o`, `pready_o`, `pslverr_o` and `irq_o` known and keep them
 known for 200 clocks (gate_reset_x). It must also pass top_model_p4
 bit-exact against the reference model at a scale of 0.05 (gate_model_p4),
-shorter than the CI's 0.25 because the netlist runs at about two seconds
+shorter than the CI's 0.25 because the netlist runs at about 0.8 seconds
 per clock. gate_model_p4 passed both its cases (5,069 ns of simulated time,
 37 minutes) on the netlist of commit 9b855ce, whose RTL differs from this
 revision in the gradient slices, the tap filters and the tap bank.
@@ -263,7 +263,7 @@ the two tests run one at a time. The results are listed below.
 | Netlist test | Result |
 |---|---|
 | gate_reset_x | not run on this revision |
-| gate_model_p4 | 2 passed, 0 failed |
+| gate_model_p4 | 2 passed, 0 failed (netlist of 9b855ce) |
 
 ## Known issues
 
