@@ -9,6 +9,11 @@ PNR_UNITS ?= timing decision prbs_check snr_est regs error \
              rotator_phase rotator_freq ingest_lane freq_est tap_filter_spike \
              tap_filter_zero bf_slice sup_beat grad_slice_t7 grad_slice_t8
 
+# Slices that the glue layouts leave, then the own logic of each sliced unit
+PNR_UNITS += sup_energy_tap sup_energy_band
+PNR_UNITS += sup_taps_glue butterfly_glue ingest_glue supervisor_glue \
+             tap_update_glue carrier_glue top_glue
+
 # -----------------------------------------------------------------------------
 # Slices with parameters of their own
 # -----------------------------------------------------------------------------
@@ -45,6 +50,10 @@ PNR_PARAMS_nnq_tap_filter_zero  = CFG=nnq_pkg::NNQ_CFG_LAYOUT SPIKE=0
 # Dispersion counters of the supervisor, lift of the layout build (G = 4)
 PNR_PARAMS_nnq_sup_disp      = LIFT=18
 
+# Beat sums of the supervisor, whose squared width follows G (32 bits at
+# G = 4, against the default of 33 for G = 8)
+PNR_PARAMS_nnq_sup_accum     = CFG=nnq_pkg::NNQ_CFG_LAYOUT BEAT_QUAD_W=32
+
 # Ratio and quotients of the supervisor at the layout build's widths
 PNR_PARAMS_nnq_sup_ratio     = CORR_W=38 GAIN_W=14 NORM_W=26
 PNR_MODULE_nnq_sup_quot_corr = nnq_sup_quot
@@ -54,6 +63,52 @@ PNR_PARAMS_nnq_sup_quot_det  = DIVIDEND_W=40 DIVISOR_W=32 STRICT=0
 PNR_MODULE_nnq_sup_quot_walk = nnq_sup_quot
 PNR_PARAMS_nnq_sup_quot_walk = DIVIDEND_W=38 DIVISOR_W=30 STRICT=1
 PNR_PARAMS_nnq_sup_fsm       = NORM_W=26 MOMENT_W=34
+
+# -----------------------------------------------------------------------------
+# Glue of the sliced units
+# -----------------------------------------------------------------------------
+
+# Squared tap magnitudes of the supervisor, raw taps and in-band taps
+PNR_MODULE_nnq_sup_energy_tap  = nnq_sup_energy
+PNR_PARAMS_nnq_sup_energy_tap  = COMP_W=10
+PNR_MODULE_nnq_sup_energy_band = nnq_sup_energy
+PNR_PARAMS_nnq_sup_energy_band = COMP_W=12
+
+# Each glue layout holds the unit's own cells, with the modules named in
+# PNR_BOXES as black boxes
+PNR_MODULE_nnq_sup_taps_glue     = nnq_sup_taps
+PNR_PARAMS_nnq_sup_taps_glue     =
+PNR_BOXES_nnq_sup_taps_glue      = nnq_sup_energy
+
+PNR_MODULE_nnq_butterfly_glue    = nnq_butterfly
+PNR_BOXES_nnq_butterfly_glue     = nnq_bf_slice
+
+PNR_MODULE_nnq_ingest_glue       = nnq_ingest
+PNR_BOXES_nnq_ingest_glue        = nnq_ingest_lane nnq_skew_engine
+
+PNR_MODULE_nnq_supervisor_glue   = nnq_supervisor
+PNR_BOXES_nnq_supervisor_glue    = nnq_sup_beat nnq_sup_accum nnq_sup_taps nnq_sup_ratio \
+                                   nnq_sup_quot nnq_sup_disp nnq_sup_fsm
+
+# The tap bank's own logic goes with the tap update
+PNR_MODULE_nnq_tap_update_glue   = nnq_tap_update
+PNR_BOXES_nnq_tap_update_glue    = nnq_grad_select nnq_grad_slice nnq_tap_filter
+
+# The unwrap, the delay lines and the phase search's own registers go with
+# the carrier
+PNR_MODULE_nnq_carrier_glue      = nnq_carrier
+PNR_BOXES_nnq_carrier_glue       = nnq_freq_est nnq_nco nnq_rotator nnq_phase_vv nnq_bps_cost \
+                                   nnq_bps_search
+
+# The reset synchronizer and the ready flop. The units with type parameters
+# cannot be boxes and are kept as modules of their own instead, with their
+# own slices as boxes to keep the proof small.
+PNR_MODULE_nnq_top_glue          = nnq_top
+PNR_BOXES_nnq_top_glue           = nnq_timing nnq_butterfly nnq_error nnq_tap_update \
+                                   nnq_carrier nnq_snr_est nnq_prbs_check nnq_supervisor \
+                                   nnq_ingest_lane nnq_skew_engine nnq_regs_taps \
+                                   nnq_regs_counters
+PNR_KEEP_nnq_top_glue            = nnq_regs nnq_ingest nnq_decision
 
 # -----------------------------------------------------------------------------
 # Phase search slices
