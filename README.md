@@ -198,18 +198,19 @@ build. Cells in the build are those of `make synth-layout`.
 
 The results are listed below. Each unit or slice was run by `make
 pnr-unit UNIT=NAME` (its own synthesis, the layout and the equivalence
-proof), one at a time, and the table was written by `make pnr-report`.
+proof), one at a time, and the table was written by the script of `make
+pnr-report` over these rows.
 `make pnr` itself was not run as one command. The rows were laid out on
-commits 000e258 to d857b2d, and at each of them the RTL of the laid-out
-module differs from this revision in comments only. Each figure is
+commits 000e258 to 8b9410e, and at each of them the RTL of the laid-out
+module differs from this revision in comments only. The glue layouts of
+`pnr/units.mk` are not in this table. Each figure is
 measured on the routed design with extracted parasitics, at 1875 ps, at
 the WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). Setup is
 required at WC and hold at BC, and the other two columns are given for
 reference. Cells are the logic cells after layout, without fillers and
 taps. Every port of every row has both a minimum and a maximum input or
 output delay. The report script (`scripts/pnr_report.py`) fails on a
-missing report or figure and on any figure past its limit, and it fails
-now only because gate_reset_x has no result.
+missing report or figure and on any figure past its limit.
 
 | Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Unrouted nets | Router DRC | Equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -229,7 +230,7 @@ now only because gate_reset_x has no result.
 | nnq_grad_select | 8,908 | 557.8 | 37.0 | 812.7 | 115.2 | 0 | 0 | equivalent |
 | nnq_phase_vv | 7,744 | 76.2 | 11.8 | 603.6 | 42.6 | 0 | 0 | equivalent |
 | nnq_sup_ratio | 8,042 | 114.9 | 15.7 | 621.4 | 47.0 | 0 | 0 | equivalent |
-| nnq_sup_accum | 8,538 | 47.5 | 22.6 | 198.0 | 54.9 | 0 | 0 | equivalent |
+| nnq_sup_accum | 8,478 | 61.9 | 23.4 | 202.6 | 31.5 | 0 | 0 | equivalent |
 | nnq_rotator_phase | 11,286 | 355.0 | 26.3 | 931.1 | 44.4 | 0 | 0 | equivalent |
 | nnq_rotator_freq | 12,068 | 358.9 | 25.1 | 924.4 | 44.7 | 0 | 0 | equivalent |
 | nnq_ingest_lane | 15,941 | 378.4 | 11.5 | 877.9 | 25.4 | 0 | 0 | equivalent |
@@ -240,6 +241,8 @@ now only because gate_reset_x has no result.
 | nnq_sup_beat | 29,350 | 102.3 | 11.7 | 840.3 | 42.6 | 0 | 0 | equivalent |
 | nnq_grad_slice_t7 | 27,520 | 246.3 | 45.3 | 905.8 | 34.5 | 0 | 0 | equivalent |
 | nnq_grad_slice_t8 | 31,615 | 240.7 | 42.9 | 900.5 | 25.9 | 0 | 0 | equivalent |
+| nnq_sup_energy_tap | 21,888 | 287.2 | 9.7 | 711.4 | 35.1 | 0 | 0 | equivalent |
+| nnq_sup_energy_band | 30,646 | 183.4 | 10.3 | 669.2 | 38.5 | 0 | 0 | equivalent |
 | nnq_bps_search | 13,995 | 167.0 | 11.4 | 909.6 | 40.9 | 0 | 0 | equivalent |
 | nnq_bps_cost_g0 | 15,044 | 121.8 | 11.9 | 629.7 | 42.4 | 0 | 0 | equivalent |
 | nnq_bps_cost_g1 | 14,769 | 137.9 | 8.9 | 636.7 | 38.8 | 0 | 0 | equivalent |
@@ -253,16 +256,16 @@ state, with unknown data inputs, it must leave reset with `out_valid_o`,
 known for 200 clocks (gate_reset_x). It must also pass top_model_p4
 bit-exact against the reference model at a scale of 0.05 (gate_model_p4),
 shorter than the CI's 0.25 because the netlist runs at about 0.8 seconds
-per clock. gate_model_p4 passed both its cases (5,069 ns of simulated time,
-37 minutes) on the netlist of commit 9b855ce, whose RTL differs from this
-revision in the gradient slices, the tap filters and the tap bank.
-Neither test was run on the netlist of this revision, so gate_reset_x has
-no result. One simulation of the netlist takes about 10 GB of memory, so
-the two tests run one at a time. The results are listed below.
+per clock. gate_reset_x ran on the netlist of commit d857b2d, whose RTL
+is that of this revision. gate_model_p4 ran on the netlist of commit
+9b855ce, whose RTL differs from this revision in the gradient slices, the
+tap filters and the tap bank (5,069 ns of simulated time in 37 minutes).
+One simulation of the netlist takes about 10 GB of memory, so the two tests
+run one at a time. The results are listed below.
 
 | Netlist test | Result |
 |---|---|
-| gate_reset_x | not run on this revision |
+| gate_reset_x | 1 passed, 0 failed |
 | gate_model_p4 | 2 passed, 0 failed (netlist of 9b855ce) |
 
 ## Known issues
