@@ -106,7 +106,7 @@ whole run took 22.7 minutes.
 | `make elab` | Elaboration check of the four builds |
 | `make test` | Model self-tests, unit tests and top-level tests (CI tier) |
 | `make test TIER=long` | The same plus the full-length top-level runs |
-| `make mutants` | Each planted test bug applied to a copy and run against its test |
+| `make mutants` | Each test of the mutant table run once without a fault, then each planted test bug applied to a copy and run against its test or proved equivalent |
 | `make coverage` | The coverage list under Verilator, failing below 90% of lines or branches or on a cover point of the test plan not hit |
 | `make formal` | The supervisor and tap update proofs (see `formal/README.rst`) |
 | `make synth-layout` | Synthesis of the layout build |
