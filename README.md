@@ -170,8 +170,8 @@ The RTL changes since then keep every CI test bit-exact (the energy pipeline
 of the supervisor, the phase search slices, the registered gradient select,
 the rebuild inside the receiving tap filter, the moved slice registers and
 the PRBS checker's copy of the decision register). Of the long tier,
-top_target_singular, top_qam_s2 to _s4, top_qam_gap_s4 and
-top_qam_gap_still_s22 (a known failure) ran again on them.
+top_target_singular_s2, top_qam_s2 and top_qam_gap_s4 ran again on the RTL
+of this revision and passed.
 
 The simulator runs the default build (P = 48) at about 60 to 250 clocks per
 second under cocotb, with the model in lockstep, and the layout build at
