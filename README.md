@@ -297,17 +297,15 @@ state, with unknown data inputs, it must leave reset with `out_valid_o`,
 known for 200 clocks (gate_reset_x). It must also pass top_model_p4
 bit-exact against the reference model at a scale of 0.05 (gate_model_p4),
 shorter than the CI's 0.25 because the netlist runs at about 0.8 seconds
-per clock. gate_reset_x ran on the netlist of commit d857b2d, whose RTL
-is that of this revision. gate_model_p4 ran on the netlist of commit
-9b855ce, whose RTL differs from this revision in the gradient slices, the
-tap filters and the tap bank (5,069 ns of simulated time in 37 minutes).
-One simulation of the netlist takes about 10 GB of memory, so the two tests
+per clock. Both tests ran on the netlist of commit d857b2d, whose RTL is
+that of this revision, and gate_model_p4 took 33 minutes for 5,069 ns of
+simulated time. One simulation of the netlist takes about 10 GB of memory, so the two tests
 run one at a time. The results are listed below.
 
 | Netlist test | Result |
 |---|---|
 | gate_reset_x | 1 passed, 0 failed |
-| gate_model_p4 | 2 passed, 0 failed (netlist of 9b855ce) |
+| gate_model_p4 | 2 passed, 0 failed |
 
 ## Known issues
 
