@@ -328,6 +328,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | CI time on 2 cores | Not measured. Scaled from the 8-core run, `.ci/run` would take about 90 to 110 minutes on a 2-core machine, close to the 120-minute limit of CI. |
 | Long tier | Not run in full on this revision (see Measured results). |
+| Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## Repository
 
