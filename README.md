@@ -86,18 +86,19 @@ step's name. Lint and elaboration of the four builds run side by side, and
 the simulator compiles each test on its own, because it keeps no compiled
 image when the cocotb interface is loaded (`tools/README.rst`).
 
-The times below were measured by running `.ci/run` on a clean clone with an
-empty HOME and `CI=true` on an 8-core machine with nothing else running. The
-whole run took 22.7 minutes.
+The times below were measured by running `.ci/run` on a clean clone of
+this revision's code with an empty HOME and `CI=true` on an 8-core machine.
+A netlist simulation ran beside it for its first four minutes, and nothing
+else. The whole run took 21.4 minutes.
 
 | Step | Time |
 |---|---|
-| System and Python packages, tool check | 12 s |
+| System and Python packages, tool check | 16 s |
 | `make lint-elab` (lint and elaboration of the four builds) | 62 s |
-| `make test` (64 tests of the CI tier and the 107 model self-tests) | 503 s |
-| `make coverage` (32 tests under Verilator) | 366 s |
-| `make formal` | 101 s |
-| `make mutants` (46 rows) | 318 s |
+| `make test` (67 tests of the CI tier and the 112 model self-tests) | 416 s |
+| `make coverage` (33 tests under Verilator) | 405 s |
+| `make formal` | 140 s |
+| `make mutants` (13 runs without a fault, then 46 rows) | 246 s |
 
 | Target | What it runs |
 |---|---|
@@ -143,8 +144,8 @@ load), so they measure the register reset values.
 | Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.2 samples of drift after lock, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
 | Closed timing loop at +200 and -200 ppm, reset gains | settles within the stated time and residual (specification section 6.7.4) | P = 4: settled at beats 341 and 335, 0.035 samples rms (limits 1,000 beats, 0.08). P = 48: beats 1,145 and 1,186, 0.012 and 0.013 samples rms (limits 2,000 beats, 0.02) | `make test` (top_timing_loop_p4), `make test TIER=long` (top_timing_loop) |
 | Relock after a dead input | within the acquisition target of 100,000 symbols | 89,856 symbols (seed 1) and 72,384 (seed 2) after the signal returns | `make test` (top_corner_dead), `make test TIER=long` (_s2) |
-| Line and branch coverage | 90% | 99.6% of lines and 99.1% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
-| Cover points of the test plan | every one hit | 79 of 79 | `make coverage` |
+| Line and branch coverage | 90% | 99.6% of lines and 99.3% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
+| Cover points of the test plan | every one hit | 85 of 85 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 46 rows, 23 of them in control logic: 37 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
 | Layout build (P = 4), slow corner, 1875 ps | met | 950,122 cells, met with 10 ps to spare by the synthesizer's estimate of the layout | `make synth-layout` |
