@@ -435,11 +435,7 @@ def cut(options):
         if top.ports[name] != "output":
             continue
         for bit in top.bits_of(name):
-            root = classes.find(bit)
-            if class_port.get(root) and any(port[2] == bit for port in glue_ports):
-                outputs[bit_text(bit)] = f"glue:{class_port[root]}"
-            else:
-                outputs[bit_text(bit)] = source(root)
+            outputs[bit_text(bit)] = source(classes.find(bit))
 
     box_map = []
     for cell, instance, pins in box_instances:
