@@ -493,7 +493,7 @@ def run(options):
         futures = [pool.submit(run_one, row, options, claims) for row in claimed]
         baselines = {test: pool.submit(run_baseline, test, options)
                      for test in sorted({row["test"] for row in rows})}
-        futures += [pool.submit(run_one, row, options, claims) for row in rows[len(claimed):]]
+        futures += [pool.submit(run_one, row, options, claims) for row in rows if row["id"] not in claims]
 
         for test, baseline in sorted(baselines.items()):
             passed, note = baseline.result()
