@@ -256,7 +256,9 @@ cycles after the framer has completed the block, and the difference half one
 cycle later. After the last stage, element i (0 to N/2 - 1) of a half holds
 the spectrum at bin k = 2 rev(i) for the sum half and k = 2 rev(i) + 1 for the
 difference half, scaled by 2^7 / N. The sum half is called the even half and
-the difference half the odd half from here on.
+the difference half the odd half from here on. The rounding errors of the
+stages add up to less than 2.2 log2(N) LSB in magnitude in every bin, against
+the exact DFT of ``x * 2^7`` divided by N.
 
 6.3 Spectral multiply
 ---------------------
@@ -287,7 +289,10 @@ alone, as stages of span 1, 2, 4 and so on up to N/4, and leaves it in natural
 order as e (from the even half) and o (from the odd half). The combine stage
 is a last stage of span N/2 over the block with e as the first half and o as
 the second, which gives the time block y[0] to y[N - 1]. The inverse stages do
-not scale, so y is ``2^7`` times the filtered input.
+not scale, so y is ``2^7`` times the filtered input. Without saturation the
+rounding errors of the inverse stages and the combine add up to less than
+2.7 N LSB in magnitude against the exact inverse DFT of the multiply output
+times N, because each stage doubles the errors of the stages before it.
 
 6.5 Output
 ----------
