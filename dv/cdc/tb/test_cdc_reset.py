@@ -1,0 +1,89 @@
+# =============================================================================
+# test_cdc_reset.py : resets in mid-traffic and the first transfer after reset
+# =============================================================================
+
+import numpy as np
+
+import cocotb
+
+import cdc_model as cm
+import cdc_seq as sq
+import cdc_stim as st
+from cdc_env import ApbTxn, CdcEnv, length
+
+
+async def check_reset_state(env):
+    await env.read("STATUS", expect=0)
+    await env.read("GAIN", expect=1024)
+    await env.read("MON_CTRL", expect=cm.MON_T_RESET << 8)
+    for name in ("BETA", "STG_ADDR", "ACT_ADDR", "MON_STATUS", "MON_X_LO", "SAT_X", "SAT_Y",
+                 "IRQ_STATUS", "IRQ_ENABLE"):
+        await env.read(name, expect=0)
+
+
+def random_transfer(rng):
+    if rng.random() < 0.5:
+        return ApbTxn(cm.ADDR["STATUS"], False)
+    name = ("BETA", "GAIN", "IRQ_ENABLE", "CMD")[int(rng.integers(0, 4))]
+    data = cm.CMD_COMMIT if name == "CMD" else int(rng.integers(0, 1 << 11))
+    return ApbTxn(cm.ADDR[name], True, data)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Resets with blocks in the pipeline, the engine running or a swap
+    pending, a window open and a transfer in flight; the block then behaves
+    as after power-up."""
+    env = CdcEnv(dut, max_cycles=600000)
+    await env.start()
+    rng = np.random.default_rng(env.seed + 51)
+    N = env.N
+    states = ("busy", "pending", "pipeline", "window", "half")
+
+    for round_index in range(length(10, 5)):
+        state = states[round_index % len(states)]
+        await env.write("IRQ_ENABLE", 0xF)
+        await env.write("MON_CTRL", 1 | (2 << 8))
+        await env.write(cm.mon_sel_addr(1), 0x100)
+        if state == "pending":
+            await env.commit(beta=int(rng.integers(0, 1 << 20)))
+            await sq.wait_engine_idle(env)
+        sq.background_traffic(env, rng, 20 * N, pattern="random", amp=(40, 127))
+        await env.wait_cycles(int(rng.integers(env.D, 3 * env.D)))
+        if state == "busy":
+            await env.commit(beta=int(rng.integers(0, 1 << 20)))
+        if state == "half":
+            env.adc.stop()
+            await env.wait_cycles(env.D + 4)
+            env.adc.play(st.random_beats(rng, 1, env.S) + [None] * (4 * env.D))
+        await env.wait_cycles(int(rng.integers(1, 8)))
+        env.apb.start(random_transfer(rng))
+        await env.reset_in(env.cycle + int(rng.integers(1, 4)), hold=int(rng.integers(1, 6)))
+        await check_reset_state(env)
+        env.adc.stop()
+        sq.background_traffic(env, rng, 6 * N, pattern="random")
+        await env.finish()
+    env.check()
+
+
+@cocotb.test()
+async def reset_first_transfer(dut):
+    """A write and a read pending across the release complete in the first
+    cycle out of reset, or one cycle later for the read, with input beats
+    accepted from the first cycle."""
+    env = CdcEnv(dut, max_cycles=100000)
+    rng = np.random.default_rng(env.seed + 52)
+    await env.start(first=ApbTxn(cm.ADDR["BETA"], True, 0x12345))
+    await env.read("BETA", expect=0x12345)
+    await env.reset(first=ApbTxn(cm.ADDR["STATUS"], False))
+    await env.read("BETA", expect=0)
+
+    # a commit in the first cycle, with input beats through the release
+    env.adc.play(st.random_beats(rng, 2 * length(60, 20), env.S, amp=[40, 127]))
+    await env.reset(first=ApbTxn(cm.ADDR["CMD"], True, cm.CMD_COMMIT))
+    await env.read("STATUS", expect=1)
+    await env.finish()
+    await env.reset(first=ApbTxn(cm.ADDR["MON_X_LO"] + 2, False))
+    await env.reset(first=ApbTxn(cm.ADDR["CMD"], True, cm.CMD_COMMIT | cm.CMD_SWAP))
+    await env.finish(drain=4)
+    env.check()
