@@ -271,3 +271,42 @@ def test_float_twin_undoes_its_conjugate(n_fft, d_ps_nm):
     delay = n_fft // 4
     error = back[4 * n_fft:] - stream[4 * n_fft - delay:back.size - delay]
     assert 10 * np.log10(np.mean(np.abs(stream) ** 2) / np.mean(np.abs(error) ** 2)) > 30
+
+
+# -----------------------------------------------------------------------------
+# Bit-exact chain against the twin
+# -----------------------------------------------------------------------------
+
+def chain_error_db(n_fft, d_ps_nm, seed, symbols=12000):
+    import channel
+
+    out = channel.generate(channel.ChannelConfig(symbols=symbols, seed=seed, dispersion_ps_nm=d_ps_nm))
+    beta = cm.beta_from_ps_nm(d_ps_nm, n_fft) if d_ps_nm else 0
+    worst = np.inf
+    for pol in range(2):
+        stream = out.lanes[2 * pol].astype(np.int64) + 1j * out.lanes[2 * pol + 1].astype(np.int64)
+        exact, _ = cm.overlap_save(stream, beta, 1024, n_fft)
+        twin = cm.float_overlap_save(stream, beta, 1024, n_fft)
+        error = cm.to_complex(exact) - twin
+        worst = min(worst, 10 * np.log10(np.mean(np.abs(twin) ** 2) / np.mean(np.abs(error) ** 2)))
+    return worst
+
+
+@pytest.mark.parametrize("n_fft,d_ps_nm", [(256, -2500), (256, -1300), (256, 0), (256, 700), (256, 2500),
+                                           (32, -2500), (32, 2500)])
+def test_chain_against_twin_on_dispersed_qpsk(n_fft, d_ps_nm):
+    assert chain_error_db(n_fft, d_ps_nm, seed=20 + n_fft % 7) >= 30.0
+
+
+def test_compensation_restores_the_symbols():
+    import channel
+
+    d_ps_nm = -1800
+    n_fft = 256
+    out = channel.generate(channel.ChannelConfig(symbols=12000, seed=21, dispersion_ps_nm=d_ps_nm))
+    stream = out.lanes[0].astype(np.int64) + 1j * out.lanes[1].astype(np.int64)
+    exact, _ = cm.overlap_save(stream, cm.beta_from_ps_nm(d_ps_nm, n_fft), 1024, n_fft)
+    symbols = cm.to_complex(exact)[n_fft // 8 + 1::2] / out.scale
+    tx = out.tx_symbols[0, :symbols.size]
+    skip = 200
+    assert np.sqrt(np.mean(np.abs(symbols[skip:] - tx[skip:]) ** 2)) < 0.1
