@@ -9,6 +9,10 @@ and 4.1.3, the fractional delay filter based waveplate model): every section
 delays its two axes by +dgd/2 and -dgd/2 samples with Lagrange
 fractional-delay filters and then applies a real rotation matrix.
 
+Chromatic dispersion multiplies the spectrum of each polarization by
+exp(-j pi lambda^2 D f^2 / c) at lambda = 1550 nm, the sign convention of the
+CD compensator, so that the compensator's BETA for D removes it.
+
 Output sample m of every lane is taken so that, without timing offset, skew
 or clock offset, the peak of transmitted symbol k falls on sample 2k + 1.
 """
@@ -22,6 +26,9 @@ import bits
 
 # Symbols of padding that keep lane delays inside the generated record
 SKEW_MARGIN = 32
+
+WAVELENGTH_M = 1550e-9
+LIGHT_SPEED = 299_792_458.0
 
 
 # -----------------------------------------------------------------------------
@@ -55,6 +62,9 @@ class ChannelConfig:
 
     # Fixed rotation after the fiber (45 gives equal-power coupling)
     coupling_deg: float = None
+
+    # Accumulated chromatic dispersion
+    dispersion_ps_nm: float = 0.0
 
     # Noise and local oscillator
     snr_db: float = None
@@ -137,6 +147,18 @@ def interpolate(x, times, half=24, beta=8.0):
     return out
 
 
+def dispersion_spread(d_ps_nm, sample_rate):
+    """Samples of delay between the band edges of a dispersed signal."""
+    return abs(d_ps_nm) * 1e-3 * WAVELENGTH_M ** 2 * sample_rate ** 2 / LIGHT_SPEED
+
+
+def disperse(x, d_ps_nm, sample_rate):
+    """Quadratic spectral phase of the line, applied to the whole record at once."""
+    f = np.fft.fftfreq(x.size, 1.0 / sample_rate)
+    turn = -np.pi * WAVELENGTH_M ** 2 * (d_ps_nm * 1e-3) * f ** 2 / LIGHT_SPEED
+    return np.fft.ifft(np.fft.fft(x) * np.exp(1j * turn))
+
+
 # -----------------------------------------------------------------------------
 # Waveplate model
 # -----------------------------------------------------------------------------
@@ -191,6 +213,11 @@ def generate(cfg):
         raise ValueError(f"skew and timing offset are limited to {2 * SKEW_MARGIN} samples")
     pad = (cfg.rrc_span + 16 + math.ceil(cfg.symbols * abs(cfg.clock_ppm) * 1e-6)
            + SKEW_MARGIN + cfg.sections * cfg.lagrange_taps)
+    sample_rate = 2.0 * cfg.baud
+    if cfg.dispersion_ps_nm:
+        # The spectral phase wraps around the record, so both ends get a
+        # spread of margin that the kept symbols never reach
+        pad += math.ceil(dispersion_spread(cfg.dispersion_ps_nm, sample_rate))
     total = cfg.symbols + 2 * pad
     keep = slice(pad, pad + cfg.symbols)
 
@@ -240,6 +267,9 @@ def generate(cfg):
         raise ValueError("a rotation step needs at least one section")
     if cfg.coupling_deg is not None:
         x, y = rotate(x, y, np.deg2rad(cfg.coupling_deg))
+    if cfg.dispersion_ps_nm:
+        x = disperse(x, cfg.dispersion_ps_nm, sample_rate)
+        y = disperse(y, cfg.dispersion_ps_nm, sample_rate)
 
     # Noise, per symbol energy 1
     if cfg.snr_db is not None:
@@ -249,7 +279,7 @@ def generate(cfg):
         y = y + noise[2] + 1j * noise[3]
 
     # Local oscillator
-    sample_time = 1.0 / (2.0 * cfg.baud)
+    sample_time = 1.0 / sample_rate
     phase = (2.0 * np.pi * cfg.freq_offset_hz * sample_time * np.arange(x.size)
              + cfg.carrier_phase_rad)
     if cfg.linewidth_hz > 0:

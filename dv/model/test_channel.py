@@ -2,6 +2,7 @@
 # test_channel.py : self-tests of the channel, bit checker and float twin
 # =============================================================================
 
+import dataclasses
 import json
 import pathlib
 
@@ -291,6 +292,41 @@ def test_coupling_45_degrees_splits_power():
     out = channel.generate(channel.ChannelConfig(symbols=4000, seed=10, coupling_deg=45.0))
     expected = (out.tx_symbols[0] + out.tx_symbols[1]) / np.sqrt(2.0)
     assert np.sqrt(np.mean(np.abs(lane_symbols(out, 0) - expected) ** 2)) < 0.03
+
+
+def test_dispersion_off_by_default():
+    cfg = channel.ChannelConfig(symbols=3000, seed=12, snr_db=14.0, sections=4, dgd=0.1, clock_ppm=20.0)
+    plain = channel.generate(cfg)
+    explicit = channel.generate(dataclasses.replace(cfg, dispersion_ps_nm=0.0))
+    assert np.array_equal(plain.lanes, explicit.lanes)
+    assert np.array_equal(plain.tx_bits, explicit.tx_bits)
+
+
+def test_dispersion_group_delay_sign():
+    # A narrow pulse at +f0 arrives lambda^2 D f0 / c later
+    rate = 50e9
+    n = np.arange(8192)
+    f0 = 8e9
+    pulse = np.exp(-0.5 * ((n - 4096) / 60.0) ** 2) * np.exp(2j * np.pi * f0 * n / rate)
+    d_ps_nm = 2000.0
+    out = channel.disperse(pulse, d_ps_nm, rate)
+    shift = (np.sum(n * np.abs(out) ** 2) - np.sum(n * np.abs(pulse) ** 2)) / np.sum(np.abs(pulse) ** 2)
+    expected = channel.WAVELENGTH_M ** 2 * d_ps_nm * 1e-3 * f0 / channel.LIGHT_SPEED * rate
+    assert abs(shift - expected) < 0.05 * abs(expected)
+    assert np.allclose(channel.disperse(out, -d_ps_nm, rate), pulse, atol=1e-9)
+
+
+@pytest.mark.parametrize("d_ps_nm", [-2500.0, 1500.0])
+def test_dispersion_undone_on_the_lanes(d_ps_nm):
+    out = channel.generate(channel.ChannelConfig(symbols=8000, seed=13, dispersion_ps_nm=d_ps_nm))
+    lanes = out.lanes.astype(float) / out.scale
+    edge = 150
+    for pol in range(2):
+        z = lanes[2 * pol] + 1j * lanes[2 * pol + 1]
+        tx = out.tx_symbols[pol, edge:-edge]
+        assert np.sqrt(np.mean(np.abs(z[1::2][edge:-edge] - tx) ** 2)) > 0.3
+        undone = channel.disperse(z, -d_ps_nm, 2.0 * out.config.baud)
+        assert np.sqrt(np.mean(np.abs(undone[1::2][edge:-edge] - tx) ** 2)) < 0.05
 
 
 def test_frequency_offset():
