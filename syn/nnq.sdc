@@ -1,5 +1,5 @@
 # =============================================================================
-# nnq.sdc : timing constraints for the block and its units
+# nnq.sdc : timing constraints for both blocks and their units
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -49,11 +49,11 @@ set_load         4.0 $data_outputs
 # Reset
 # -----------------------------------------------------------------------------
 
-# At the top, rst_n only reaches the clear pins of the reset synchronizer. It
-# is asserted at any time and its release is re-timed by the synchronizer's
-# two flops, so no path from the port is timed. A unit built alone sees the
+# At either top level, rst_n only reaches the clear pins of the reset
+# synchronizer. It is asserted at any time and its release is re-timed by the
+# synchronizer's two flops, so no path from the port is timed. A unit built alone sees the
 # synchronizer's output on rst_n, which is timed like any other input.
-if {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) eq "nnq_top"} {
+if {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) in {nnq_top nnq_cdc_top}} {
   set_false_path -from [get_ports rst_n]
 }
 
