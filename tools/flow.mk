@@ -7,6 +7,8 @@ SIM_RUN      := $(ROOT)/tools/cocotb_poppy.sh
 
 # Elaboration check of one build: no latch, loop, undriven or multiply driven net
 ELAB_CMD      = gatesyn lint --top nnq_top --rules chip --no-latches -D NNQ_BUILD=$(1) -f rtl/nnq.f
+CDC_ELAB_CMD  = gatesyn lint --top nnq_cdc_top --rules chip --no-latches -D NNQ_CDC_BUILD=$(1) \
+                -f rtl/cdc/cdc.f
 
 TOOL_VERSIONS = gatesyn --version; poppy --version 2>&1 | head -n 1
 

@@ -25,6 +25,7 @@ SYN_DONT_USE ?= $(shell sed -n 's/^export DONT_USE_CELLS *+\{0,1\}= *//p' $(PLAT
 
 SYN_DIR      ?= $(BUILD_DIR)/syn
 SYN_FILELIST ?= rtl/nnq.f
+SYN_MACRO    ?= NNQ_BUILD
 SYN_SDC      ?= syn/nnq.sdc
 SYN_THREADS  ?= $(JOBS)
 # 0 skips the list of worst paths, which is slow on a P = 48 build
@@ -68,6 +69,7 @@ SYN_RUN = mkdir -p $(SYN_DIR)/$(1) && \
     out      $(SYN_DIR)/$(1) \
     top      $(2) \
     build    $(3) \
+    macro    $(SYN_MACRO) \
     params   "$(4)" \
     keep     "$(5)" \
     keep_size $(6) \
@@ -85,7 +87,8 @@ SYN_RUN = mkdir -p $(SYN_DIR)/$(1) && \
   if [ $$rc -ne 0 ]; then echo "synth $(1): FAILED"; exit 1; fi; \
   cat $(SYN_DIR)/$(1)/units.txt $(SYN_DIR)/$(1)/results.txt $(SYN_DIR)/$(1)/worst_paths.txt
 
-.PHONY: synth synth-layout synth-no16qam synth-noprbs synth-unit synth-borders
+.PHONY: synth synth-layout synth-no16qam synth-noprbs synth-unit synth-borders \
+        synth-cdc synth-cdc-reduced
 
 # -----------------------------------------------------------------------------
 # Targets
@@ -124,3 +127,20 @@ synth-border-%:
 	  if grep -q '$(SYN_BORDER_UNKNOWN)' $$log; then \
 	    echo "synth borders nnq_$*: paths across the slice borders are not timed"; exit 1; fi; \
 	  echo "synth borders nnq_$*: paths across the slice borders are timed"
+
+# -----------------------------------------------------------------------------
+# CD compensator
+# -----------------------------------------------------------------------------
+
+CDC_SYN_UNITS := nnq_reset_sync nnq_cdc_regs nnq_cdc_framer nnq_cdc_fft nnq_cdc_engine \
+                 nnq_cdc_bank nnq_cdc_mult nnq_cdc_monitor nnq_cdc_ifft nnq_cdc_output
+
+synth-cdc synth-cdc-reduced: SYN_FILELIST := rtl/cdc/cdc.f
+synth-cdc synth-cdc-reduced: SYN_MACRO := NNQ_CDC_BUILD
+
+# Default build (N = 256), a long run outside CI
+synth-cdc:
+	@$(call SYN_RUN,cdc_default,nnq_cdc_top,NNQ_CDC_CFG_DEFAULT,,$(CDC_SYN_UNITS),0)
+
+synth-cdc-reduced:
+	@$(call SYN_RUN,cdc_reduced,nnq_cdc_top,NNQ_CDC_CFG_REDUCED,,$(CDC_SYN_UNITS),0)

@@ -6,6 +6,7 @@
 array set opt {
   threads   2
   build     NNQ_CFG_DEFAULT
+  macro     NNQ_BUILD
   params    {}
   keep      {}
   once      {}
@@ -85,7 +86,7 @@ set_dont_use $opt(dont_use)
 # Design
 # -----------------------------------------------------------------------------
 
-set rtl_options [list -top $opt(top) -define NNQ_BUILD=$opt(build)]
+set rtl_options [list -top $opt(top) -define $opt(macro)=$opt(build)]
 foreach param $opt(params) {
   lappend rtl_options -parameter $param
 }
