@@ -7,9 +7,9 @@ import numpy as np
 import cocotb
 
 import cdc_math
+import channel
 import cdc_model as cm
 import cdc_seq as sq
-import cdc_stim as st
 from cdc_env import CdcEnv, length, setting
 
 LATENCY_LIMIT = 40
@@ -89,20 +89,22 @@ async def target_error(dut):
     dispersions across -2,500 to +2,500 ps/nm, at least 30 dB below the signal."""
     env = CdcEnv(dut, max_cycles=2000000)
     await env.start()
-    rng = np.random.default_rng(env.seed + 73)
     N, S = env.N, env.S
     count = int(setting("CDC_DISPERSIONS", "11"))
     blocks = length(48, 8)
     worst = None
     rows = []
-    for d in np.linspace(-DISPERSION_SPAN_PS_NM, DISPERSION_SPAN_PS_NM, count):
+    seed = env.seed + 73
+    for index, d in enumerate(np.linspace(-DISPERSION_SPAN_PS_NM, DISPERSION_SPAN_PS_NM, count)):
         beta = int(cdc_math.beta_from_ps_nm(float(d), N))
         await env.reset()
         await env.commit(beta=beta)
         await sq.wait_engine_idle(env)
 
-        x, y = st.qpsk_stream(rng, blocks * 2 * S, amp=40.0)
-        beats = st.beats_from_complex(st.quadratic_phase(x, d), st.quadratic_phase(y, d), S)
+        line = channel.generate(channel.ChannelConfig(symbols=blocks * S, seed=seed + index,
+                                                      dispersion_ps_nm=float(d)))
+        lanes = line.lanes.astype(np.int64)
+        beats = [lanes[:, i * S:(i + 1) * S] for i in range(2 * blocks)]
         env.out_log = []
         env.adc.play(beats)
         await env.finish()
