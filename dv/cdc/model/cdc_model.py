@@ -233,6 +233,8 @@ class CdcModel:
         # framer and pipeline
         self.have_a = False
         self.a_beat = None
+        self.a_cycle = None
+        self.last_beat = None
         self.overlap = np.zeros((4, b.M), dtype=np.int64)
         self.block_count = 0
         self.blocks = collections.deque()
@@ -459,6 +461,8 @@ class CdcModel:
             self.read_waited = False
             return
         if pins.write:
+            if self.cycle == 0:
+                self.note("write_first_cycle")
             out.done = True
             out.write = 1
             out.addr = pins.addr
@@ -469,6 +473,12 @@ class CdcModel:
             out.pready = 0
             self.read_waited = True
             self.read_capture = (pins.addr, *self.read_value(pins.addr))
+            if pins.addr == ADDR["ACT_DATA"] and self.swap_now():
+                self.note("act_read_at_swap")
+            if pins.addr == ADDR["STATUS"] and self.pending and not self.blocks_in_flight():
+                self.note("pending_in_gap")
+            if self.cycle == 0:
+                self.note("read_first_cycle")
             return
         addr, data, slverr = self.read_capture
         self.read_waited = False
@@ -551,6 +561,7 @@ class CdcModel:
                 self.source = self.pending_source
                 self.last_swap = c
                 events |= IRQ_SWAP
+                self.note("swap_engine" if self.pending_source == SOURCE_ENGINE else "swap_software")
                 blk.swapped = True
             blk.stamp = self.swap_count
             self.last_multiply = c
@@ -652,10 +663,16 @@ class CdcModel:
 
     def frame(self, lanes, c):
         b = self.build
+        if self.last_beat is not None and c - self.last_beat > b.multiply_lag + 1:
+            self.note("long_gap")
+        self.last_beat = c
         if not self.have_a:
             self.a_beat = lanes
             self.have_a = True
+            self.a_cycle = c
             return
+        if c - self.a_cycle > 1:
+            self.note("gap_between_halves")
         stream = np.concatenate((self.overlap, self.a_beat, lanes), axis=1)
         self.overlap = lanes[:, b.S - b.M:].copy()
         self.have_a = False
