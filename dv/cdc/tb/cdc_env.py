@@ -603,6 +603,7 @@ class CdcEnv:
 
     def cover(self, *names):
         """Fails when the model saw none of the named events."""
+        self.log.info(f"model events: {dict(sorted(self.model.cover.items()))}")
         missing = [name for name in names if not self.model.cover[name]]
         if missing:
             self.error(f"stimulus missed: {', '.join(missing)}")

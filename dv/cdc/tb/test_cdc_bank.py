@@ -268,6 +268,8 @@ async def bank_software_load(dut):
     old = table
     table = sq.random_table(rng, N)
     await sq.load_table(env, table)
+    env.adc.stop()
+    sq.background_traffic(env, rng, 200)
     bin_k = int(rng.integers(0, N - 1))
     await env.write("ACT_ADDR", bin_k)
     # the request lands in an odd half's cycle, so the swap is two cycles
@@ -287,5 +289,5 @@ async def bank_software_load(dut):
         env.error(f"ACT_DATA after the swap gave 0x{after:08x}, "
                   f"new word 0x{sq.table_words(table)[bin_k + 1]:08x}")
     await env.finish()
-    env.cover("stage_write", "swap_place_even")
+    env.cover("stage_write", "act_read_at_swap")
     env.check()

@@ -147,7 +147,7 @@ async def regs_interrupts(dut):
     env.adc.play(st.random_beats(rng, 8, env.S, amp=127))
     await sq.wait_no_pending(env)
     await env.finish()
-    await env.read("IRQ_STATUS", expect=0xF)
+    await env.read("IRQ_STATUS", expect=cm.IRQ_SWAP | cm.IRQ_MONITOR | cm.IRQ_SAT)
     for bit in (cm.IRQ_SAT, cm.IRQ_SWAP, cm.IRQ_MONITOR, cm.IRQ_ENGINE):
         await env.write("IRQ_STATUS", bit)
         await env.wait_cycles(int(rng.integers(0, 3)))
@@ -192,11 +192,17 @@ async def regs_saturation(dut):
     def beats(count, loud):
         data = st.random_beats(rng, count, S, amp=20)
         for beat in data:
-            beat[2 * loud: 2 * loud + 2] = rng.integers(-128, 128, size=(2, S))
+            if loud is not None:
+                beat[2 * loud: 2 * loud + 2] = rng.integers(-128, 128, size=(2, S))
         return data
 
     for loud, name in ((0, "SAT_X"), (1, "SAT_Y")):
         quiet = "SAT_Y" if loud == 0 else "SAT_X"
+        # quiet blocks first, so the overlap holds no loud samples
+        env.adc.play(beats(4, None))
+        await env.finish()
+        await env.write("SAT_X", 0)
+        await env.write("SAT_Y", 0)
         env.adc.play(beats(2 * length(20, 6), loud))
         await env.finish()
         await env.read(quiet, expect=0)

@@ -12,13 +12,17 @@ import cdc_stim as st
 from cdc_env import ApbTxn, CdcEnv, length
 
 
-async def check_reset_state(env):
-    await env.read("STATUS", expect=0)
-    await env.read("GAIN", expect=1024)
-    await env.read("MON_CTRL", expect=cm.MON_T_RESET << 8)
+async def check_reset_state(env, skip):
+    """Reset values, but for those that the transfer across the release changed."""
+    values = {"STATUS": 0, "GAIN": 1024, "MON_CTRL": cm.MON_T_RESET << 8}
     for name in ("BETA", "STG_ADDR", "ACT_ADDR", "MON_STATUS", "MON_X_LO", "SAT_X", "SAT_Y",
                  "IRQ_STATUS", "IRQ_ENABLE"):
-        await env.read(name, expect=0)
+        values[name] = 0
+    for name, value in values.items():
+        if cm.ADDR[name] == skip.addr or (skip.write and name == "STATUS"):
+            await env.read(name)
+        else:
+            await env.read(name, expect=value)
 
 
 def random_transfer(rng):
@@ -57,9 +61,9 @@ async def reset_mid_traffic(dut):
             await env.wait_cycles(env.D + 4)
             env.adc.play(st.random_beats(rng, 1, env.S) + [None] * (4 * env.D))
         await env.wait_cycles(int(rng.integers(1, 8)))
-        env.apb.start(random_transfer(rng))
+        crossing = env.apb.start(random_transfer(rng))
         await env.reset_in(env.cycle + int(rng.integers(1, 4)), hold=int(rng.integers(1, 6)))
-        await check_reset_state(env)
+        await check_reset_state(env, crossing)
         env.adc.stop()
         sq.background_traffic(env, rng, 6 * N, pattern="random")
         await env.finish()

@@ -34,6 +34,9 @@ async def stream_continuous(dut):
     env = CdcEnv(dut)
     await env.start()
     rng = np.random.default_rng(env.seed + 1)
+    # a dispersive set with gain, so that outputs saturate
+    await env.commit(beta=int(rng.integers(0, 1 << 20)), gain=1900)
+    await env.wait_cycles(env.N + 10)
     count = 2 * length(200, 16)
     beats = st.random_beats(rng, count, env.S, amp=[20, 60, 127])
 

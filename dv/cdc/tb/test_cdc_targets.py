@@ -27,13 +27,14 @@ async def target_latency(dut):
     rng = np.random.default_rng(env.seed + 71)
     N = env.N
     for pattern in ("continuous", "one_clock", "halves", "random"):
-        sq.background_traffic(env, rng, 2 * length(100, 30), pattern=pattern)
-        await env.commit(beta=int(rng.integers(0, 1 << 20)))
-        await sq.wait_no_pending(env)
         await sq.load_table(env, sq.random_table(rng, N, amp=1000))
+        sq.background_traffic(env, rng, N + 64 + 2 * length(100, 30), pattern=pattern)
         await env.write("CMD", cm.CMD_SWAP)
+        await sq.wait_no_pending(env)
+        await env.commit(beta=int(rng.integers(0, 1 << 20)))
         for _ in range(20):
             await env.read("STATUS")
+        await sq.wait_no_pending(env)
         await env.finish()
     seen = dict(env.valid_check.latencies)
     env.log.info(f"target 6: latency {seen} (clocks: blocks), limit {LATENCY_LIMIT}")
