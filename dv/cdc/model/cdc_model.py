@@ -237,6 +237,7 @@ class CdcModel:
         self.last_beat = None
         self.overlap = np.zeros((4, b.M), dtype=np.int64)
         self.block_count = 0
+        self.multiply_saturated = False
         self.blocks = collections.deque()
         self.out_beats = {}
         self.sat_adds = {}
@@ -435,6 +436,17 @@ class CdcModel:
             req["regs"].append((attr, None, merge_strobe(getattr(self, attr), data, strb) & mask))
         return 0
 
+    def note_reset(self):
+        """Cover of the state that a reset interrupts."""
+        if self.busy:
+            self.note("reset_busy")
+        if self.pending:
+            self.note("reset_pending")
+        if self.have_a:
+            self.note("reset_held_a")
+        if self.blocks or self.out_beats:
+            self.note("reset_blocks_in_flight")
+
     def note_refusal(self, what):
         why = "busy" if self.busy else "pending"
         self.note(f"refused_{what}_{why}")
@@ -503,6 +515,8 @@ class CdcModel:
             even, odd = cdc_math.forward(blk.points[pol])
             even_y = cdc_math.multiply(even, self.active, False)
             odd_y = cdc_math.multiply(odd, self.active, True)
+            if not self.multiply_saturated:
+                self.check_multiply_saturation(((even, even_y, False), (odd, odd_y, True)))
             halves.append((even_y, odd_y))
             y = cdc_math.inverse(even_y, odd_y)
             beat0, beat1, total = cdc_math.output(y)
@@ -521,6 +535,15 @@ class CdcModel:
             if settings is not None:
                 energies[pol] = int(cdc_math.monitor_energy(even_y, odd_y, settings))
         return beats, sat_counts, energies
+
+    def check_multiply_saturation(self, halves):
+        for half, product, odd in halves:
+            lanes = self.active[cdc_math.lane_bins(self.build.N, odd)]
+            exact = cdc_math.rnd(cdc_math.cmul(np.asarray(half, dtype=np.int64), lanes), 10)
+            if not np.array_equal(exact, product):
+                self.multiply_saturated = True
+                self.note("multiply_saturation")
+                return
 
     # -------------------------------------------------------------------------
     # One clock
@@ -688,6 +711,7 @@ class CdcModel:
     def multiply_block(self, blk, req):
         b = self.build
         m = blk.multiply
+        self.note({256: "build_default", 32: "build_reduced"}.get(b.N, f"build_n{b.N}"))
         window = self.window if self.mon_en else None
         settings = None
         if self.mon_en:

@@ -509,6 +509,8 @@ class CdcEnv:
                 else:
                     self.first_cycle = 1 << 62
                     if self.checker:
+                        if self.checker.active:
+                            self.model.note_reset()
                         self.checker.on_reset_asserted()
             in_reset = self.rst_n == 0 or cycle < self.first_cycle
             if self.in_reset and not in_reset:

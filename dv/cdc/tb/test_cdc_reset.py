@@ -67,6 +67,7 @@ async def reset_mid_traffic(dut):
         env.adc.stop()
         sq.background_traffic(env, rng, 6 * N, pattern="random")
         await env.finish()
+    env.cover("reset_busy", "reset_pending", "reset_held_a", "reset_blocks_in_flight")
     env.check()
 
 
@@ -90,4 +91,5 @@ async def reset_first_transfer(dut):
     await env.reset(first=ApbTxn(cm.ADDR["MON_X_LO"] + 2, False))
     await env.reset(first=ApbTxn(cm.ADDR["CMD"], True, cm.CMD_COMMIT | cm.CMD_SWAP))
     await env.finish(drain=4)
+    env.cover("read_first_cycle", "write_first_cycle")
     env.check()
