@@ -268,7 +268,11 @@ package nnq_cdc_pkg;
 
   // Coefficient of bin k (0 to N-1) after reset: beta 0, gain 1.0, so the
   // table phase is -128 k_s modulo 2^10
+  // verilator lint_off UNUSEDSIGNAL
+  // N is a multiple of 8, so -128 k_s and -128 k agree modulo 2^10 and the
+  // size drops out
   function automatic nnq_cdc_coef_t cdc_reset_coef(int unsigned fft_size, int unsigned k);
+    // verilator lint_on UNUSEDSIGNAL
     logic [NNQ_CDC_TABLE_W-1:0] phase;
     phase = NNQ_CDC_TABLE_W'(0) - NNQ_CDC_TABLE_W'(k * (1 << (NNQ_CDC_TABLE_W - 3)));
     return cdc_coef(NNQ_CDC_GAIN_W'(NNQ_CDC_GAIN_ONE), phase);
