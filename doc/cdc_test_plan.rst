@@ -85,7 +85,8 @@ The stream and reset rules are checked as follows.
    * - A reset in mid-traffic behaves as one from power-up, blocks in the
        pipeline are lost, the overlap is zero (3)
      - cdc_top_reset_n32 (reset_mid_traffic), cdc_top_reset_long
-     - c_reset_busy, c_reset_pending, c_reset_held_a
+     - c_reset_busy, c_reset_pending, c_reset_held_a,
+       c_reset_blocks_in_flight
    * - A random start state leaves reset quiet and then matches the model (3)
      - cdc_top_random_init_n32
      -
@@ -116,7 +117,7 @@ a unit shows as a mismatch of the block.
        combine (6.1 to 6.4)
      - every test with traffic, bit-exact, with random tables and random
        dispersions
-     - c_spectral_saturation
+     - c_multiply_saturation
    * - Output rounding and saturation, beat order (6.5)
      - cdc_top_stream_n32 (stream_continuous), cdc_top_regs_n32
        (regs_saturation)
@@ -155,13 +156,14 @@ The coefficient rules are checked as follows.
        pending swap, a commit in the swap's cycle (7.2, 10.4)
      - cdc_top_bank_n32 (bank_commit_states), cdc_top_bank_long
      - c_commit_idle, c_commit_before_write, c_commit_writing,
-       c_commit_last_write, c_commit_pending, c_commit_at_swap
+       c_commit_last_write, c_commit_pending, c_commit_in_swap_cycle,
+       c_swap_cancelled
    * - Swap with the even half, in an odd half's cycle, in an idle cycle,
        after a long gap, from both sources; both halves of a block use one
        set; stamps (7.3)
      - cdc_top_bank_n32 (bank_swap_places), cdc_top_random_n32
-     - c_swap_even, c_swap_odd, c_swap_idle, c_swap_in_gap,
-       c_swap_engine, c_swap_software
+     - c_swap_place_even, c_swap_place_odd, c_swap_place_idle,
+       c_swap_in_gap, c_swap_engine, c_swap_software
    * - STATUS.PENDING during a gap, SOURCE and swap count (7.3)
      - cdc_top_bank_n32 (bank_swap_places, bank_refusals)
      - c_pending_in_gap
@@ -174,7 +176,8 @@ The coefficient rules are checked as follows.
        pending, also during an input gap, with nothing changed (7.4, 10.4)
      - cdc_top_bank_n32 (bank_refusals), cdc_top_random_n32
      - c_refused_stage_busy, c_refused_stage_pending, c_refused_swap_busy,
-       c_refused_swap_pending, c_refused_in_gap
+       c_refused_swap_pending, c_refused_stage_pending_gap,
+       c_refused_swap_pending_gap
 
 3.4 Dispersion monitor
 ----------------------
@@ -194,11 +197,11 @@ The monitor rules are checked as follows.
    * - Windows of 2^T blocks back to back, a swap ends a window without a
        result and the next starts with the new set (8.2)
      - cdc_top_monitor_n32 (monitor_windows_swaps), cdc_top_monitor_long
-     - c_window_end_swap
+     - c_window_ended_by_swap
    * - A settings write ends a window, the next window starts with the first
        block multiplied after the write (8.2)
      - cdc_top_monitor_n32 (monitor_settings_writes)
-     - c_window_end_settings
+     - c_window_ended_by_settings
    * - Results at the end of m + 12, COUNT, STAMP, MONITOR interrupt,
        results held while EN is low (8.3)
      - cdc_top_monitor_n32, cdc_top_monitor_n32 (monitor_long_window) at
@@ -229,7 +232,8 @@ The register rules are checked as follows.
    * - PSLVERR with read data 0 and no effect: unmapped, misaligned, CMD
        with both bits; a CMD write without byte 0 has no effect (10.1, 10.2)
      - cdc_top_regs_n32 (regs_access), cdc_top_random_n32
-     - c_error_unmapped, c_error_misaligned, c_error_cmd_both
+     - c_refused_unmapped, c_refused_misaligned, c_refused_cmd_both,
+       c_cmd_no_byte0
    * - Interrupt bits, W1C with strobes, enables, irq_o one cycle after the
        bit, a clear in the cycle of an event (10.3)
      - cdc_top_regs_n32 (regs_interrupts), every test through the irq_o
@@ -240,8 +244,10 @@ The register rules are checked as follows.
 ==============
 
 The block has no cover checkers yet. The points below are the ones its
-tests need, named as they would be in a checker bound into the top level, and
-each is also counted by the model during the runs named in section 3.
+tests need, named as they would be in a checker bound into the top level.
+The model counts each of them under the same name without the ``c_`` prefix,
+and the tests named in section 3 fail when their stimulus misses a point
+they aim at.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -250,52 +256,59 @@ each is also counted by the model during the runs named in section 3.
    * - Point
      - Hit when
    * - c_build_default, c_build_reduced
-     - A block leaves the output stage in the default and in the reduced
-       build
+     - A block reaches the multiply in the default and in the reduced build
    * - c_read_first_cycle, c_write_first_cycle
      - A read is in its first access cycle, or a write completes, in the
        first cycle out of reset
-   * - c_reset_busy, c_reset_pending, c_reset_held_a
-     - The reset asserts while the engine runs, while a swap is pending, or
-       while the framer holds an A beat
+   * - c_reset_busy, c_reset_pending, c_reset_held_a,
+       c_reset_blocks_in_flight
+     - The reset asserts while the engine runs, while a swap is pending,
+       while the framer holds an A beat, or with blocks in the pipeline
    * - c_gap_between_halves, c_long_gap
      - An invalid cycle lies between the A and the B beat of a block, or
-       more than 2L + 2 invalid cycles follow each other
+       more than 2L + 3 cycles lie between two valid beats
    * - c_commit_idle, c_commit_before_write, c_commit_writing,
-       c_commit_last_write, c_commit_pending, c_commit_at_swap
+       c_commit_last_write, c_commit_pending, c_commit_in_swap_cycle
      - A commit completes with the engine idle, between the commit and the
        first write, during the writes, in the cycle of the last write, while
        a swap is pending, and in the cycle of a swap
+   * - c_swap_cancelled
+     - A commit cancels a pending swap
    * - c_engine_done
      - The engine ends a run
-   * - c_swap_even, c_swap_odd, c_swap_idle
+   * - c_swap_place_even, c_swap_place_odd, c_swap_place_idle
      - The first cycle of a pending swap has the even half of a block, its
        odd half, or no half at the multiply
    * - c_swap_in_gap, c_pending_in_gap
-     - A swap waits more than four cycles for a block, and STATUS.PENDING is
-       read during that wait
+     - A swap waits more than four cycles for a block, and STATUS is read
+       during such a wait with no block in the pipeline
    * - c_swap_engine, c_swap_software
      - A swap takes an engine set or a software set
    * - c_refused_stage_busy, c_refused_stage_pending, c_refused_swap_busy,
-       c_refused_swap_pending, c_refused_in_gap
-     - A staging write or a swap request is refused for each reason, and
-       one while a swap is pending with no block in the pipeline
+       c_refused_swap_pending
+     - A staging write or a swap request is refused while the engine runs
+       or while a swap is pending
+   * - c_refused_stage_pending_gap, c_refused_swap_pending_gap
+     - The same while a swap is pending with no block in the pipeline
    * - c_act_read_at_swap
      - An ACT_DATA read takes its data in the cycle of a swap
-   * - c_window_end_swap, c_window_end_settings, c_monitor_result
+   * - c_window_ended_by_swap, c_window_ended_by_settings,
+       c_monitor_result
      - A monitor window ends early at a swap or at a settings write, or
        ends with a result
    * - c_sat_x, c_sat_y
      - An output value of each polarization saturates
    * - c_sat_clear_meets_add_x, c_sat_clear_meets_add_y
      - A counter clear completes in the cycle of a non-zero addition
-   * - c_spectral_saturation
-     - The multiply or an inverse stage saturates a spectral value
+   * - c_multiply_saturation
+     - The spectral multiply saturates a value
    * - c_irq_clear_meets_event
      - A write of one to an IRQ_STATUS bit completes in the cycle of its
        event
-   * - c_error_unmapped, c_error_misaligned, c_error_cmd_both
+   * - c_refused_unmapped, c_refused_misaligned, c_refused_cmd_both
      - A transfer ends with PSLVERR for each cause
+   * - c_cmd_no_byte0
+     - A CMD write without byte 0 completes with no effect
 
 5 Targets
 =========

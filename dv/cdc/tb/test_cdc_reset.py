@@ -49,13 +49,14 @@ async def reset_mid_traffic(dut):
         await env.write("IRQ_ENABLE", 0xF)
         await env.write("MON_CTRL", 1 | (2 << 8))
         await env.write(cm.mon_sel_addr(1), 0x100)
-        if state == "pending":
-            await env.commit(beta=int(rng.integers(0, 1 << 20)))
-            await sq.wait_engine_idle(env)
         sq.background_traffic(env, rng, 20 * N, pattern="random", amp=(40, 127))
         await env.wait_cycles(int(rng.integers(env.D, 3 * env.D)))
         if state == "busy":
             await env.commit(beta=int(rng.integers(0, 1 << 20)))
+        if state == "pending":
+            env.adc.stop()
+            await env.commit(beta=int(rng.integers(0, 1 << 20)))
+            await sq.wait_engine_idle(env)
         if state == "half":
             env.adc.stop()
             await env.wait_cycles(env.D + 4)
