@@ -116,7 +116,8 @@ a unit shows as a mismatch of the block.
    * - Twiddles, forward transform, multiply, inverse transform and
        combine (6.1 to 6.4)
      - every test with traffic, bit-exact, with random tables and random
-       dispersions
+       dispersions, cdc_top_stream and cdc_top_stream_n32 (stream_limits,
+       extreme coefficients and full-scale input)
      - c_multiply_saturation
    * - Output rounding and saturation, beat order (6.5)
      - cdc_top_stream_n32 (stream_continuous), cdc_top_regs_n32

@@ -6,6 +6,8 @@ import numpy as np
 
 import cocotb
 
+import cdc_model as cm
+import cdc_seq as sq
 import cdc_stim as st
 from cdc_env import CdcEnv, length
 
@@ -91,4 +93,29 @@ async def stream_odd_beat_held(dut):
     if env.checker.beats != 6:
         env.error(f"{env.checker.beats} output beats, 6 expected from three blocks")
     check_latency(env, 3)
+    env.check()
+
+
+@cocotb.test()
+async def stream_limits(dut):
+    """Full-scale and constant inputs through a table of extreme
+    coefficients, so the multiply, the inverse stages and the output
+    saturate."""
+    env = CdcEnv(dut)
+    await env.start()
+    rng = np.random.default_rng(env.seed + 4)
+    N, S = env.N, env.S
+    table = rng.choice([-2048, 2047], size=(N, 2)).astype(np.int64)
+    await sq.load_table(env, table)
+    await env.write("CMD", cm.CMD_SWAP, expect_err=0)
+
+    beats = []
+    for index in range(2 * length(40, 10)):
+        if index % 4 < 2:
+            level = rng.choice([-128, 127], size=(4, 1))
+            beats.append(np.repeat(level, S, axis=1).astype(np.int64))
+        else:
+            beats.append(rng.choice([-128, 127], size=(4, S)).astype(np.int64))
+    await play_and_check(env, beats, st.continuous(len(beats)))
+    env.cover("multiply_saturation", "sat_x", "sat_y")
     env.check()
