@@ -118,10 +118,6 @@ class CdcBuild:
         return 3 * self.N // 8
 
     @property
-    def H(self):
-        return self.N // 2
-
-    @property
     def L(self):
         return self.N.bit_length() - 2
 
@@ -187,7 +183,6 @@ class Block:
     multiply: int
     points: tuple
     stamp: int = None
-    swapped: bool = False
 
 
 @dataclasses.dataclass
@@ -210,16 +205,14 @@ class CdcModel:
 
     Cycle 0 is the first cycle in which the block accepts beats and
     transfers. step() takes the inputs presented in a cycle and returns the
-    outputs the block must present in it; every register update of the cycle
-    takes effect for the next step.
+    outputs that the block must present in it. The register updates of the
+    cycle take effect for the next step.
     """
 
     def __init__(self, n_fft):
         self.build = CdcBuild(n_fft)
         self.reset_coefs = np.asarray(cdc_math.reset_coefficients(n_fft), dtype=np.int64)
         self.cover = collections.Counter()
-        self.events = []
-        self.keep_events = False
         self.reset()
 
     # -------------------------------------------------------------------------
@@ -317,9 +310,6 @@ class CdcModel:
 
     def even_half_now(self):
         return bool(self.blocks) and self.blocks[0].multiply == self.cycle
-
-    def odd_half_now(self):
-        return self.last_multiply is not None and self.last_multiply + 1 == self.cycle
 
     # -------------------------------------------------------------------------
     # Register reads
@@ -461,8 +451,6 @@ class CdcModel:
 
     def note(self, what):
         self.cover[what] += 1
-        if self.keep_events:
-            self.events.append((self.cycle, what))
 
     # -------------------------------------------------------------------------
     # APB slave
@@ -507,7 +495,6 @@ class CdcModel:
 
     def run_block(self, blk, settings):
         b = self.build
-        halves = []
         beats = np.zeros((2, 4, b.S), dtype=np.int64)
         sat_counts = np.zeros((2, 2), dtype=np.int64)
         energies = [0, 0]
@@ -517,7 +504,6 @@ class CdcModel:
             odd_y = cdc_math.multiply(odd, self.active, True)
             if not self.multiply_saturated:
                 self.check_multiply_saturation(((even, even_y, False), (odd, odd_y, True)))
-            halves.append((even_y, odd_y))
             y = cdc_math.inverse(even_y, odd_y)
             beat0, beat1, total = cdc_math.output(y)
             y = np.asarray(y, dtype=np.int64)
@@ -585,7 +571,6 @@ class CdcModel:
                 self.last_swap = c
                 events |= IRQ_SWAP
                 self.note("swap_engine" if self.pending_source == SOURCE_ENGINE else "swap_software")
-                blk.swapped = True
             blk.stamp = self.swap_count
             self.last_multiply = c
             self.multiply_block(blk, req)
@@ -612,8 +597,8 @@ class CdcModel:
             self.stg_addr = (self.stg_addr + 1) % b.N
             self.note("stage_write")
 
-        # pending flag: a commit cancels, the swap ends it, the run's end or a
-        # software request raises it
+        # pending flag
+        # A commit in the cycle of the run's last write leaves no swap pending.
         if req["commit"]:
             if self.pending:
                 self.note("swap_cancelled")
@@ -635,6 +620,7 @@ class CdcModel:
             self.commit_cycle = None
 
         # saturation counters
+        # A clear loses the addition of its cycle but not the SAT interrupt.
         add = self.sat_adds.pop(c, None)
         if add is not None and (add[0] or add[1]):
             events |= IRQ_SAT
@@ -667,7 +653,7 @@ class CdcModel:
         if req["act_step"]:
             self.act_addr = (self.act_addr + 1) % b.N
 
-        # interrupts: an event wins over a clear in the same cycle
+        # interrupts, an event winning over a clear
         if req["irq_clear"] & events:
             self.note("irq_clear_meets_event")
         self.irq_status = (self.irq_status & ~req["irq_clear"]) | events
