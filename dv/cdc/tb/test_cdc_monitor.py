@@ -98,6 +98,8 @@ async def monitor_settings_writes(dut):
     await env.write("MON_CTRL", 1 | (3 << 8))
     await env.wait_cycles(int(rng.integers(4, 20)))
     await env.write("MON_CTRL", 0 | (3 << 8))
+    # a window that was complete before the write still gives its result
+    await env.wait_cycles(cm.MON_RESULT_LAG + 2)
     held = await read_result(env)
     await env.wait_cycles(length(200, 50))
     if await read_result(env) != held:

@@ -25,10 +25,11 @@ async def check_reset_state(env, skip):
             await env.read(name, expect=value)
 
 
-def random_transfer(rng):
+def random_transfer(rng, commit=True):
     if rng.random() < 0.5:
         return ApbTxn(cm.ADDR["STATUS"], False)
-    name = ("BETA", "GAIN", "IRQ_ENABLE", "CMD")[int(rng.integers(0, 4))]
+    names = ("BETA", "GAIN", "IRQ_ENABLE", "CMD") if commit else ("BETA", "GAIN", "IRQ_ENABLE")
+    name = names[int(rng.integers(0, len(names)))]
     data = cm.CMD_COMMIT if name == "CMD" else int(rng.integers(0, 1 << 11))
     return ApbTxn(cm.ADDR[name], True, data)
 
@@ -60,9 +61,10 @@ async def reset_mid_traffic(dut):
         if state == "half":
             env.adc.stop()
             await env.wait_cycles(env.D + 4)
-            env.adc.play(st.random_beats(rng, 1, env.S) + [None] * (4 * env.D))
+            count = 2 if env.model.have_a else 1
+            env.adc.play(st.random_beats(rng, count, env.S) + [None] * (4 * env.D))
         await env.wait_cycles(int(rng.integers(1, 8)))
-        crossing = env.apb.start(random_transfer(rng))
+        crossing = env.apb.start(random_transfer(rng, commit=state not in ("busy", "pending")))
         await env.reset_in(env.cycle + int(rng.integers(1, 4)), hold=int(rng.integers(1, 6)))
         await check_reset_state(env, crossing)
         env.adc.stop()
