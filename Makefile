@@ -202,3 +202,60 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# -----------------------------------------------------------------------------
+# CD compensator
+# -----------------------------------------------------------------------------
+
+CDC_BUILDS      := default reduced
+CDC_CFG_default := NNQ_CDC_CFG_DEFAULT
+CDC_CFG_reduced := NNQ_CDC_CFG_REDUCED
+CDC_TESTLIST    ?= dv/cdc/testlist
+CDC_TEST_DIR    ?= $(BUILD_DIR)/cdc-test
+
+.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test
+
+cdc-lint-elab:
+	@$(PARALLEL) $(addprefix cdc-verilator-lint-,$(CDC_BUILDS)) \
+	  $(addprefix cdc-slang-lint-,$(CDC_BUILDS)) $(addprefix cdc-elab-,$(CDC_BUILDS))
+
+cdc-lint:
+	@$(PARALLEL) $(addprefix cdc-verilator-lint-,$(CDC_BUILDS)) $(addprefix cdc-slang-lint-,$(CDC_BUILDS))
+
+cdc-elab:
+	@$(PARALLEL) $(addprefix cdc-elab-,$(CDC_BUILDS))
+
+cdc-verilator-lint-%:
+	@mkdir -p $(BUILD_DIR)/lint
+	@$(VERILATOR_LINT) --top-module nnq_cdc_top +define+NNQ_CDC_BUILD=$(CDC_CFG_$*) -f rtl/cdc/cdc.f \
+	  > $(BUILD_DIR)/lint/verilator_cdc_$*.log 2>&1; rc=$$?; \
+	  cat $(BUILD_DIR)/lint/verilator_cdc_$*.log; \
+	  if [ $$rc -ne 0 ] || grep -q '^%\(Warning\|Error\)' $(BUILD_DIR)/lint/verilator_cdc_$*.log; then \
+	    echo "lint cdc $*: verilator FAILED"; exit 1; fi; \
+	  echo "lint cdc $*: verilator passed"
+
+cdc-slang-lint-%:
+	@mkdir -p $(BUILD_DIR)/lint
+	@$(SLANG_LINT) --top nnq_cdc_top -DNNQ_CDC_BUILD=$(CDC_CFG_$*) -f rtl/cdc/cdc.f \
+	  > $(BUILD_DIR)/lint/slang_cdc_$*.log 2>&1; rc=$$?; \
+	  cat $(BUILD_DIR)/lint/slang_cdc_$*.log; \
+	  if [ $$rc -ne 0 ] || grep -q 'warning:\|error:' $(BUILD_DIR)/lint/slang_cdc_$*.log; then \
+	    echo "lint cdc $*: slang FAILED"; exit 1; fi; \
+	  echo "lint cdc $*: slang passed"
+
+cdc-elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab cdc $*"
+	@$(call CDC_ELAB_CMD,$(CDC_CFG_$*)) > $(BUILD_DIR)/elab/cdc_$*.log 2>&1; rc=$$?; \
+	  tail -n 20 $(BUILD_DIR)/elab/cdc_$*.log; \
+	  if [ $$rc -ne 0 ]; then echo "elab cdc $*: FAILED"; exit 1; fi; \
+	  echo "elab cdc $*: passed"
+
+# Model self-tests beside the simulations, as in make test
+cdc-test:
+	@mkdir -p $(BUILD_DIR)
+	@python3 -m pytest -q dv/cdc/model > $(BUILD_DIR)/cdc-model-test.log 2>&1 & model=$$!; \
+	python3 scripts/run_tests.py --sim "$(SIM_RUN)" --build $(CDC_TEST_DIR) \
+	  --jobs $(JOBS) --tier $(TIER) $(CDC_TESTLIST); rc=$$?; \
+	wait $$model || rc=1; \
+	echo "compensator model self-tests:"; tail -n 30 $(BUILD_DIR)/cdc-model-test.log; exit $$rc

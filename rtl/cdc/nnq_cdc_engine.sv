@@ -191,10 +191,20 @@ module nnq_cdc_engine
   logic  lookup_cos_neg_q;
   logic  lookup_sin_neg_q;
 
+  // The folded index reaches the table's last entry only as exactly 256, so
+  // that entry is decoded from the top bit and the table is read with 8 bits
+  // and never past its end
+  function automatic mag_t quarter_sine(index_t index);
+    if (index[IndexW-1]) begin
+      return NNQ_CDC_QSIN[NNQ_CDC_QSIN_LAST];
+    end
+    return NNQ_CDC_QSIN[index[IndexW-2:0]];
+  endfunction
+
   always_ff @(posedge clk) begin
     lookup_bin_q     <= fold_bin_q;
-    lookup_cos_q     <= NNQ_CDC_QSIN[fold_cos_index_q];
-    lookup_sin_q     <= NNQ_CDC_QSIN[fold_sin_index_q];
+    lookup_cos_q     <= quarter_sine(fold_cos_index_q);
+    lookup_sin_q     <= quarter_sine(fold_sin_index_q);
     lookup_cos_neg_q <= fold_cos_neg_q;
     lookup_sin_neg_q <= fold_sin_neg_q;
   end
