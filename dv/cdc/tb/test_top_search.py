@@ -9,7 +9,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import cdc_math as cm
 import study_search as ss
@@ -68,10 +68,11 @@ class Top:
         self.cycle = 0
         self.outputs = []
 
-    async def tick(self, valid=0, lanes=None, **apb):
+    async def tick(self, valid=0, lanes=None, rst_n=1, **apb):
         """Drive one cycle, then sample the outputs of that cycle."""
         dut = self.dut
         await FallingEdge(dut.clk)
+        dut.rst_n.value = rst_n
         dut.adc_valid_i.value = valid
         if lanes is not None:
             for handle, lane in zip((dut.adc_xi_i, dut.adc_xq_i, dut.adc_yi_i, dut.adc_yq_i), lanes):
@@ -90,13 +91,18 @@ class Top:
         return read_uint(dut.pready_o), read_uint(dut.pslverr_o), read_uint(dut.prdata_o)
 
     async def start(self):
+        # A falling edge on rst_n before the first clock edge
         dut = self.dut
-        dut.rst_n.value = 0
-        dut.pprot_i.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
-        for _ in range(3):
-            await self.tick()
         dut.rst_n.value = 1
+        dut.pprot_i.value = 0
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        dut.adc_valid_i.value = 0
+        await Timer(CLOCK_PS // 8, unit="ps")
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
+        for _ in range(3):
+            await self.tick(rst_n=0)
         for _ in range(4):
             await self.tick()
 

@@ -18,8 +18,10 @@ module nnq_cdc_fft_tb
     input  logic               rst_n,
     input  logic [FRAME_W-1:0] fft_half_i,
     output logic [ HALF_W-1:0] fft_half_o,
+    output logic [  TAG_W-1:0] fft_tag_o,
     input  logic [ HALF_W-1:0] ifft_half_i,
-    output logic [BLOCK_W-1:0] ifft_block_o
+    output logic [BLOCK_W-1:0] ifft_block_o,
+    output logic [  TAG_W-1:0] ifft_tag_o
 );
 
   typedef struct packed {
@@ -46,6 +48,10 @@ module nnq_cdc_fft_tb
   assign fft_half_o   = spectrum;
   assign product      = ifft_half_i;
   assign ifft_block_o = time_block;
+
+  // Tags on ports of their own, so the testbench reads a wide bus only when it is valid
+  assign fft_tag_o    = spectrum.tag;
+  assign ifft_tag_o   = time_block.tag;
 
   nnq_cdc_fft #(
       .CFG         (CFG),

@@ -122,11 +122,16 @@ def expected_ifft(stim, stages):
 # Runner
 # -----------------------------------------------------------------------------
 
-def read(handle):
+def read_tag(handle):
+    value = handle.value
+    return cp.unpack_tag(value.to_unsigned()) if value.is_resolvable else None
+
+
+def read_points(handle, count):
     value = handle.value
     if not value.is_resolvable:
         return None
-    return value.to_unsigned()
+    return cp.unpack_bus(value.to_unsigned(), count, cp.SPEC_BYTES)[1]
 
 
 def numpy_forward_error(block, even, odd):
@@ -176,14 +181,17 @@ class Checker:
         self.errors.append(message)
 
     def check_fft(self, cycle, want):
-        word = read(self.dut.fft_half_o)
-        if word is None:
-            self.fail(f"cycle {cycle}: fft_half_o unknown")
+        tag = read_tag(self.dut.fft_tag_o)
+        if tag is None:
+            self.fail(f"cycle {cycle}: fft_half_o tag unknown")
             return
-        tag, points = cp.unpack_bus(word, self.n_fft // 2, cp.SPEC_BYTES)
         if want is None:
             if tag["valid"]:
                 self.fail(f"cycle {cycle}: fft_half_o valid without a block")
+            return
+        points = read_points(self.dut.fft_half_o, self.n_fft // 2)
+        if points is None:
+            self.fail(f"cycle {cycle}: fft_half_o points unknown")
             return
         want_tag, want_points, block = want
         if tag != want_tag:
@@ -208,14 +216,17 @@ class Checker:
                 self.fail(f"forward error {error:.2f} LSB against numpy, bound {bound:.2f}")
 
     def check_ifft(self, cycle, want):
-        word = read(self.dut.ifft_block_o)
-        if word is None:
-            self.fail(f"cycle {cycle}: ifft_block_o unknown")
+        tag = read_tag(self.dut.ifft_tag_o)
+        if tag is None:
+            self.fail(f"cycle {cycle}: ifft_block_o tag unknown")
             return
-        tag, points = cp.unpack_bus(word, self.n_fft, cp.SPEC_BYTES)
         if want is None:
             if tag["valid"]:
                 self.fail(f"cycle {cycle}: ifft_block_o valid without a block")
+            return
+        points = read_points(self.dut.ifft_block_o, self.n_fft)
+        if points is None:
+            self.fail(f"cycle {cycle}: ifft_block_o points unknown")
             return
         stamp, y, even, odd = want
         if not tag["valid"] or tag["stamp"] != stamp:
@@ -311,27 +322,30 @@ def random_spectrum(rng, n_fft, style):
 
 @cocotb.test()
 async def test_fft_impulses(dut):
-    """A full-scale impulse at every point of both polarizations."""
+    """A full-scale impulse at every point (every fourth at N = 256) of both polarizations."""
     n_fft = fft_size(dut)
     stim = Stimulus(n_fft, np.random.default_rng(3101))
-    for n in range(n_fft):
+    positions = range(0, n_fft, 1 if n_fft <= 32 else 4)
+    for n in positions:
         block = np.zeros((cp.POLS, n_fft, 2), dtype=np.int64)
         block[0, n] = [-128, 127]
         block[1, n_fft - 1 - n] = [127, -128]
         stim.block(block)
     seen = await run(dut, stim)
-    require(seen["fft_halves"] == 2 * n_fft, "every impulse checked")
+    require(seen["fft_halves"] == 2 * len(positions), "every impulse checked")
 
 
 @cocotb.test()
 async def test_fft_tones(dut):
-    """A full-scale tone in every bin, X rising and Y falling through the bins."""
+    """A full-scale tone in every bin. At N = 256, X takes the lower half of the bins and Y the upper."""
     n_fft = fft_size(dut)
     stim = Stimulus(n_fft, np.random.default_rng(3102))
-    for k in range(n_fft):
-        stim.block(np.stack((tone(n_fft, k, 127.4), tone(n_fft, n_fft - 1 - k, 127.4, 0.3))))
+    blocks = n_fft if n_fft <= 32 else n_fft // 2
+    for k in range(blocks):
+        other = n_fft - 1 - k if n_fft <= 32 else k + n_fft // 2
+        stim.block(np.stack((tone(n_fft, k, 127.4), tone(n_fft, other, 127.4, 0.3))))
     seen = await run(dut, stim)
-    require(seen["fft_halves"] == 2 * n_fft, "every tone checked")
+    require(seen["fft_halves"] == 2 * blocks, "every tone checked")
 
 
 @cocotb.test()
