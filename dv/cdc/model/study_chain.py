@@ -71,9 +71,14 @@ def compensate(lanes, d_ps_nm, exact=True, n_fft=N_FFT):
     return np.asarray(out).astype(np.int8)
 
 
-def chain_scenario(d_ps_nm, seed, exact, symbols=cs.LOCK_TARGET + 8_000):
+def channel_link(d_ps_nm, seed, symbols=cs.LOCK_TARGET + 8_000):
+    """The equalizer's acquisition channel with the dispersion added."""
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, dispersion_ps_nm=d_ps_nm, **cs.PMD)
-    link = channel.generate(cfg)
+    return channel.generate(cfg)
+
+
+def chain_scenario(d_ps_nm, seed, exact, link=None):
+    link = channel_link(d_ps_nm, seed) if link is None else link
     link = dataclasses.replace(link, lanes=compensate(link.lanes, d_ps_nm, exact))
     entries, source = cs.plain_entries(cs.beats_of(link, P))
     setup = [(SNR_CTRL, SNR_LOG2)] + cs.setup_writes()

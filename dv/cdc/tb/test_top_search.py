@@ -101,7 +101,7 @@ class Top:
         await Timer(CLOCK_PS // 8, unit="ps")
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
-        for _ in range(3):
+        for _ in range(6):
             await self.tick(rst_n=0)
         for _ in range(4):
             await self.tick()
