@@ -251,10 +251,15 @@ cdc-elab-%:
 	  if [ $$rc -ne 0 ]; then echo "elab cdc $*: FAILED"; exit 1; fi; \
 	  echo "elab cdc $*: passed"
 
-# Model self-tests beside the simulations, as in make test
+# Model self-tests beside the simulations, as in make test. The model's
+# long-tier runs (the dispersion search and the model chain) carry the mark
+# long and run with TIER=long only.
+CDC_PYTEST_MARK_ci   := not long
+CDC_PYTEST_MARK_long := long or not long
+
 cdc-test:
 	@mkdir -p $(BUILD_DIR)
-	@python3 -m pytest -q dv/cdc/model > $(BUILD_DIR)/cdc-model-test.log 2>&1 & model=$$!; \
+	@python3 -m pytest -q -m "$(CDC_PYTEST_MARK_$(TIER))" dv/cdc/model > $(BUILD_DIR)/cdc-model-test.log 2>&1 & model=$$!; \
 	python3 scripts/run_tests.py --sim "$(SIM_RUN)" --build $(CDC_TEST_DIR) \
 	  --jobs $(JOBS) --tier $(TIER) $(CDC_TESTLIST); rc=$$?; \
 	wait $$model || rc=1; \
