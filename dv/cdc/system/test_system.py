@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import cdc_math as cm
 import nnq_channel_stim as cs
+import nnq_model_monitor as mon
 import study_chain as sc
 from nnq_model import NnqModel
 
@@ -172,11 +173,20 @@ async def test_chain(dut):
         if not np.array_equal(seen, want) or not np.array_equal(chain.bits[index], capture.bits[index]):
             errors.append(f"output beat {index} differs from the model chain")
             break
-    want_snr = [model.apb_read(EQ_SNR_X)[0], model.apb_read(EQ_SNR_Y)[0]]
+    # The model's registers lag its last window by the update delay, so the
+    # reading is checked against the last window itself
+    last = model.snr_windows[-1]["snr"] if model.snr_windows else (0, 0)
+    want_snr = [mon.snr_register(code, True) for code in last]
     if snr != want_snr:
         errors.append(f"SNR_X, SNR_Y 0x{snr[0]:05x} 0x{snr[1]:05x}, model chain 0x{want_snr[0]:05x} 0x{want_snr[1]:05x}")
 
     verdict = cs.evaluate(raw, capture) if not limit else None
+    if verdict is not None:
+        # SNR estimate against the chain with the twin in place of the block
+        _, twin, worst, failures = sc.compare(d_ps_nm, seed)
+        verdict.note(f"largest SNR difference from the twin chain {worst} dB, twin lock after "
+                     f"{twin.lock_symbols} symbols")
+        verdict.failures += failures
     dut._log.info("%d output beats compared, %d cycles, %.0f s", min(len(chain.soft), len(capture.soft)),
                   chain.cycle, time.time() - started)
     if verdict is not None:
