@@ -166,8 +166,10 @@ module nnq_cdc_bank
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Each rule is written twice: as a concurrent property for simulation, and
-  // as one clocked expression over the registers below for the formal proof
+  // Every rule is written twice. The one-expression forms (f_) read the
+  // registers below and are also taken by the formal proof, which reads this
+  // file with FORMAL defined and SYNTHESIS undefined. The concurrent forms
+  // (a_) run in simulation only.
 
   logic      started_q;
   logic      even_taken_q;
@@ -194,46 +196,69 @@ module nnq_cdc_bank
     end
   end
 
-  // The staging set has one writer at a time
-  a_one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(engine_write_i && stage_write_i));
+  // One writer of the staging set at a time
   f_one_writer :
-  assert property (@(posedge clk) !rst_n || !(engine_write_i && stage_write_i));
+  assert property (@(posedge clk) disable iff (!rst_n) !(engine_write_i && stage_write_i));
 
-  // Nothing writes the staging set while a swap is pending
+  // No write to the staging set while a swap is pending
+  f_no_write_when_pending :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) !pending_q || (!engine_write_i && !stage_write_i)
+  );
+
+  // No swap requested over a pending one, and never two requests at once
+  f_no_request_when_pending :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !(engine_done_i || swap_request_i) || (!pending_q && !(engine_done_i && swap_request_i))
+  );
+
+  // A swap only in a cycle that takes a valid even half
+  f_swap_on_even_half :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !swap_o || (take_tag_i.valid && !take_tag_i.odd && pending_q)
+  );
+
+  // The active set and the count change only at a swap, by one
+  f_active_changes_on_swap :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !started_q || swap_q || (active_q == active_prev_q && count_q == count_prev_q)
+  );
+
+  f_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !swap_q || count_q == count_prev_q + 1'b1);
+
+  // Both halves of a block carry one stamp
+  f_one_stamp_per_block :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !(take_tag_i.valid && take_tag_i.odd) || (even_taken_q && take_stamp_o == take_stamp_q)
+  );
+
+`ifndef FORMAL
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_write_i |-> !stage_write_i);
+
   a_no_write_when_pending :
   assert property (
     @(posedge clk) disable iff (!rst_n)
     pending_q |-> !engine_write_i && !stage_write_i
   );
-  f_no_write_when_pending :
-  assert property (@(posedge clk) !rst_n || !pending_q || (!engine_write_i && !stage_write_i));
 
-  // No swap is requested over a pending one, and the engine and software
-  // never finish a set in the same cycle
   a_no_request_when_pending :
   assert property (
     @(posedge clk) disable iff (!rst_n)
     engine_done_i || swap_request_i |-> !pending_q && !(engine_done_i && swap_request_i)
   );
-  f_no_request_when_pending :
-  assert property (
-    @(posedge clk) !rst_n || !(engine_done_i || swap_request_i) ||
-      (!pending_q && !(engine_done_i && swap_request_i))
-  );
 
-  // A swap happens only in a cycle that takes a valid even half
   a_swap_on_even_half :
   assert property (
     @(posedge clk) disable iff (!rst_n)
     swap_o |-> take_tag_i.valid && !take_tag_i.odd && pending_q
   );
-  f_swap_on_even_half :
-  assert property (
-    @(posedge clk) !rst_n || !swap_o || (take_tag_i.valid && !take_tag_i.odd && pending_q)
-  );
 
-  // The active set and the count change only in the cycle after a swap
   a_active_changes_on_swap :
   assert property (@(posedge clk) disable iff (!rst_n) started_q && (active_q != $past(
       active_q
@@ -242,37 +267,24 @@ module nnq_cdc_bank
   )) |-> $past(
       swap_o
   ));
-  f_active_changes_on_swap :
-  assert property (
-    @(posedge clk) !rst_n || !started_q || swap_q ||
-      (active_q == active_prev_q && count_q == count_prev_q)
-  );
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n) swap_o |=> count_q == $past(count_q) + 1'b1);
-  f_count_step :
-  assert property (@(posedge clk) !rst_n || !swap_q || count_q == count_prev_q + 1'b1);
 
-  // Both halves of a block carry one stamp: the odd half follows its even
-  // half and is taken with the same stamp
   a_one_stamp_per_block :
   assert property (@(posedge clk) disable iff (!rst_n) take_tag_i.valid && take_tag_i.odd |-> $past(
       take_tag_i.valid && !take_tag_i.odd
   ) && take_stamp_o == $past(
       take_stamp_o
   ));
-  f_one_stamp_per_block :
-  assert property (
-    @(posedge clk) !rst_n || !(take_tag_i.valid && take_tag_i.odd) ||
-      (even_taken_q && take_stamp_o == take_stamp_q)
-  );
 
-  // A pending swap stays pending until an even half or a commit
+  // A pending swap waits for an even half or a commit
   a_pending_holds :
   assert property (
     @(posedge clk) disable iff (!rst_n)
     pending_q && !swap_o && !commit_i |=> pending_q
   );
+`endif
 `endif
 
 endmodule
