@@ -191,10 +191,19 @@ module nnq_cdc_engine
   logic  lookup_cos_neg_q;
   logic  lookup_sin_neg_q;
 
+  // The folded index runs from 0 to 256, and its top bit is set for 256
+  // alone, so the last entry is picked apart and the read stays in the table
+  function automatic mag_t quarter_sine(index_t index);
+    if (index[OffsetW]) begin
+      return NNQ_CDC_QSIN[NNQ_CDC_QSIN_LAST];
+    end
+    return NNQ_CDC_QSIN[{1'b0, index[OffsetW-1:0]}];
+  endfunction
+
   always_ff @(posedge clk) begin
     lookup_bin_q     <= fold_bin_q;
-    lookup_cos_q     <= NNQ_CDC_QSIN[fold_cos_index_q];
-    lookup_sin_q     <= NNQ_CDC_QSIN[fold_sin_index_q];
+    lookup_cos_q     <= quarter_sine(fold_cos_index_q);
+    lookup_sin_q     <= quarter_sine(fold_sin_index_q);
     lookup_cos_neg_q <= fold_cos_neg_q;
     lookup_sin_neg_q <= fold_sin_neg_q;
   end
