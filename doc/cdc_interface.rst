@@ -352,7 +352,8 @@ N + 8 clocks after the commit.
 
 A commit that completes while the engine runs restarts it with the new values
 on the same schedule, so the last commit wins, and every word of the staging
-set is written by the last run. A commit that completes while a swap is
+set is written by the last run. The abandoned run writes nothing after the
+cycle of the new commit, so cycles X + 1 to X + 7 of a restart carry no write. A commit that completes while a swap is
 pending cancels the swap and restarts the engine.
 
 7.3 Active and staging sets
@@ -433,8 +434,10 @@ a gap. A window ends early, without a result, in two cases:
   next window begins with the first block whose multiply cycle is X + 1 or
   later, with the new settings.
 
-A result never mixes two coefficient sets or two settings. While EN is low no
-window runs and the results keep their values.
+A window whose last block has its multiply cycle at or before X is complete
+and still gives its result at the time of section 8.3, even when EN is
+cleared by the write. A result never mixes two coefficient sets or two
+settings. While EN is low no window runs and the results keep their values.
 
 8.3 Results
 -----------
