@@ -178,10 +178,10 @@ module nnq_cdc_regs
   decode_t decode;
   logic    cmd_both;
 
-  // Staging writes and swap requests are refused while the staging set is
-  // locked. A CMD write without byte 0 carries neither bit.
+  // A CMD write without byte 0 carries neither bit
   assign cmd_both = apb_i.pstrb[0] && apb_i.pwdata[CmdCommitBit] && apb_i.pwdata[CmdSwapBit];
 
+  // Staging writes and swap requests can be refused, see the lock below
   always_comb begin
     for (int unsigned r = 0; r < NumRegs; r++) begin
       decode.hit[r] = apb_i.paddr == RegMap[r].offset;
