@@ -540,6 +540,9 @@ write of any value clearing it.
    ==========  ============  ====  ======================================================
 
 The reset values are 0 but for GAIN (1024) and MON_CTRL.LOG2_BLOCKS (11).
+A write to SAT_X or SAT_Y clears the counter whatever its strobes, and a write
+to MON_CTRL or a MON_SEL restarts the monitor (section 8.2) whatever its
+strobes, while the strobes still decide which bytes of the settings change.
 A write of CMD with both bits set completes with ``pslverr_o`` high and no
 effect. A CMD write whose strobe excludes byte 0 has no effect and no error.
 
