@@ -191,14 +191,13 @@ module nnq_cdc_engine
   logic  lookup_cos_neg_q;
   logic  lookup_sin_neg_q;
 
-  // The folded index reaches the table's last entry only as exactly 256, so
-  // that entry is decoded from the top bit and the table is read with 8 bits
-  // and never past its end
+  // The folded index runs from 0 to 256, and its top bit is set for 256
+  // alone, so the last entry is picked apart and the read stays in the table
   function automatic mag_t quarter_sine(index_t index);
-    if (index[IndexW-1]) begin
+    if (index[OffsetW]) begin
       return NNQ_CDC_QSIN[NNQ_CDC_QSIN_LAST];
     end
-    return NNQ_CDC_QSIN[index[IndexW-2:0]];
+    return NNQ_CDC_QSIN[{1'b0, index[OffsetW-1:0]}];
   endfunction
 
   always_ff @(posedge clk) begin
