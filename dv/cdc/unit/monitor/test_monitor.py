@@ -115,39 +115,51 @@ class Stimulus:
 # -----------------------------------------------------------------------------
 
 def expected(stim):
-    """done_o and res_o of every cycle, and the energy of every block."""
+    """done_o and res_o of every cycle, and the energy of every block.
+
+    A block belongs to the settings of its multiply cycle m (cfg_i of cycle
+    m), and a restart in cycle X splits the blocks with m <= X from those
+    with m > X.
+    """
     done = np.zeros(len(stim) + RESULT_DELAY + 1, dtype=bool)
     results = {}
     energies = []
     result = dict(count=0, stamp=0, power=(0, 0))
     window = None
+    last_m = -1
     for cycle in range(len(stim)):
         if not stim.rst_n[cycle]:
             window = None
             result = dict(count=0, stamp=0, power=(0, 0))
             results[cycle] = result
+            last_m = cycle
             continue
-        if stim.restart[cycle]:
-            window = None
         half = stim.half[cycle]
-        setting = stim.cfg[cycle]
-        if half["valid"] and not half["odd"] and setting["enable"]:
-            odd = stim.half[cycle + 1]["points"]
-            energy = [cm.monitor_energy(half["points"][pol], odd[pol], setting["sels"]) for pol in range(cp.POLS)]
-            energies.append(energy)
-            if window is not None and window["stamp"] != half["stamp"]:
-                window = None
-            if window is None:
-                window = dict(stamp=half["stamp"], blocks=0, power=[0, 0])
-            window["power"] = [cm.monitor_accumulate(window["power"][pol], energy[pol]) for pol in range(cp.POLS)]
-            window["blocks"] += 1
-            if window["blocks"] == 1 << setting["log2_blocks"]:
-                done[cycle + RESULT_DELAY] = True
-                pending = dict(count=(result["count"] + 1) % (1 << COUNT_W), stamp=window["stamp"],
-                               power=tuple(window["power"]))
-                results[cycle + RESULT_DELAY + 1] = pending
-                result = pending
-                window = None
+        if not (half["valid"] and not half["odd"]):
+            continue
+        m = cycle - HALF_DELAY
+        if any(stim.restart[x] for x in range(max(last_m, 0), m)):
+            window = None
+        last_m = m
+        setting = stim.cfg[m]
+        if not setting["enable"]:
+            continue
+        odd = stim.half[cycle + 1]["points"]
+        energy = [cm.monitor_energy(half["points"][pol], odd[pol], setting["sels"]) for pol in range(cp.POLS)]
+        energies.append(energy)
+        if window is not None and window["stamp"] != half["stamp"]:
+            window = None
+        if window is None:
+            window = dict(stamp=half["stamp"], blocks=0, power=[0, 0])
+        window["power"] = [cm.monitor_accumulate(window["power"][pol], energy[pol]) for pol in range(cp.POLS)]
+        window["blocks"] += 1
+        if window["blocks"] == 1 << setting["log2_blocks"]:
+            done[cycle + RESULT_DELAY] = True
+            pending = dict(count=(result["count"] + 1) % (1 << COUNT_W), stamp=window["stamp"],
+                           power=tuple(window["power"]))
+            results[cycle + RESULT_DELAY + 1] = pending
+            result = pending
+            window = None
     held = dict(count=0, stamp=0, power=(0, 0))
     by_cycle = []
     for cycle in range(len(stim)):
@@ -334,3 +346,31 @@ async def test_reset_clears_results(dut):
         stim.block(random_half(rng, n_fft, 0), random_half(rng, n_fft, 0), stamp=2)
     checked, _ = await run(dut, stim)
     require(checked == 5, "results before and after reset")
+
+
+@cocotb.test()
+async def test_write_around_a_window_end(dut):
+    """A settings write in every cycle around a window's last block, clearing EN or changing the pairs."""
+    n_fft = fft_size(dut)
+    rng = np.random.default_rng(5107)
+    stim = Stimulus(n_fft, rng)
+    sels = [(1, select % (n_fft // 4)) for select in range(cm.MON_SELS)]
+    other = [(1, (select + 3) % (n_fft // 4)) for select in range(cm.MON_SELS)]
+    for offset in range(-2, HALF_DELAY + 3):
+        for enable in (0, 1):
+            stim.configure(1, 1, sels)
+            stim.block(random_half(rng, n_fft, 2), random_half(rng, n_fft, 2), stamp=4)
+            stim.block(random_half(rng, n_fft, 2), random_half(rng, n_fft, 2), stamp=4)
+            # Write completes in cycle X = m + offset of the window's last block
+            m = len(stim) - 2 - HALF_DELAY
+            while len(stim) < m + offset + 2:
+                stim.idle()
+            stim.restart[m + offset] = 1
+            stim.setting = dict(enable=enable, log2_blocks=1, sels=other)
+            for cycle in range(m + offset + 1, len(stim)):
+                stim.cfg[cycle] = dict(stim.setting)
+            stim.idle(2)
+            stim.block(random_half(rng, n_fft, 2), random_half(rng, n_fft, 2), stamp=4)
+            stim.block(random_half(rng, n_fft, 2), random_half(rng, n_fft, 2), stamp=4)
+    checked, _ = await run(dut, stim)
+    require(checked >= 2 * (HALF_DELAY + 3), "windows completed before the writes")
