@@ -267,6 +267,10 @@ module nnq_cdc_bank
       (even_taken_q && take_stamp_o == take_stamp_q)
   );
 
+  // The set is copied only between engine writes
+  a_no_swap_while_writing :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_o |-> !engine_write_i);
+
   // A pending swap stays pending until an even half or a commit
   a_pending_holds :
   assert property (

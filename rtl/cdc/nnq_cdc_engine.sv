@@ -350,6 +350,26 @@ module nnq_cdc_engine
   a_idle_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) done_o && !commit_i.start |=> !busy_o);
 
+  // The last commit's run writes its last bin and requests the swap N + 7
+  // cycles after the commit, and the engine is idle one cycle later
+  a_done_in_time :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    commit_i.start ##1 !commit_i.start [* N + 6] |=> done_o
+  );
+
+  a_idle_in_time :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    commit_i.start ##1 !commit_i.start [* N + 7] |=> !busy_o
+  );
+
+  // verilator lint_off TICKCOUNT
+  // The check looks back over a whole run
+  a_done_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) done_o |-> $past(commit_i.start, N + 7));
+  // verilator lint_on TICKCOUNT
+
   a_write_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) write_o |-> busy_o);
 

@@ -225,6 +225,20 @@ module nnq_cdc_mult
       half_i.tag.valid && !half_i.tag.odd
   ));
 
+  // Both halves of a block leave together, with one stamp
+  a_halves_leave_together :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    half_o.tag.valid && !half_o.tag.odd |=> half_o.tag.valid && half_o.tag.odd
+  );
+
+  a_one_stamp_out :
+  assert property (@(posedge clk) disable iff (!rst_n) half_o.tag.valid && half_o.tag.odd |-> $past(
+      half_o.tag.valid && !half_o.tag.odd
+  ) && half_o.tag.stamp == $past(
+      half_o.tag.stamp
+  ));
+
   // Each lane against the product of its input and the set of the cycle after
   // the take
   for (genvar pol = 0; pol < NNQ_CDC_POLS; pol++) begin : g_check_pol

@@ -359,6 +359,77 @@ module nnq_cdc_top
   assert property (@(posedge clk) disable iff (!rst_sync_n)
       frame_half.tag.valid && frame_half.tag.odd |->
       ##(cdc_lat_total(CFG) - NNQ_CDC_LAT_FRM) out_valid_o ##1 out_valid_o);
+
+  // Staging set owner
+  a_stage_write_owner :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      stage_write |-> !engine_busy && !swap_pending);
+
+  a_swap_request_owner :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      swap_request |-> !engine_busy && !swap_pending);
+
+  a_pending_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) !(engine_busy && swap_pending));
+
+  // Swaps fall outside engine runs
+  a_no_swap_in_run :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) swap_taken |-> !engine_busy);
+
+  // The last commit's run leaves a pending swap N + 8 cycles after it
+  a_swap_pending_after_run :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      commit.start ##1 !commit.start [* N + 7] |=> swap_pending);
+
+  // Block stream: B beats at the ports against output beat pairs. A block is
+  // in flight from its B beat to its second output beat, and B beats are at
+  // least two cycles apart.
+  localparam int unsigned Latency = cdc_lat_total(CFG);
+  localparam int unsigned MaxBlocks = Latency / 2 + 1;
+  localparam int unsigned BlockW = $clog2(MaxBlocks + 2);
+  localparam int unsigned SettleW = $clog2(Latency + 3);
+
+  logic               b_phase_q;
+  logic               b_beat;
+  logic               out_second_q;
+  logic               pair_done;
+  logic [ BlockW-1:0] in_flight_q;
+  logic [SettleW-1:0] settle_q;
+
+  assign b_beat    = in_beat.valid && b_phase_q;
+  assign pair_done = out_valid_o && out_second_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      b_phase_q    <= 1'b0;
+      out_second_q <= 1'b0;
+      in_flight_q  <= '0;
+      settle_q     <= '0;
+    end else begin
+      b_phase_q    <= b_phase_q ^ in_beat.valid;
+      out_second_q <= out_second_q ^ out_valid_o;
+      in_flight_q  <= in_flight_q + BlockW'(b_beat) - BlockW'(pair_done);
+      if (settle_q != SettleW'(Latency + 2)) begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+  end
+
+  // verilator lint_off TICKCOUNT
+  // The check looks back over the whole pipeline
+  a_beats_from_blocks :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      settle_q == SettleW'(Latency + 2) |->
+      out_valid_o == ($past(
+      b_beat, Latency
+  ) || $past(
+      b_beat, Latency + 1
+  )));
+  // verilator lint_on TICKCOUNT
+
+  a_blocks_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      in_flight_q <= BlockW'(MaxBlocks) && (!pair_done || in_flight_q != '0));
 `endif
 
 endmodule
