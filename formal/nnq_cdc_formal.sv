@@ -146,36 +146,48 @@ module nnq_cdc_formal
 `ifdef NNQ_CDC_FORMAL_OWNER
   // Staging set: one writer, software only while neither the engine nor a
   // pending swap owns it, the engine only during its run
+  f_one_writer :
   assert property (@(posedge clk) !rst_sync_n || !(engine_write && stage_write));
+  f_stage_write_owner :
   assert property (@(posedge clk) !rst_sync_n || !(stage_write && (engine_busy || swap_pending)));
+  f_swap_request_owner :
   assert property (@(posedge clk) !rst_sync_n || !(swap_request && (engine_busy || swap_pending)));
+  f_engine_write_not_pending :
   assert property (@(posedge clk) !rst_sync_n || !(engine_write && swap_pending));
+  f_engine_write_in_run :
   assert property (@(posedge clk) !rst_sync_n || !engine_write || engine_busy);
+  f_pending_not_busy :
   assert property (@(posedge clk) !rst_sync_n || !(engine_busy && swap_pending));
 `endif
 
 `ifdef NNQ_CDC_FORMAL_SWAP
   // A swap only with a valid even half at the multiply, never in a run
+  f_swap_on_even_half :
   assert property (
     @(posedge clk) !rst_sync_n || !swap_taken ||
       (spectrum_tag.valid && !spectrum_tag.odd && swap_pending)
   );
+  f_no_swap_in_run :
   assert property (@(posedge clk) !rst_sync_n || !(swap_taken && (engine_write || engine_busy)));
 
   // The odd half follows its even half at the multiply, so no swap falls
   // between them
+  f_odd_follows_even :
   assert property (
     @(posedge clk) !rst_sync_n || spectrum_even_q == (spectrum_tag.valid && spectrum_tag.odd)
   );
 
   // Both halves are taken and leave the multiply with one stamp
+  f_one_stamp_taken :
   assert property (
     @(posedge clk) !rst_sync_n || !(spectrum_tag.valid && spectrum_tag.odd) ||
       take_stamp == take_stamp_q
   );
+  f_halves_leave_together :
   assert property (
     @(posedge clk) !rst_sync_n || product_even_q == (product_tag.valid && product_tag.odd)
   );
+  f_one_stamp_out :
   assert property (
     @(posedge clk) !rst_sync_n || !(product_tag.valid && product_tag.odd) ||
       product_tag.stamp == product_stamp_q
@@ -184,6 +196,7 @@ module nnq_cdc_formal
 
 `ifdef NNQ_CDC_FORMAL_BLOCKS
   // Two output beats per B beat, exactly Latency and Latency + 1 cycles later
+  f_beats_from_blocks :
   assert property (
     @(posedge clk) !rst_sync_n || out_valid_o == (b_beats_q[Latency-1] || b_beats_q[Latency])
   );
@@ -195,21 +208,30 @@ module nnq_cdc_formal
   assume property (
     @(posedge clk) !rst_sync_n || out_valid_o == (b_beats_q[Latency-1] || b_beats_q[Latency])
   );
+  f_b_after_a :
   assert property (@(posedge clk) !rst_sync_n || !(b_beats_q[0] && phase_b_q));
+  f_b_beats_apart :
   assert property (@(posedge clk) !rst_sync_n || (b_beats_q & (b_beats_q >> 1)) == '0);
+  f_second_beat :
   assert property (@(posedge clk) !rst_sync_n || out_second_q == b_beats_q[Latency]);
+  f_in_flight_count :
   assert property (@(posedge clk) !rst_sync_n || in_flight_q == BlockW'($countones(b_beats_q)));
 
   // Blocks in flight never go below zero or above the pipeline's capacity
+  f_no_pair_without_block :
   assert property (@(posedge clk) !rst_sync_n || !pair_done || in_flight_q != '0);
+  f_blocks_in_flight :
   assert property (@(posedge clk) !rst_sync_n || in_flight_q <= BlockW'(MaxBlocks));
 `endif
 
 `ifdef NNQ_CDC_FORMAL_ENGINE
   // The last commit's run ends N + 7 cycles after it, with the swap request,
   // and leaves a pending swap in the cycle after
+  f_busy_in_run :
   assert property (@(posedge clk) !rst_sync_n || !engine_busy || age_q <= AgeW'(RunDone));
+  f_done_in_time :
   assert property (@(posedge clk) !rst_sync_n || engine_done == (age_q == AgeW'(RunDone)));
+  f_pending_after_run :
   assert property (@(posedge clk) !rst_sync_n || age_q != AgeW'(RunDone + 1) || swap_pending);
 `endif
 
@@ -217,10 +239,15 @@ module nnq_cdc_formal
   // Reachability
   // ---------------------------------------------------------------------------
 
+  c_swap_after_run :
   cover property (@(posedge clk) rst_sync_n && swap_taken && age_q == AgeW'(RunDone + 1));
+  c_software_swap :
   cover property (@(posedge clk) rst_sync_n && swap_taken && age_q == AgeW'(RunIdle));
+  c_stage_write :
   cover property (@(posedge clk) rst_sync_n && stage_write);
+  c_commit_cancels_swap :
   cover property (@(posedge clk) rst_sync_n && commit_start && swap_pending);
+  c_pipeline_full :
   cover property (@(posedge clk) rst_sync_n && pair_done && in_flight_q == BlockW'(MaxBlocks));
 
 endmodule
