@@ -213,7 +213,7 @@ CDC_CFG_reduced := NNQ_CDC_CFG_REDUCED
 CDC_TESTLIST    ?= dv/cdc/testlist
 CDC_TEST_DIR    ?= $(BUILD_DIR)/cdc-test
 
-.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test
+.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test cdc-formal
 
 cdc-lint-elab:
 	@$(PARALLEL) $(addprefix cdc-verilator-lint-,$(CDC_BUILDS)) \
@@ -259,3 +259,26 @@ cdc-test:
 	  --jobs $(JOBS) --tier $(TIER) $(CDC_TESTLIST); rc=$$?; \
 	wait $$model || rc=1; \
 	echo "compensator model self-tests:"; tail -n 30 $(BUILD_DIR)/cdc-model-test.log; exit $$rc
+
+# Proofs of the reduced build (see formal/README.rst), one task per rule, side
+# by side. A task that fails, times out or ends undecided fails the target.
+CDC_FORMAL_TASKS := owner swap blocks count engine cover
+
+cdc-formal:
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); rc=0; jobs=""; \
+	cd $(ROOT)/formal || exit 1; \
+	for task in $(CDC_FORMAL_TASKS); do \
+	  $(FORMAL_SBY) --prefix $(FORMAL_DIR)/cdc cdc.sby $$task \
+	    > $(FORMAL_DIR)/cdc_$$task.log 2>&1 & jobs="$$jobs $$task:$$!"; \
+	done; \
+	for job in $$jobs; do \
+	  task=$${job%%:*}; wait $${job##*:}; code=$$?; \
+	  if [ $$code -eq 124 ]; then echo "cdc-formal: $$task timed out after $(FORMAL_TIMEOUT) s"; fi; \
+	  if [ $$code -ne 0 ]; then echo "cdc-formal: $$task FAILED"; rc=1; fi; \
+	done; \
+	for task in $(CDC_FORMAL_TASKS); do \
+	  grep -h 'DONE\|summary: Elapsed clock\|reached cover\|unreached cover' $(FORMAL_DIR)/cdc_$$task.log; \
+	done; \
+	echo "cdc-formal: $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -ne 0 ]; then echo "cdc-formal: FAILED"; fi; exit $$rc
