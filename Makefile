@@ -260,25 +260,25 @@ cdc-test:
 	wait $$model || rc=1; \
 	echo "compensator model self-tests:"; tail -n 30 $(BUILD_DIR)/cdc-model-test.log; exit $$rc
 
-# Proofs of the reduced build (see formal/README.rst), one task per rule, side
-# by side. A task that fails, times out or ends undecided fails the target.
+# Proofs of the reduced build (see formal/README.rst), one task per rule. The
+# tasks share one sby run, because the runs of one file share a status
+# database, and take JOBS processes side by side. A task that fails, times out
+# or ends undecided fails the target, and so does a task without a verdict.
 CDC_FORMAL_TASKS := owner swap blocks count engine cover
 
 cdc-formal:
 	@mkdir -p $(FORMAL_DIR)
-	@start=$$(date +%s); rc=0; jobs=""; \
+	@start=$$(date +%s); rc=0; \
 	cd $(ROOT)/formal || exit 1; \
+	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/cdc cdc.sby $(CDC_FORMAL_TASKS) \
+	  > $(FORMAL_DIR)/cdc.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 124 ]; then echo "cdc-formal: timed out after $(FORMAL_TIMEOUT) s"; \
+	elif [ $$rc -ne 0 ]; then echo "cdc-formal: sby ended with code $$rc"; fi; \
 	for task in $(CDC_FORMAL_TASKS); do \
-	  $(FORMAL_SBY) --prefix $(FORMAL_DIR)/cdc cdc.sby $$task \
-	    > $(FORMAL_DIR)/cdc_$$task.log 2>&1 & jobs="$$jobs $$task:$$!"; \
-	done; \
-	for job in $$jobs; do \
-	  task=$${job%%:*}; wait $${job##*:}; code=$$?; \
-	  if [ $$code -eq 124 ]; then echo "cdc-formal: $$task timed out after $(FORMAL_TIMEOUT) s"; fi; \
-	  if [ $$code -ne 0 ]; then echo "cdc-formal: $$task FAILED"; rc=1; fi; \
-	done; \
-	for task in $(CDC_FORMAL_TASKS); do \
-	  grep -h 'DONE\|summary: Elapsed clock\|reached cover\|unreached cover' $(FORMAL_DIR)/cdc_$$task.log; \
+	  grep -h "cdc_$$task\] \(DONE\|summary: Elapsed clock\|summary: *reached\|summary: *unreached\)" \
+	    $(FORMAL_DIR)/cdc.log; \
+	  if ! grep -q "cdc_$$task\] DONE (PASS" $(FORMAL_DIR)/cdc.log; then \
+	    echo "cdc-formal: $$task FAILED"; rc=1; fi; \
 	done; \
 	echo "cdc-formal: $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -ne 0 ]; then echo "cdc-formal: FAILED"; fi; exit $$rc
