@@ -61,7 +61,7 @@ module nnq_cdc_formal
   // ---------------------------------------------------------------------------
 
   logic                    started_q = 1'b0;
-  logic                    access_due_q;
+  logic                    access_due_q = 1'b0;
   logic [  NNQ_APB_AW-1:0] paddr_q;
   logic                    pwrite_q;
   logic [  NNQ_APB_DW-1:0] pwdata_q;
@@ -83,10 +83,10 @@ module nnq_cdc_formal
   // APB: an access phase follows its setup phase and holds the transfer until
   // pready. Beats are free, with any gap pattern.
   assume property (@(posedge clk) !penable_i || psel_i);
-  assume property (@(posedge clk) !started_q || !(psel_i && penable_i) || access_due_q);
-  assume property (@(posedge clk) !started_q || !access_due_q || (psel_i && penable_i));
+  assume property (@(posedge clk) !(psel_i && penable_i) || access_due_q);
+  assume property (@(posedge clk) !access_due_q || (psel_i && penable_i));
   assume property (
-    @(posedge clk) !started_q || !access_due_q ||
+    @(posedge clk) !access_due_q ||
       (paddr_i == paddr_q && pwrite_i == pwrite_q && pwdata_i == pwdata_q && pstrb_i == pstrb_q)
   );
 
