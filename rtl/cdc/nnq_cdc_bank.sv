@@ -167,9 +167,9 @@ module nnq_cdc_bank
 
 `ifndef SYNTHESIS
   // Every rule is written twice. The one-expression forms (f_) read the
-  // registers below and are also taken by the formal proof, which reads this
-  // file with FORMAL defined and SYNTHESIS undefined. The concurrent forms
-  // (a_) run in simulation only.
+  // registers below and suit a proof of the bank alone. The concurrent forms
+  // (a_) run in every simulation. The block's proofs check the same rules
+  // from their own harness.
 
   logic      started_q;
   logic      even_taken_q;
