@@ -213,7 +213,7 @@ CDC_CFG_reduced := NNQ_CDC_CFG_REDUCED
 CDC_TESTLIST    ?= dv/cdc/testlist
 CDC_TEST_DIR    ?= $(BUILD_DIR)/cdc-test
 
-.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test
+.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test cdc-formal
 
 cdc-lint-elab:
 	@$(PARALLEL) $(addprefix cdc-verilator-lint-,$(CDC_BUILDS)) \
@@ -264,3 +264,26 @@ cdc-test:
 	  --jobs $(JOBS) --tier $(TIER) $(CDC_TESTLIST); rc=$$?; \
 	wait $$model || rc=1; \
 	echo "compensator model self-tests:"; tail -n 30 $(BUILD_DIR)/cdc-model-test.log; exit $$rc
+
+# Proofs of the reduced build (see formal/README.rst), one task per rule. The
+# tasks share one sby run, because the runs of one file share a status
+# database, and take JOBS processes side by side. A task that fails, times out
+# or ends undecided fails the target, and so does a task without a verdict.
+CDC_FORMAL_TASKS := owner swap blocks count engine cover
+
+cdc-formal:
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); rc=0; \
+	cd $(ROOT)/formal || exit 1; \
+	$(FORMAL_SBY) --prefix $(FORMAL_DIR)/cdc cdc.sby $(CDC_FORMAL_TASKS) \
+	  > $(FORMAL_DIR)/cdc.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 124 ]; then echo "cdc-formal: timed out after $(FORMAL_TIMEOUT) s"; \
+	elif [ $$rc -ne 0 ]; then echo "cdc-formal: sby ended with code $$rc"; fi; \
+	for task in $(CDC_FORMAL_TASKS); do \
+	  grep -h "cdc_$$task\] \(DONE\|summary: Elapsed clock\|summary: *reached\|summary: *unreached\)" \
+	    $(FORMAL_DIR)/cdc.log; \
+	  if ! grep -q "cdc_$$task\] DONE (PASS" $(FORMAL_DIR)/cdc.log; then \
+	    echo "cdc-formal: $$task FAILED"; rc=1; fi; \
+	done; \
+	echo "cdc-formal: $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -ne 0 ]; then echo "cdc-formal: FAILED"; fi; exit $$rc
