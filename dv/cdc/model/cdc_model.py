@@ -407,6 +407,8 @@ class CdcModel:
             word = merge_strobe(pair | (enable << 8), data, strb)
             req["regs"].append(("mon_sel", index, (word >> 8 & 1, word & ((1 << b.pair_bits) - 1))))
             req["mon_restart"] = True
+            if not strb:
+                self.note("mon_restart_without_strobes")
             return 0
         if name == "MON_CTRL":
             word = merge_strobe(self.mon_en | (self.mon_t << 8), data, strb)

@@ -91,7 +91,9 @@ async def monitor_settings_writes(dut):
         complete = m + int(rng.integers(-1, 2))
         index = int(rng.integers(0, cm.MON_SELS))
         word = (int(rng.random() < 0.8) << 8) | int(rng.integers(0, 64))
-        await env.wait_txn(env.write_at(cm.mon_sel_addr(index), word, complete))
+        # a write without strobes still restarts the window
+        strb = 0 if rng.random() < 0.2 else 0xF
+        await env.wait_txn(env.write_at(cm.mon_sel_addr(index), word, complete, strb=strb))
     await collect_results(env, 1)
 
     # a window cut by a MON_CTRL write, then EN low: the results hold
@@ -108,7 +110,7 @@ async def monitor_settings_writes(dut):
     await collect_results(env, 3)
     env.adc.stop()
     await env.finish()
-    env.cover("window_ended_by_settings", "monitor_result")
+    env.cover("window_ended_by_settings", "monitor_result", "mon_restart_without_strobes")
     env.check()
 
 

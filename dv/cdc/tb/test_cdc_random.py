@@ -43,16 +43,18 @@ async def random_operation(env, rng):
     elif draw < 0.67:
         await env.write("GAIN", int(rng.integers(0, 1 << 11)))
     elif draw < 0.72:
-        await env.write("MON_CTRL", int(rng.random() < 0.8) | (int(rng.integers(0, 4)) << 8))
+        await env.write("MON_CTRL", int(rng.random() < 0.8) | (int(rng.integers(0, 4)) << 8),
+                        strb=int(rng.integers(0, 16)) | 2)
     elif draw < 0.76:
         index = int(rng.integers(0, cm.MON_SELS))
-        await env.write(cm.mon_sel_addr(index), random_word(rng), strb=int(rng.integers(1, 16)))
+        await env.write(cm.mon_sel_addr(index), random_word(rng), strb=int(rng.integers(0, 16)))
     elif draw < 0.82:
         await env.write("IRQ_STATUS", random_word(rng), strb=int(rng.integers(0, 16)))
     elif draw < 0.85:
         await env.write("IRQ_ENABLE", random_word(rng))
     elif draw < 0.88:
-        await env.write("SAT_X" if rng.random() < 0.5 else "SAT_Y", random_word(rng))
+        await env.write("SAT_X" if rng.random() < 0.5 else "SAT_Y", random_word(rng),
+                        strb=int(rng.integers(0, 16)))
     elif draw < 0.91:
         addr = int(rng.integers(0, 1 << 12))
         if rng.random() < 0.5:

@@ -224,7 +224,8 @@ async def regs_saturation(dut):
         await env.wait_txn(env.write_at(name, 0, target))
         await env.read(name)
         await env.finish()
-        await env.write(name, 0xFFFFFFFF, expect_err=0)
+        # a clear takes no notice of the strobes
+        await env.write(name, 0xFFFFFFFF, strb=0, expect_err=0)
         await env.read(name, expect=0)
     env.cover("sat_x", "sat_y", "sat_clear_meets_add_x", "sat_clear_meets_add_y")
     env.check()
