@@ -46,15 +46,40 @@ equalizer's list, and is started by ``make test TESTLIST=dv/cdc/testlist``
 continuous and gapped streams, the register map, and the latency, engine and
 error targets. ``+NNQ_SEED`` sets the seed of every random choice.
 
-The runs and their measured times are listed below.
+The runs and their measured times are listed below. The CI times were taken
+with ``make cdc-test JOBS=2`` on two cores, where the whole CI tier of the
+block (its unit benches included) took 110 s, and the long times with two runs
+side by side on six cores.
 
 .. table:: Runs of the test list
 
-   ==========================  =====  =====  ========================================
-   Run                         Build  Tier   Time (s)
-   ==========================  =====  =====  ========================================
-   cdc_top_stream_n32          32     ci     see section 6
-   ==========================  =====  =====  ========================================
+   ==========================  =====  =====  ========  ====================================
+   Run                         N      Tier   Time (s)  Tests
+   ==========================  =====  =====  ========  ====================================
+   cdc_top_stream_n32          32     ci     5         stream_continuous, stream_gaps,
+                                                       stream_odd_beat_held, stream_limits
+   cdc_top_bank_n32            32     ci     9         bank_commit_states, bank_swap_places,
+                                                       bank_refusals, bank_software_load
+   cdc_top_monitor_n32         32     ci     22        monitor_windows_swaps,
+                                                       monitor_settings_writes,
+                                                       monitor_long_window
+   cdc_top_regs_n32            32     ci     4         regs_reset_values, regs_access,
+                                                       regs_interrupts, regs_saturation
+   cdc_top_reset_n32           32     ci     7         reset_mid_traffic, reset_first_transfer
+   cdc_top_random_n32          32     ci     11        random_mix
+   cdc_top_random_init_n32     32     ci     5         random_init_mix, from a random state
+   cdc_top_targets_n32         32     ci     7         target_latency, target_engine_time
+   cdc_top_stream              256    ci     17        stream_continuous, stream_gaps,
+                                                       stream_limits
+   cdc_top_regs                256    ci     8         regs_reset_values, regs_access
+   cdc_top_targets             256    ci     31        all three targets, error at 3 points
+   cdc_top_targets_long        256    long   112       all three targets, error at 11 points
+   cdc_top_bank_long           256    long   244       all of test_cdc_bank
+   cdc_top_monitor_long        256    long   207       all of test_cdc_monitor
+   cdc_top_random_long         256    long   141       random_mix
+   cdc_top_reset_long          256    long   223       all of test_cdc_reset
+   cdc_top_random_n32_long     32     long   55        random_mix, eight times longer
+   ==========================  =====  =====  ========  ====================================
 
 3 Features and rules
 ====================
@@ -159,9 +184,9 @@ The coefficient rules are checked as follows.
      - c_commit_idle, c_commit_before_write, c_commit_writing,
        c_commit_last_write, c_commit_pending, c_commit_in_swap_cycle,
        c_swap_cancelled
-   * - Swap with the even half, in an odd half's cycle, in an idle cycle,
-       after a long gap, from both sources; both halves of a block use one
-       set; stamps (7.3)
+   * - Swap with the even half, in an odd half's cycle, in an idle cycle
+       and after a long gap, from both sources, with both halves of a block
+       on one set and the stamps (7.3)
      - cdc_top_bank_n32 (bank_swap_places), cdc_top_random_n32
      - c_swap_place_even, c_swap_place_odd, c_swap_place_idle,
        c_swap_in_gap, c_swap_engine, c_swap_software
@@ -204,7 +229,8 @@ The monitor rules are checked as follows.
      - cdc_top_monitor_n32 (monitor_settings_writes)
      - c_window_ended_by_settings
    * - Results at the end of m + 12, COUNT, STAMP, MONITOR interrupt,
-       results held while EN is low (8.3)
+       results held while EN is low, the result of a window complete before
+       a settings write (8.2, 8.3)
      - cdc_top_monitor_n32, cdc_top_monitor_n32 (monitor_long_window) at
        the reset T of 11
      - c_monitor_result
@@ -231,10 +257,14 @@ The register rules are checked as follows.
      - cdc_top_regs_n32, cdc_top_regs (regs_reset_values, regs_access)
      -
    * - PSLVERR with read data 0 and no effect: unmapped, misaligned, CMD
-       with both bits; a CMD write without byte 0 has no effect (10.1, 10.2)
+       with both bits. A CMD write without byte 0 has no effect (10.1, 10.2)
      - cdc_top_regs_n32 (regs_access), cdc_top_random_n32
      - c_refused_unmapped, c_refused_misaligned, c_refused_cmd_both,
        c_cmd_no_byte0
+   * - A counter clear and a monitor restart whatever the strobes (10.2)
+     - cdc_top_regs_n32 (regs_saturation), cdc_top_monitor_n32
+       (monitor_settings_writes), cdc_top_random_n32
+     - c_mon_restart_without_strobes
    * - Interrupt bits, W1C with strobes, enables, irq_o one cycle after the
        bit, a clear in the cycle of an event (10.3)
      - cdc_top_regs_n32 (regs_interrupts), every test through the irq_o
@@ -310,6 +340,8 @@ they aim at.
      - A transfer ends with PSLVERR for each cause
    * - c_cmd_no_byte0
      - A CMD write without byte 0 completes with no effect
+   * - c_mon_restart_without_strobes
+     - A write without strobes to MON_CTRL or a MON_SEL restarts the monitor
 
 5 Targets
 =========
