@@ -431,3 +431,85 @@ worked to its cause before the fix.
      - Each test named by the table first runs once without a fault, and a
        row counts as caught only when that run passes.
      - ``make mutants``.
+
+2 CD compensator
+================
+
+The compensator's plan was given, with the requirements and the equalizer's
+port format, to one reviewer who had no part in it, covering ordinary
+operation, limits, errors and mode changes, and the budgets. The reviewer
+checked the framing, the split and combine stages, the centring term, the
+repacking and the dispersion memory in a floating-point model at N = 256 and
+N = 32 and found them correct. The plan was fixed for each finding below
+before its RTL was written. Test names are those of ``dv/cdc/testlist``,
+with the test case after a colon where a module holds several.
+
+.. list-table:: Compensator plan findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - The monitor summed the clock tone coherently over 2^T blocks. At a
+       20 ppm sampling offset the tone turns once every 521 blocks, so a
+       window of 2^14 blocks keeps under 1% of it and the maximum of a sweep
+       is random.
+     - high
+     - Products are summed coherently within one block only, and the squared
+       magnitude of each block sum is accumulated over 2^T blocks.
+     - The dispersion search of the bit-exact model at a 20 ppm sampling
+       offset (dv/cdc/model/test_search_target.py, long tier), and the RTL
+       against the model on sweep points (top_cdc_search_short and the
+       long-tier top_cdc_search rows).
+   * - C2
+     - With a roll-off of 0.1 the tone lives in about 13 pairs. A rotating
+       eighth of the pairs needs about 2^14 blocks per sweep point, about
+       1.7 million clocks per sweep, which no budget held.
+     - medium
+     - A programmed set of up to 8 pairs per half-block is taken in every
+       block, and the specification gives T = 11 and the 13 pairs of the
+       search.
+     - unit_cdc_monitor_n32 and unit_cdc_monitor_n256 (pair select and
+       block sum), the search run time recorded with the figure.
+   * - C3
+     - A swap pending during an input gap. Software, seeing the engine idle,
+       loads its own table, traffic resumes after word 100 and the one-clock
+       copy mixes two tables in the active set.
+     - medium
+     - Staging writes and software swap requests are refused with PSLVERR
+       while the engine runs or a swap is pending.
+     - cdc_top_bank_n32:bank_refusals (writes and swap requests during a
+       pending swap in a gap), the owner proof of ``make cdc-formal``.
+   * - C4
+     - The set was written into the tag at the framer, but the swap is
+       decided at the multiply 11 to 13 clocks later, so blocks in flight
+       carried the wrong set and the monitor put them in the wrong window.
+     - medium
+     - The swap count is stamped into the tag at the multiply, in the clock
+       the set is used, and the monitor opens and closes its windows on that
+       stamp.
+     - cdc_top_bank_n32:bank_swap_places (every place in a block and in a
+       gap, bit-exact), cdc_top_monitor_n32:monitor_windows_swaps, the swap
+       proof of ``make cdc-formal`` (both halves carry one stamp).
+   * - C5
+     - The chained target pointed at a bit error bound that the equalizer's
+       lock target does not state, so the chained test had no pass
+       condition after convergence.
+     - low
+     - The target states lock within 100,000 symbols, a bit error ratio of
+       at most 1e-3 after convergence, and the equalizer's SNR estimate
+       within 0.3 dB of the chain with a floating-point compensator on the
+       same samples.
+     - system_cdc_eq_p2000 and system_cdc_eq_m2000 (long tier) check all
+       three.
+   * - C6
+     - A stage rule that allowed one carry-propagate add of 24 bits or more
+       let two chained 18-bit adds (about 1.85 ns) share a stage.
+     - low
+     - One multiplier or one carry-propagate add per stage, as in the
+       equalizer.
+     - ``make synth-cdc`` of the default build against 1875 ps.
