@@ -310,7 +310,8 @@ beats (each I or Q value) that saturation changed, per polarization, and hold
 at 2^32 - 1. The count of a beat presented in cycle c is added at the end of
 cycle c + 1. A write to a counter clears it at the end of the cycle in which it
 completes, and an addition due at the end of that cycle is lost. The SAT
-interrupt is set with every addition of a non-zero count.
+interrupt is set with every addition of a non-zero count, also one that a
+clear in the same cycle loses.
 
 6.6 Filter response
 -------------------
@@ -354,7 +355,9 @@ A commit that completes while the engine runs restarts it with the new values
 on the same schedule, so the last commit wins, and every word of the staging
 set is written by the last run. The abandoned run writes nothing after the
 cycle of the new commit, so cycles X + 1 to X + 7 of a restart carry no write. A commit that completes while a swap is
-pending cancels the swap and restarts the engine.
+pending cancels the swap and restarts the engine. A commit that completes in
+the cycle of a run's last write restarts the engine too, so no swap becomes
+pending, but the last write still sets the ENGINE interrupt.
 
 7.3 Active and staging sets
 ---------------------------
