@@ -18,7 +18,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$build_dir"
 build_dir=$(cd "$build_dir" && pwd)
 python_bin=$(python3 -c 'import sys; print(sys.executable)')
-jobs=$(nproc)
+jobs=$(sh "$root/scripts/cpus.sh")
 
 fail() {
   echo "cocotb_verilator: $*" | tee -a "$build_dir/sim.log"
@@ -139,13 +139,43 @@ echo "model $model_dir" >> "$build_dir/sim.log"
 # Tests of one build share the model, so one of them builds it while the others
 # wait on the lock. Verilator skips regeneration and make skips objects when
 # nothing changed, so a built model costs about a second.
+#
+# Verilator's run-time library does not depend on the design, only on the
+# compiler and its flags, so it is compiled once for every model with the same
+# commands and copied into each. The copy is made after Verilator has rewritten
+# Vtop.mk, because the library's objects depend on it.
+make_args=(-s -j "$jobs" -C "$model_dir/obj" -f Vtop.mk --no-print-directory
+           OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1)
+
+build_model() {
+  local library runtime object
+  verilator -Mdir "$model_dir/obj" "${verilator_args[@]}" || return 1
+  library=$(make "${make_args[@]}" --eval='nnq-library: ; @echo $(VK_GLOBAL_OBJS)' nnq-library) || return 1
+  runtime=$(dirname "$model_dir")/_runtime-$( { c++ --version; make "${make_args[@]}" -n -B $library; } |
+                                              sha256sum | cut -c1-16)
+  mkdir -p "$runtime"
+  (
+    flock 8
+    if [ ! -f "$runtime/built" ]; then
+      make "${make_args[@]}" $library &&
+        (cd "$model_dir/obj" && cp $library "$runtime/") &&
+        touch "$runtime/built"
+    fi
+  ) 8> "$runtime/lock" || return 1
+  for object in $library; do
+    if [ ! "$model_dir/obj/$object" -nt "$model_dir/obj/Vtop.mk" ]; then
+      cp "$runtime/$object" "$model_dir/obj/$object" || return 1
+    fi
+  done
+  make "${make_args[@]}"
+}
+
 cd "$root"
 compile_start=$(date +%s.%N)
 set +e
 (
   flock 9
-  verilator -Mdir "$model_dir/obj" "${verilator_args[@]}" &&
-    make -s -j "$jobs" -C "$model_dir/obj" -f Vtop.mk OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+  build_model
 ) 9> "$model_dir/lock" > "$build_dir/compile.log" 2>&1
 rc=$?
 set -e
