@@ -4,9 +4,10 @@
 
 ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD_DIR ?= $(ROOT)/build
-JOBS      ?= $(shell nproc)
+JOBS      ?= $(shell sh $(ROOT)/scripts/cpus.sh)
 TIER      ?= ci
 TESTLIST  ?= dv/testlist
+TEST_DIR  ?= $(BUILD_DIR)/test
 
 include $(ROOT)/tools/flow.mk
 include $(ROOT)/tools/synth.mk
@@ -31,44 +32,49 @@ all: ci
 # CI
 # -----------------------------------------------------------------------------
 
-# Every step runs under a time-out in seconds, sized for a 2-core machine, so
-# a step that hangs fails the run with its name instead of being cut off.
-# CI_DEADLINE (seconds since the epoch, set by .ci/run) shortens a step's
-# time-out to the time left, so a late hang is also reported by name. The
-# steps run in turn and the run fails at the end if any of them failed. Each
-# step has a session of its own, so a time-out also ends the processes that a
-# step's own time-outs had put in groups of their own.
+# The steps of make ci, in order. A block adds its own targets with
+# CI_STEPS += and a time-out for each.
+CI_STEPS := lint-elab test coverage formal mutants
+
+# Time-outs in seconds, sized for a 2-core machine
 TIMEOUT_lint-elab := 1200
 TIMEOUT_test      := 3600
 TIMEOUT_coverage  := 2400
 TIMEOUT_formal    := 1800
 TIMEOUT_mutants   := 2400
 
-define ci_step
-	@start=$$(date +%s); rc=0; limit=$(TIMEOUT_$(1)); \
+# A step that hangs fails the run with its name instead of being cut off.
+# CI_DEADLINE (seconds since the epoch, set by .ci/run) shortens a step's
+# time-out to the time left, so a late hang is also reported by name. The
+# steps run in turn and the run fails at the end if any of them failed. Each
+# step has a session of its own, so a time-out also ends the processes that a
+# step's own time-outs had put in groups of their own.
+# The mutant runner takes its baselines from the make test of the same run
+ci: export MUTANT_BASELINE = $(TEST_DIR)
+ci:
+	@mkdir -p $(BUILD_DIR); rm -f $(BUILD_DIR)/ci_failed $(BUILD_DIR)/ci_times
+	@echo "ci: $(JOBS) CPUs, steps $(CI_STEPS)"
+	@for step in $(CI_STEPS); do $(MAKE) --no-print-directory ci-step-$$step; done
+	@echo "ci: step times"; awk '{ printf "  %-24s %6d s\n", $$1, $$2 }' $(BUILD_DIR)/ci_times
+	@if [ -s $(BUILD_DIR)/ci_failed ]; then \
+	  echo "ci: FAILED in $$(tr '\n' ' ' < $(BUILD_DIR)/ci_failed)"; exit 1; fi; \
+	echo "ci: passed"
+
+ci-step-%:
+	@start=$$(date +%s); rc=0; limit=$(TIMEOUT_$*); \
+	if [ -z "$$limit" ]; then echo "ci: $* has no time-out"; limit=1; rc=2; fi; \
 	if [ -n "$${CI_DEADLINE:-}" ]; then \
 	  left=$$(( CI_DEADLINE - start )); \
 	  if [ $$left -lt $$limit ]; then limit=$$left; fi; \
 	  if [ $$limit -lt 1 ]; then limit=1; fi; fi; \
-	setsid -w sh -c 'echo $$$$ > $(BUILD_DIR)/ci_session; \
-	  exec timeout --kill-after=30 '$$limit' $(MAKE) --no-print-directory $(1)' || rc=$$?; \
-	echo "ci: $(1) took $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -eq 0 ]; then setsid -w sh -c 'echo $$$$ > $(BUILD_DIR)/ci_session; \
+	  exec timeout --kill-after=30 '$$limit' $(MAKE) --no-print-directory $*' || rc=$$?; fi; \
+	took=$$(( $$(date +%s) - start )); \
+	echo "ci: $* took $$took s"; echo "$* $$took" >> $(BUILD_DIR)/ci_times; \
 	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
-	  echo "ci: $(1) timed out after $$limit s"; \
+	  echo "ci: $* timed out after $$limit s"; \
 	  pkill -KILL -s $$(cat $(BUILD_DIR)/ci_session) || true; fi; \
-	if [ $$rc -ne 0 ]; then echo "ci: $(1) FAILED"; echo $(1) >> $(BUILD_DIR)/ci_failed; fi
-endef
-
-ci:
-	@mkdir -p $(BUILD_DIR); rm -f $(BUILD_DIR)/ci_failed
-	$(call ci_step,lint-elab)
-	$(call ci_step,test)
-	$(call ci_step,coverage)
-	$(call ci_step,formal)
-	$(call ci_step,mutants)
-	@if [ -s $(BUILD_DIR)/ci_failed ]; then \
-	  echo "ci: FAILED in $$(tr '\n' ' ' < $(BUILD_DIR)/ci_failed)"; exit 1; fi; \
-	echo "ci: passed"
+	if [ $$rc -ne 0 ]; then echo "ci: $* FAILED"; echo $* >> $(BUILD_DIR)/ci_failed; fi
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -130,7 +136,7 @@ elab-%:
 test:
 	@mkdir -p $(BUILD_DIR)
 	@python3 -m pytest -q dv/model > $(BUILD_DIR)/model-test.log 2>&1 & model=$$!; \
-	python3 scripts/run_tests.py --sim "$(SIM_RUN)" --build $(BUILD_DIR)/test \
+	python3 scripts/run_tests.py --sim "$(SIM_RUN)" --build $(TEST_DIR) \
 	  --jobs $(JOBS) --tier $(TIER) $(TESTLIST); rc=$$?; \
 	wait $$model || rc=1; \
 	echo "model self-tests:"; tail -n 30 $(BUILD_DIR)/model-test.log; exit $$rc
@@ -192,12 +198,17 @@ formal-cover:
 # Mutants (deliberate test bugs, each applied to a copy of the repository)
 # -----------------------------------------------------------------------------
 
-# Processes of one equivalence proof
-PROOF_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 2 ] && echo $$n || echo 2)
+# Processes of one equivalence proof, which runs beside the test of its row
+PROOF_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+
+# MUTANT_BASELINE names the build folder of a make test whose results stand
+# for the runs without a fault
+MUTANT_BASELINE ?=
 
 mutants:
 	@start=$$(date +%s); rc=0; \
-	python3 scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS) --proof-jobs $(PROOF_JOBS) || rc=1; \
+	python3 scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS) --proof-jobs $(PROOF_JOBS) \
+	  $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) || rc=1; \
 	echo "mutants: $$(( $$(date +%s) - start )) s"; exit $$rc
 
 clean:

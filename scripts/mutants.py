@@ -6,7 +6,7 @@
 applied to a copy of the repository and run against the test named in the row.
 
     mutants.py draw --unit UNIT --control N --data N --seed S --test TEST [--files F,F]
-    mutants.py run --sim SIM [--only ID,ID] [--jobs N] [--proof-jobs N]
+    mutants.py run --sim SIM [--only ID,ID] [--jobs N] [--proof-jobs N] [--baseline BUILD]
 
 draw appends rows and never rewrites existing ones. Lines are drawn with shuf
 from the unit's RTL files. The fault on a drawn line is the first operator of
@@ -14,7 +14,10 @@ OPERATORS that applies to it.
 
 Every test named by the selected rows also runs once on a copy without a
 fault. A row counts as caught only when its test passes there, and a test
-that fails without the fault fails the run.
+that fails without the fault fails the run. With --baseline, that run is
+taken from the summary of make test in BUILD instead, and counts only when
+the same row of the test list ran there on the same sources and simulator.
+A test that failed there, or did not run, fails as it would here.
 
 A survivor listed in dv/mutants/equivalent.tsv is proved against the original
 RTL with eqy, on the module that now holds its line, and counts as equivalent
@@ -32,6 +35,8 @@ import sys
 import tempfile
 import time
 import xml.etree.ElementTree as ElementTree
+
+import run_tests
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
@@ -410,6 +415,22 @@ def run_baseline(test, options):
         shutil.rmtree(work, ignore_errors=True)
 
 
+def earlier_baseline(test, options, summary, sources):
+    """The result of the same test in make test, which ran the same row of
+    the same list on the same sources and simulator."""
+    rows = [t for t in run_tests.parse(os.path.join(ROOT, options.testlist)) if t["name"] == test]
+    if len(rows) != 1:
+        return False, f"not in {options.testlist} exactly once"
+    if test not in summary:
+        return False, f"did not run in {options.baseline}"
+    status, key = summary[test]
+    if key != run_tests.test_key(rows[0], options.sim, sources):
+        return False, f"ran in {options.baseline} on other sources, arguments or simulator"
+    if status != "PASS":
+        return False, f"{status.lower()} in {options.baseline}"
+    return True, f"passed in {options.baseline}"
+
+
 def run_one(row, options, claims):
     work = copy_repository(f"mutant_{row['id']}_")
     try:
@@ -475,6 +496,8 @@ def read_waivers():
 
 
 def run(options):
+    # Sources are read before any copy is made, as make test read them
+    sources = run_tests.source_digest(ROOT) if options.baseline else None
     waivers = read_waivers()
     claims = read_equivalent()
     rows = read_table()
@@ -491,8 +514,14 @@ def run(options):
         rows.sort(key=lambda row: row["id"] not in claims)
         claimed = [row for row in rows if row["id"] in claims]
         futures = [pool.submit(run_one, row, options, claims) for row in claimed]
-        baselines = {test: pool.submit(run_baseline, test, options)
-                     for test in sorted({row["test"] for row in rows})}
+        tests = sorted({row["test"] for row in rows})
+        if options.baseline:
+            summary = run_tests.read_summary(options.baseline)
+            baselines = {test: concurrent.futures.Future() for test in tests}
+            for test in tests:
+                baselines[test].set_result(earlier_baseline(test, options, summary, sources))
+        else:
+            baselines = {test: pool.submit(run_baseline, test, options) for test in tests}
         futures += [pool.submit(run_one, row, options, claims) for row in rows if row["id"] not in claims]
 
         for test, baseline in sorted(baselines.items()):
@@ -550,6 +579,7 @@ def main():
     run_parser.add_argument("--testlist", default="dv/testlist")
     run_parser.add_argument("--test-timeout", type=int, default=TEST_TIMEOUT, help="seconds")
     run_parser.add_argument("--proof-jobs", type=int, default=2)
+    run_parser.add_argument("--baseline", default="", help="build folder of make test to take baselines from")
     options = parser.parse_args()
     if options.command == "draw":
         draw(options)

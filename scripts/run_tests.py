@@ -13,12 +13,18 @@ for example +env+COCOTB_TEST_FILTER=name to run one test of a module."""
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import subprocess
 import sys
 import time
 
 TIERS = {"ci": ("ci",), "long": ("ci", "long")}
+# Folders a test reads, as the mutant runner copies them
+SOURCES = ("rtl", "dv", "scripts", "tools", "sw")
+# What a run leaves in those folders, as .gitignore lists it
+LEFT_BY_RUNS = ("__pycache__", "sim_build", "results.xml")
+SUMMARY = "summary.tsv"
 
 
 def parse(path):
@@ -35,6 +41,44 @@ def parse(path):
             tests.append(dict(name=name, tier=tier, expect=expect, top=top, module=module,
                               pypath=pypath, filelist=filelist, args=words[7:]))
     return tests
+
+
+def source_digest(root="."):
+    """Digest of every file the tests read, so a result is reused only on the
+    same sources."""
+    digest = hashlib.sha256()
+    for folder in SOURCES:
+        for path, folders, names in sorted(os.walk(os.path.join(root, folder))):
+            folders[:] = sorted(f for f in folders if not left_by_run(f))
+            for name in sorted(n for n in names if not left_by_run(n)):
+                full = os.path.join(path, name)
+                digest.update(os.path.relpath(full, root).encode() + b"\0")
+                with open(full, "rb") as handle:
+                    digest.update(hashlib.sha256(handle.read()).digest())
+    return digest.hexdigest()[:16]
+
+
+def left_by_run(name):
+    return name.startswith(".") or name in LEFT_BY_RUNS or name.endswith(".pyc")
+
+
+def test_key(test, sim, sources):
+    """Simulator, sources and every word of the row but its tier and expect"""
+    words = [os.path.basename(sim), sources, test["top"], test["module"], test["pypath"],
+             test["filelist"], *test["args"]]
+    return hashlib.sha256("\0".join(words).encode()).hexdigest()[:16]
+
+
+def read_summary(build):
+    """Status and key of each test of an earlier run, by name"""
+    results = {}
+    path = os.path.join(build, SUMMARY)
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                name, status, key = line.split()[:3]
+                results[name] = (status, key)
+    return results
 
 
 def run(test, sim, build, timeout):
@@ -91,7 +135,10 @@ def main():
     tests.sort(key=weight)
 
     passed = failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+    os.makedirs(options.build, exist_ok=True)
+    sources = source_digest()
+    summary = open(os.path.join(options.build, SUMMARY), "w")
+    with summary, concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = [pool.submit(run, t, options.sim, options.build, options.timeout) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             test, status, seconds = future.result()
@@ -104,6 +151,8 @@ def main():
             else:
                 failed += 1
             print(f"{status:8s} {test['name']:40s} {seconds:8.1f} s{note}", flush=True)
+            summary.write(f"{test['name']}\t{status}\t{test_key(test, options.sim, sources)}\t{seconds:.1f}\n")
+            summary.flush()
             if status != "PASS" and test["expect"] != "known":
                 log = os.path.join(options.build, test["name"], "run.log")
                 with open(log) as handle:
