@@ -35,6 +35,7 @@ all: ci
 # The steps of make ci, in order. A block adds its own targets with
 # CI_STEPS += and a time-out for each.
 CI_STEPS := lint-elab test coverage formal mutants
+CI_STEPS += cdc-lint-elab cdc-test cdc-formal cdc-mutants
 
 # Time-outs in seconds, sized for a 2-core machine
 TIMEOUT_lint-elab := 1200
@@ -42,6 +43,11 @@ TIMEOUT_test      := 3600
 TIMEOUT_coverage  := 2400
 TIMEOUT_formal    := 1800
 TIMEOUT_mutants   := 2400
+
+TIMEOUT_cdc-lint-elab := 600
+TIMEOUT_cdc-test      := 1200
+TIMEOUT_cdc-formal    := 900
+TIMEOUT_cdc-mutants   := 1200
 
 # A step that hangs fails the run with its name instead of being cut off.
 # CI_DEADLINE (seconds since the epoch, set by .ci/run) shortens a step's
@@ -51,6 +57,7 @@ TIMEOUT_mutants   := 2400
 # step's own time-outs had put in groups of their own.
 # The mutant runner takes its baselines from the make test of the same run
 ci: export MUTANT_BASELINE = $(TEST_DIR)
+ci: export CDC_MUTANT_BASELINE = $(CDC_TEST_DIR)
 ci:
 	@mkdir -p $(BUILD_DIR); rm -f $(BUILD_DIR)/ci_failed $(BUILD_DIR)/ci_times
 	@echo "ci: $(JOBS) CPUs, steps $(CI_STEPS)"
@@ -208,7 +215,7 @@ MUTANT_BASELINE ?=
 mutants:
 	@start=$$(date +%s); rc=0; \
 	python3 scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS) --proof-jobs $(PROOF_JOBS) \
-	  $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) || rc=1; \
+	  --skip-units cdc $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE)) || rc=1; \
 	echo "mutants: $$(( $$(date +%s) - start )) s"; exit $$rc
 
 clean:
@@ -224,7 +231,7 @@ CDC_CFG_reduced := NNQ_CDC_CFG_REDUCED
 CDC_TESTLIST    ?= dv/cdc/testlist
 CDC_TEST_DIR    ?= $(BUILD_DIR)/cdc-test
 
-.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test cdc-formal
+.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test cdc-formal cdc-mutants
 
 cdc-lint-elab:
 	@$(PARALLEL) $(addprefix cdc-verilator-lint-,$(CDC_BUILDS)) \
@@ -298,3 +305,13 @@ cdc-formal:
 	done; \
 	echo "cdc-formal: $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -ne 0 ]; then echo "cdc-formal: FAILED"; fi; exit $$rc
+
+# The compensator's rows of the mutant table, against its own test list
+CDC_MUTANT_BASELINE ?=
+
+cdc-mutants:
+	@start=$$(date +%s); rc=0; \
+	python3 scripts/mutants.py run --sim "$(SIM_RUN)" --jobs $(JOBS) --proof-jobs $(PROOF_JOBS) \
+	  --units cdc --testlist $(CDC_TESTLIST) \
+	  $(if $(CDC_MUTANT_BASELINE),--baseline $(CDC_MUTANT_BASELINE)) || rc=1; \
+	echo "compensator mutants: $$(( $$(date +%s) - start )) s"; exit $$rc

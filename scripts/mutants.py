@@ -6,7 +6,8 @@
 applied to a copy of the repository and run against the test named in the row.
 
     mutants.py draw --unit UNIT --control N --data N --seed S --test TEST [--files F,F]
-    mutants.py run --sim SIM [--only ID,ID] [--jobs N] [--proof-jobs N] [--baseline BUILD]
+    mutants.py run --sim SIM [--only ID,ID] [--units U,U | --skip-units U,U] [--testlist F]
+                   [--jobs N] [--proof-jobs N] [--baseline BUILD]
 
 draw appends rows and never rewrites existing ones. Lines are drawn with shuf
 from the unit's RTL files. The fault on a drawn line is the first operator of
@@ -503,6 +504,11 @@ def run(options):
     rows = read_table()
     if options.only:
         rows = [row for row in rows if row["id"] in options.only.split(",")]
+    # Each block runs its own rows against its own test list
+    if options.units:
+        rows = [row for row in rows if row["unit"] in options.units.split(",")]
+    if options.skip_units:
+        rows = [row for row in rows if row["unit"] not in options.skip_units.split(",")]
     if not rows:
         print("no mutants in the table")
         print("0 passed, 1 failed")
@@ -574,6 +580,8 @@ def main():
     draw_parser.add_argument("--files", default="", help="comma-separated file names within the unit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", default="")
+    run_parser.add_argument("--units", default="", help="comma-separated units whose rows run")
+    run_parser.add_argument("--skip-units", default="", help="comma-separated units whose rows do not run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--sim", required=True)
     run_parser.add_argument("--testlist", default="dv/testlist")
