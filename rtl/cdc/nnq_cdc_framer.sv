@@ -5,9 +5,15 @@
 module nnq_cdc_framer
   import nnq_cdc_pkg::*;
 #(
-    parameter nnq_cdc_cfg_t CFG          = NNQ_CDC_CFG_DEFAULT,
-    parameter type          beat_t       = logic,
-    parameter type          frame_half_t = logic
+    parameter nnq_cdc_cfg_t CFG = NNQ_CDC_CFG_DEFAULT,
+    parameter type beat_t = struct packed {
+      logic                                                              valid;
+      logic [NNQ_CDC_LANES-1:0][3*CFG.FFT_SIZE/8-1:0][NNQ_CDC_SMP_W-1:0] lanes;
+    },
+    parameter type frame_half_t = struct packed {
+      nnq_cdc_tag_t                                        tag;
+      nnq_cdc_smp_t [NNQ_CDC_POLS-1:0][CFG.FFT_SIZE/2-1:0] points;
+    }
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET

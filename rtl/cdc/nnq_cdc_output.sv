@@ -5,9 +5,15 @@
 module nnq_cdc_output
   import nnq_cdc_pkg::*;
 #(
-    parameter nnq_cdc_cfg_t CFG          = NNQ_CDC_CFG_DEFAULT,
-    parameter type          time_block_t = logic,
-    parameter type          beat_t       = logic
+    parameter nnq_cdc_cfg_t CFG = NNQ_CDC_CFG_DEFAULT,
+    parameter type time_block_t = struct packed {
+      nnq_cdc_tag_t                                       tag;
+      nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][CFG.FFT_SIZE-1:0] points;
+    },
+    parameter type beat_t = struct packed {
+      logic                                                              valid;
+      logic [NNQ_CDC_LANES-1:0][3*CFG.FFT_SIZE/8-1:0][NNQ_CDC_SMP_W-1:0] lanes;
+    }
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
