@@ -185,7 +185,7 @@ def draw(options):
 # Arrays are mapped to registers, since eqy proves no partition that holds a
 # memory. The read is prep without its checks, which took more than ten
 # minutes on the phase search before its arrays were mapped.
-READ_MODULE = """read_slang -DSYNTHESIS {files} --top {top} -G CFG=nnq_pkg::NNQ_CFG_LAYOUT {parameters} --unroll-limit=1000000
+READ_MODULE = """read_slang -DSYNTHESIS {files} --top {top} -G CFG={config} {parameters} --unroll-limit=1000000
 hierarchy -check -top {top}
 proc
 flatten
@@ -220,6 +220,12 @@ engine smtbmc bitwuzla
 """
 
 EQY_ENDS = ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
+
+# Configuration of a proof and the packages that the unit's file list leaves
+# out, by unit. The compensator is proved at its reduced build (N = 32), and
+# its one file list names its packages.
+PROOF_CONFIG = {"cdc": ("nnq_cdc_pkg::NNQ_CDC_CFG_REDUCED", [])}
+EQUALIZER_PROOF = ("nnq_pkg::NNQ_CFG_LAYOUT", ["rtl/nnq_pkg.sv"])
 
 
 def read_equivalent():
@@ -271,13 +277,13 @@ def matched_names(read, folder):
     return names
 
 
-def prove_once(files, work, top, parameters, folder, jobs):
+def prove_once(files, work, top, config, parameters, folder, jobs):
     gold_files = " ".join(os.path.join(ROOT, path) for path in files)
     gate_files = " ".join(os.path.join(work, path) for path in files)
     words = " ".join(f"-G {word}" for word in parameters)
-    gold = READ_MODULE.format(files=gold_files, top=top, parameters=words)
-    gate = READ_MODULE.format(files=gate_files, top=top, parameters=words)
-    names = matched_names(dict(files=gold_files, top=top, parameters=words), folder)
+    gold = READ_MODULE.format(files=gold_files, top=top, config=config, parameters=words)
+    gate = READ_MODULE.format(files=gate_files, top=top, config=config, parameters=words)
+    names = matched_names(dict(files=gold_files, top=top, config=config, parameters=words), folder)
     if not names:
         return "ERROR"
     config = os.path.join(folder, "proof.eqy")
@@ -307,14 +313,15 @@ def prove(row, claim, path, work, jobs):
     named, sets, _ = claim
     top = module_of(os.path.join(work, path))
     moved = f", the line is now in {top}" if top != named else ""
-    files = ["rtl/nnq_pkg.sv"] + unit_files(row["unit"], work)
+    config, packages = PROOF_CONFIG.get(row["unit"], EQUALIZER_PROOF)
+    files = packages + unit_files(row["unit"], work)
     folder = tempfile.mkdtemp(prefix=f"eqy_{row['id']}_")
     start = time.time()
     ends = []
     for index, parameters in enumerate(sets):
         part = os.path.join(folder, f"set{index}")
         os.makedirs(part)
-        ends.append(prove_once(files, work, top, parameters, part, jobs) if top else "ERROR")
+        ends.append(prove_once(files, work, top, config, parameters, part, jobs) if top else "ERROR")
         if ends[-1] != "PASS":
             break
     minutes = (time.time() - start) / 60
