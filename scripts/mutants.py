@@ -490,7 +490,12 @@ def run_one(row, options, claims):
         shutil.rmtree(work, ignore_errors=True)
 
 
-def read_waivers():
+def block_of(unit):
+    return "compensator" if unit == "cdc" else "equalizer"
+
+
+def read_waivers(rows):
+    """Each block has its own rows, so each may waive at most MAX_WAIVERS."""
     waivers = {}
     if os.path.exists(WAIVERS):
         with open(WAIVERS) as handle:
@@ -498,17 +503,23 @@ def read_waivers():
                 if line.strip() and not line.startswith("id\t"):
                     ident, reason = line.rstrip("\n").split("\t", 1)
                     waivers[ident] = reason
-    if len(waivers) > MAX_WAIVERS:
-        sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    units = {row["id"]: row["unit"] for row in rows}
+    unknown = sorted(ident for ident in waivers if ident not in units)
+    if unknown:
+        sys.exit(f"waivers name rows that are not in the table: {', '.join(unknown)}")
+    for block in sorted({block_of(units[ident]) for ident in waivers}):
+        count = sum(1 for ident in waivers if block_of(units[ident]) == block)
+        if count > MAX_WAIVERS:
+            sys.exit(f"{count} waivers in the {block}, at most {MAX_WAIVERS} are allowed")
     return waivers
 
 
 def run(options):
     # Sources are read before any copy is made, as make test read them
     sources = run_tests.source_digest(ROOT) if options.baseline else None
-    waivers = read_waivers()
-    claims = read_equivalent()
     rows = read_table()
+    waivers = read_waivers(rows)
+    claims = read_equivalent()
     if options.only:
         rows = [row for row in rows if row["id"] in options.only.split(",")]
     # Each block runs its own rows against its own test list
