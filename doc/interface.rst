@@ -175,8 +175,8 @@ uses the value active in cycle t_b + offset.
    QAM_SCALE                            14      Phase search of beat b
    QAM_SCALE                            50      Slicer of beat b
    WIN_LOG2                             20      Window length check at beat b
-   AUTO_EN, LOCK_COUNT, SUP_TH          64      Decision of the window that beat b
-                                                closes
+   AUTO_EN, LOCK_COUNT, SUP_TH,         64      Decision of the window that beat b
+   DISP_LIM                                     closes
    ACQ_TIMEOUT, LOCK_TH, UNLOCK_TH,     63      Threshold compares of the window that
    NORM_MAX, NORM_MIN, PWR_MIN                  beat b closes
    TED_EN, KP_SHIFT, KI_SHIFT           13      Loop filter of beat b
@@ -719,7 +719,10 @@ output, with the window means ``p = min(P >>> W, 2^32 - 1)`` and ``q = min(Q
 >> s``, ``lift = 6 + log2(G) + 10`` and ``num = min((q << lift) >> 2s, 2^40 -
 1)``, the dispersion count is the number of thresholds t from 0 to 255 with
 ``t * p'^2 < num``, or 256 when ``num >= 256 * p'^2`` and num is not 0. D is
-the larger count of the two outputs. The limits are fixed, in units of 1/64.
+the larger count of the two outputs. It is compared with the limits
+DISP_GOOD and DISP_KEEP of the window's format, fields of DISP_LIM in units
+of 1/64. The reset values and the dispersion measured on separated outputs
+are listed below.
 
 ==========  ============  ============  ==========================================
 Window      DISP_GOOD     DISP_KEEP     Separated state measured (12 dB, 22 dB)
@@ -729,8 +732,12 @@ Q16 set     94 (1.47)     100 (1.56)    1.31 to 1.39 (16QAM, 22 dB)
 ==========  ============  ============  ==========================================
 
 The measured ranges are those of every window decided in TRACK in the runs
-of ``top_target_lock`` and ``top_qam`` on the bit-exact model, seeds 1 to 4. Below about 8 dB a separated QPSK output reaches 1.20 and cannot gain
-lock. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power whose
+of ``top_target_lock`` and ``top_qam`` on the bit-exact model, seeds 1 to 4.
+Below about 8 dB, or with more residual ISI than the test channel leaves, a
+separated QPSK output reaches 1.20, so it cannot gain lock at the reset
+limits. Software can raise the limits for such a link, at the cost of a
+smaller margin to the mixed state at 1.5. A limit of 255 passes every count
+below 256. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power whose
 ``|y|^2`` stays below 32 has Q = 0 and counts as not mixed, which lies far
 below PWR_MIN at its reset value.
 
@@ -760,8 +767,8 @@ singular       for some l, ``256 * |C_l'|^2 > T_CORR * PX' * PY'`` on the
                (DET re, DET im, NRM)
 walked         ``16 * |S1| > T_WALK * S0``, toward the side of the sign of S1
 quiet          ``PX >>> W < PWR_MIN`` or ``PY >>> W < PWR_MIN``
-mixed          ``D > DISP_GOOD``
-mixed_keep     ``D > DISP_KEEP``
+mixed          ``D > DISP_GOOD`` of the window's format
+mixed_keep     ``D > DISP_KEEP`` of the window's format
 good           ``E < LOCK_TH``, not quiet, not singular, not mixed
 bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep
 =============  ================================================================
@@ -1091,6 +1098,8 @@ write of any value clearing it.
    0x0B0       NORM_MAX      RW    [27:0]
    0x0B4       NORM_MIN      RW    [27:0]
    0x0B8       PWR_MIN       RW    [31:0]
+   0x0BC       DISP_LIM      RW    [7:0] DISP_GOOD of QPSK, [15:8] DISP_KEEP of QPSK,
+                                   [23:16] DISP_GOOD of 16QAM, [31:24] DISP_KEEP of 16QAM
    0x0C0       CNT_LOCK      RC    [15:0] lock gained events, saturating
    0x0C4       CNT_UNLOCK    RC    [15:0] lock lost events
    0x0C8       CNT_REBUILD   RC    [15:0] rebuilds
@@ -1154,6 +1163,8 @@ SUP_TH          (12 << 16) | (16 << 8) | 128     T_WALK 0.75 tap, T_DET 1/16,
 NORM_MAX        524288
 NORM_MIN        32768
 PWR_MIN         16384
+DISP_LIM        (100 << 24) | (94 << 16)         DISP_KEEP 100 and DISP_GOOD 94
+                | (84 << 8) | 77                 (16QAM), 84 and 77 (QPSK)
 SNR_CTRL        10                               Windows of 1024 valid beats
 TED_CTRL        7 << 16                          Open loop, KP_SHIFT 0, KI_SHIFT 7
 PRBS_CTRL       3                                PRBS31, not inverted
@@ -1208,7 +1219,7 @@ time, lock included, of at most 58,368 symbols at 45-degree equal-power coupling
 7.4 Shadowed configuration
 --------------------------
 
-Writes to the RW registers from CTRL to PWR_MIN, and to SNR_CTRL, TED_CTRL
+Writes to the RW registers from CTRL to DISP_LIM, and to SNR_CTRL, TED_CTRL
 and PRBS_CTRL, land in shadow registers, and
 reads return the shadow values. A COMMIT copies every shadow into a staging
 set in the clock of the write and sets COMMIT_PENDING. The staging set becomes

@@ -282,6 +282,10 @@ package nnq_pkg;
     logic [27:0]                          norm_max;
     logic [27:0]                          norm_min;
     logic [31:0]                          pwr_min;
+    logic [7:0]                           disp_good_qpsk;
+    logic [7:0]                           disp_keep_qpsk;
+    logic [7:0]                           disp_good_16qam;
+    logic [7:0]                           disp_keep_16qam;
     // monitors and timing loop
     logic [3:0]                           snr_log2;
     logic                                 ted_en;

@@ -116,6 +116,7 @@ REG_SUP_TH      = 0x0AC
 REG_NORM_MAX    = 0x0B0
 REG_NORM_MIN    = 0x0B4
 REG_PWR_MIN     = 0x0B8
+REG_DISP_LIM    = 0x0BC
 REG_CNT_LOCK    = 0x0C0
 REG_CNT_UNLOCK  = 0x0C4
 REG_CNT_REBUILD = 0x0C8
@@ -176,6 +177,7 @@ SHADOW_MASKS = {
     REG_NORM_MAX:   0x0FFFFFFF,
     REG_NORM_MIN:   0x0FFFFFFF,
     REG_PWR_MIN:    0xFFFFFFFF,
+    REG_DISP_LIM:   0xFFFFFFFF,
     REG_SNR_CTRL:   0x0000000F,
     REG_TED_CTRL:   0x001F1F01,
     REG_PRBS_CTRL:  0x00000013,
@@ -219,6 +221,7 @@ def shadow_reset_values(P, G):
         REG_NORM_MAX:   524288,
         REG_NORM_MIN:   32768,
         REG_PWR_MIN:    16384,
+        REG_DISP_LIM:   (100 << 24) | (94 << 16) | (84 << 8) | 77,
         REG_SNR_CTRL:   10,
         REG_TED_CTRL:   (7 << 16) | (0 << 8),
         REG_PRBS_CTRL:  3,
@@ -396,7 +399,8 @@ class Config:
                  "rde_r1", "rde_r2", "rde_r3", "rde_th12", "rde_th23",
                  "grad_pos", "freq_shift", "qam_scale", "win_log2", "auto_en",
                  "lock_count", "acq_timeout", "lock_th", "unlock_th", "t_corr", "t_det",
-                 "t_walk", "norm_max", "norm_min", "pwr_min", "snr_log2", "ted_en",
+                 "t_walk", "norm_max", "norm_min", "pwr_min", "disp_good", "disp_keep",
+                 "snr_log2", "ted_en",
                  "kp_shift", "ki_shift", "prbs_poly", "prbs_inv")
 
     def __init__(self, regs):
@@ -447,6 +451,11 @@ class Config:
         self.norm_max = regs[REG_NORM_MAX]
         self.norm_min = regs[REG_NORM_MIN]
         self.pwr_min = regs[REG_PWR_MIN]
+
+        # dispersion limits by the window's format, QPSK first
+        limits = regs[REG_DISP_LIM]
+        self.disp_good = (limits & 0xFF, (limits >> 16) & 0xFF)
+        self.disp_keep = ((limits >> 8) & 0xFF, (limits >> 24) & 0xFF)
 
         self.snr_log2 = max(mon.SNR_LOG2_MIN, regs[REG_SNR_CTRL] & 0xF)
         ted_ctrl = regs[REG_TED_CTRL]

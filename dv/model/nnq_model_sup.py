@@ -38,13 +38,10 @@ WIN_LOG2_MIN    = 6
 COUNT_MAX       = 0xFFFF
 SUP_ERR_MAX     = 0xFFFFFFFF
 
-# Dispersion test: square of |y|^2 >> DISP_SHIFT, limits in 1/64 to count a
-# good window and to keep lock, for QPSK and for a window with 16QAM beats
+# Dispersion test: square of |y|^2 >> DISP_SHIFT against limits of DISP_LIM
 DISP_SHIFT      = 5
 DISP_NUM_BITS   = 40
 DISP_MEAN_MAX   = 0xFFFFFFFF
-DISP_GOOD       = {False: 77, True: 94}
-DISP_KEEP       = {False: 84, True: 100}
 
 
 def sat_acc(x):
@@ -173,8 +170,8 @@ def conditions(window, taps, cfg, win_log2, G=8, compare_cfg=None):
     singular = corr_hit or det_hit
     disp = max(dispersion_count(window["QX"], px, win_log2, G),
                dispersion_count(window["QY"], py, win_log2, G))
-    mixed = disp > DISP_GOOD[window["qam"]]
-    mixed_keep = disp > DISP_KEEP[window["qam"]]
+    mixed = disp > cfg.disp_good[window["qam"]]
+    mixed_keep = disp > cfg.disp_keep[window["qam"]]
     return {
         "diverged": nrm > th.norm_max or nrm < th.norm_min,
         "singular": singular,

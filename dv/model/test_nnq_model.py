@@ -877,6 +877,8 @@ class SupConfig:
     pwr_min = 4096
     lock_th = 2000000
     unlock_th = 4000000
+    disp_good = (77, 94)
+    disp_keep = (84, 100)
 
 
 def window_of(px, py, corr=None, error=0, qx=0, qy=0, qam=False):
@@ -976,6 +978,34 @@ def test_dispersion_test_by_hand():
     cond = sup.conditions(window_of(56000 * 128, 56000 * 128, qx=(q + 1) * 128, error=10),
                           taps, SupConfig, 7)
     assert cond["mixed"] and cond["mixed_keep"] and cond["bad"] and not cond["good"]
+
+
+def test_dispersion_limits_programmed():
+    # DISP_LIM reaches the test through the commit, one byte per limit
+    model = NnqModel(P=4, G=4, B=4)
+    assert model.config.disp_good == (77, 94) and model.config.disp_keep == (84, 100)
+    model.apb_write(nm.REG_DISP_LIM, (120 << 24) | (110 << 16) | (90 << 8) | 70)
+    assert model.apb_read(nm.REG_DISP_LIM) == ((120 << 24) | (110 << 16) | (90 << 8) | 70, False)
+    assert model.config.disp_good == (77, 94)
+    model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    model.step(False)
+    model.step(True, *[np.zeros(8, dtype=np.int64)] * 4)
+    assert model.config.disp_good == (70, 110) and model.config.disp_keep == (90, 120)
+
+    class Moved(SupConfig):
+        disp_good = (70, 110)
+        disp_keep = (90, 120)
+
+    # the same windows as above, on both sides of the moved limits
+    taps = {"NRM": 131072, "DET": (65536, 0), "S0": 131072, "S1": 0}
+    den = 28000 * 28000
+    for limit, qam, key in ((70, False, "mixed"), (90, False, "mixed_keep"),
+                            (110, True, "mixed"), (120, True, "mixed_keep")):
+        q = (limit * den) >> 17
+        below = window_of(56000 * 128, 56000 * 128, qx=q * 128, qam=qam)
+        above = window_of(56000 * 128, 56000 * 128, qx=(q + 1) * 128, qam=qam)
+        assert not sup.conditions(below, taps, Moved, 7)[key]
+        assert sup.conditions(above, taps, Moved, 7)[key]
 
 
 def test_reversal_point_for_centroids():

@@ -8,6 +8,7 @@ import numpy as np
 
 import bits
 import channel
+import nnq_model_sup as sup
 
 # -----------------------------------------------------------------------------
 # Register settings
@@ -27,6 +28,7 @@ REG = {
     "NORM_MAX":     0x0B0,
     "NORM_MIN":     0x0B4,
     "PWR_MIN":      0x0B8,
+    "DISP_LIM":     0x0BC,
     "CNT_LOCK":     0x0C0,
     "CNT_UNLOCK":   0x0C4,
     "CNT_REBUILD":  0x0C8,
@@ -531,6 +533,46 @@ def dead_scenario(P, seed, model_factory, dead_beats=1536, codes=(3, -2, 1, 4)):
                     info=dict(fmt=bits.QPSK, dead_at=dead_at, dead_beats=dead_beats, window=window))
 
 
+def disp_limits(good_qpsk, keep_qpsk, good_16qam=94, keep_16qam=100):
+    return (keep_16qam << 24) | (good_16qam << 16) | (keep_qpsk << 8) | good_qpsk
+
+
+# Dispersion limits of the limits run: below the separated QPSK output (1.10
+# to 1.13), the reset values, and the widest
+LIMITS_LOW = disp_limits(64, 64)
+LIMITS_RESET = disp_limits(77, 84)
+LIMITS_WIDE = disp_limits(255, 255)
+
+
+def limits_scenario(P, seed, model_factory):
+    """Lock on the test channel under programmed dispersion limits.
+
+    The run starts with limits below the separated state and raises them to
+    the reset values three windows after the plain run locks. Once locked,
+    the limits drop below the separated state again, and later rise to the
+    widest values.
+    """
+    plain = lock_scenario(P, seed)
+    capture = run_model(plain, model_factory())
+    lock_cycle, _ = lock_symbol(plain, capture)
+    if lock_cycle is None:
+        raise ValueError(f"seed {seed}: no lock at the reset limits")
+    window = 1 << SETTINGS["win_log2"]
+    raised = lock_cycle - capture.t0 + 3 * window
+    lowered = raised + 8 * window
+    widened = lowered + 6 * window
+    beats = widened + 8 * window
+    cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, **PMD)
+    scenario = scenario_from("limits", P, cfg, setup_writes() + [
+        (REG["DISP_LIM"], LIMITS_LOW), (REG["CMD"], CMD_COMMIT)], beats=beats, fmt=bits.QPSK,
+        raised=raised, lowered=lowered, widened=widened, plain_lock=lock_cycle - capture.t0)
+    # the commit completes in the cycle of the entry, the shadow write four cycles before
+    for beat, limits in ((raised, LIMITS_RESET), (lowered, LIMITS_LOW), (widened, LIMITS_WIDE)):
+        scenario.ops[beat - 4] = [(REG["DISP_LIM"], limits)]
+        scenario.ops[beat] = [(REG["CMD"], CMD_COMMIT)]
+    return scenario
+
+
 SWITCH_SNR = 22.0
 
 
@@ -815,6 +857,60 @@ def evaluate_dead(v):
             break
 
 
+def evaluate_limits(v):
+    s, c, model = v.scenario, v.capture, v.model
+    window = 1 << SETTINGS["win_log2"]
+    phases = [("low", 0, LIMITS_LOW), ("reset", s.info["raised"], LIMITS_RESET),
+              ("lowered", s.info["lowered"], LIMITS_LOW), ("wide", s.info["widened"], LIMITS_WIDE)]
+    rises, falls = lock_edges(model, c.t0, model.cycle - 1)
+    v.note(f"plain run locks at beat {s.info['plain_lock']}, lock rises at beats "
+           f"{[r - c.t0 for r in rises]}, falls at {[f - c.t0 for f in falls]}")
+
+    # every decided window against the limits in force at its decision
+    decided = [d for d in decided_windows(model) if d["cycle"] >= c.t0]
+    for d in decided:
+        entry = d["cycle"] - c.t0
+        limits = [p[2] for p in phases if p[1] <= entry][-1]
+        disp = max(sup.dispersion_count(d["QX"], d["PX"], d["win_log2"], model.G),
+                   sup.dispersion_count(d["QY"], d["PY"], d["win_log2"], model.G))
+        good, keep = limits & 0xFF, (limits >> 8) & 0xFF
+        # a commit is active from the next valid beat, so a decision next to it is left out
+        if min(abs(entry - p[1]) for p in phases[1:]) <= 3:
+            continue
+        if d["conditions"]["mixed"] != (disp > good) or d["conditions"]["mixed_keep"] != (disp > keep):
+            v.fail(f"window decided at beat {entry}: dispersion {disp}, limits {good} and {keep}, "
+                   f"mixed {d['conditions']['mixed']} and {d['conditions']['mixed_keep']}")
+            break
+    counts = [max(sup.dispersion_count(d["QX"], d["PX"], d["win_log2"], model.G),
+                  sup.dispersion_count(d["QY"], d["PY"], d["win_log2"], model.G))
+              for d in decided if d["cycle"] - c.t0 > s.info["plain_lock"]]
+    if counts:
+        v.note(f"dispersion counts after the plain lock {min(counts)} to {max(counts)}")
+
+    # lock follows the limits, LOCK_COUNT good windows after each change
+    bound = (SETTINGS["lock_count"] + 2) * window + 64
+    lock = [r - c.t0 for r in rises]
+    loss = [f - c.t0 for f in falls]
+    if any(r < s.info["raised"] for r in lock):
+        v.fail("lock under limits below the separated state")
+    gained = [r for r in lock if s.info["raised"] < r < s.info["lowered"]]
+    if not gained or gained[0] - s.info["raised"] > bound:
+        v.fail(f"no lock within {bound} beats of the reset limits (rises {lock})")
+    lost = [f for f in loss if s.info["lowered"] < f < s.info["widened"]]
+    if not lost or lost[0] - s.info["lowered"] > 2 * window + 64:
+        v.fail(f"lock not lost within two windows of the lowered limits (falls {loss})")
+    if any(s.info["lowered"] < r < s.info["widened"] for r in lock):
+        v.fail("lock regained under the lowered limits")
+    back = [r for r in lock if r > s.info["widened"]]
+    if not back or back[0] - s.info["widened"] > bound:
+        v.fail(f"no lock within {bound} beats of the widest limits (rises {lock})")
+    if not model.lock:
+        v.fail("not locked at the end of the run")
+    actions = actions_between(model, c.t0, model.cycle)
+    if actions:
+        v.fail(f"actions {[(a['kind'], a['cycle'] - c.t0) for a in actions]} in the run")
+
+
 # Symbols after a format switch before the bits are checked
 SWITCH_SETTLE = 2_000
 
@@ -1046,7 +1142,7 @@ EVALUATORS = {
     "lock": evaluate_lock, "singular": evaluate_singular, "step": evaluate_step,
     "coupling45": evaluate_plain, "dgd05": evaluate_plain, "dropout": evaluate_dropout,
     "dead": evaluate_dead, "switch": evaluate_switch, "walk": evaluate_walk,
-    "qam": evaluate_qam, "phase": evaluate_phase,
+    "qam": evaluate_qam, "phase": evaluate_phase, "limits": evaluate_limits,
 }
 
 

@@ -13,6 +13,7 @@ CASES = {
     "dgd05": lambda P, factory: cs.dgd_scenario(P, seed()),
     "dropout": lambda P, factory: cs.dropout_scenario(P, seed(), factory),
     "dead": lambda P, factory: cs.dead_scenario(P, seed(), factory),
+    "limits": lambda P, factory: cs.limits_scenario(P, seed(), factory),
     "switch": lambda P, factory: cs.switch_scenario(P, seed()),
     "walk": lambda P, factory: cs.walk_scenario(P, seed()),
     "walk_m10": lambda P, factory: cs.walk_scenario(P, seed(), ppm=-cs.WALK_PPM),

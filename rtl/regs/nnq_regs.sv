@@ -106,6 +106,7 @@ module nnq_regs
     REG_NORM_MAX:     '{12'h0B0, ACC_RW,  32'h0FFF_FFFF, 32'h0008_0000},
     REG_NORM_MIN:     '{12'h0B4, ACC_RW,  32'h0FFF_FFFF, 32'h0000_8000},
     REG_PWR_MIN:      '{12'h0B8, ACC_RW,  32'hFFFF_FFFF, 32'h0000_4000},
+    REG_DISP_LIM:     '{12'h0BC, ACC_RW,  32'hFFFF_FFFF, 32'h645E_544D},
     REG_CNT_LOCK:     '{12'h0C0, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_CNT_UNLOCK:   '{12'h0C4, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_CNT_REBUILD:  '{12'h0C8, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
@@ -650,7 +651,7 @@ module nnq_regs
 
   a_event_sets_raw : assert property (
     @(posedge clk) disable iff (!rst_n)
-    events_i != '0 |=> (irq_raw_q & $past(events_i)) == $past(events_i)
+    rst_n && events_i != '0 |=> (irq_raw_q & $past(events_i)) == $past(events_i)
   );
 
   a_irq_level : assert property (

@@ -50,6 +50,7 @@ package nnq_regs_pkg;
     REG_NORM_MAX,
     REG_NORM_MIN,
     REG_PWR_MIN,
+    REG_DISP_LIM,
     REG_CNT_LOCK,
     REG_CNT_UNLOCK,
     REG_CNT_REBUILD,
@@ -145,6 +146,10 @@ package nnq_regs_pkg;
   localparam int unsigned CorrThLsb        = 0;
   localparam int unsigned DetThLsb         = 8;
   localparam int unsigned WalkThLsb        = 16;
+  localparam int unsigned GoodQpskLsb      = 0;
+  localparam int unsigned KeepQpskLsb      = 8;
+  localparam int unsigned Good16QamLsb     = 16;
+  localparam int unsigned Keep16QamLsb     = 24;
 
   localparam int unsigned SnrLog2Lsb       = 0;
   localparam int unsigned SnrValidBit      = 16;
@@ -202,26 +207,30 @@ package nnq_regs_pkg;
       cfg.grad_pos[slot] = words[REG_GRAD_POS0][GradPosStride*slot+:NNQ_POS_W];
       cfg.grad_pos[PosPerWord+slot] = words[REG_GRAD_POS1][GradPosStride*slot+:NNQ_POS_W];
     end
-    cfg.freq_shift  = words[REG_CR][FreqShiftLsb+:$bits(cfg.freq_shift)];
-    cfg.qam_scale   = words[REG_CR][QamScaleLsb+:$bits(cfg.qam_scale)];
-    cfg.win_log2    = words[REG_SUP_CTRL][WinLog2Lsb+:$bits(cfg.win_log2)];
-    cfg.auto_en     = words[REG_SUP_CTRL][AutoEnBit];
-    cfg.lock_count  = words[REG_SUP_CTRL][LockCountLsb+:$bits(cfg.lock_count)];
-    cfg.acq_timeout = words[REG_SUP_CTRL][AcqTimeoutLsb+:$bits(cfg.acq_timeout)];
-    cfg.lock_th     = words[REG_LOCK_TH];
-    cfg.unlock_th   = words[REG_UNLOCK_TH];
-    cfg.t_corr      = words[REG_SUP_TH][CorrThLsb+:$bits(cfg.t_corr)];
-    cfg.t_det       = words[REG_SUP_TH][DetThLsb+:$bits(cfg.t_det)];
-    cfg.t_walk      = words[REG_SUP_TH][WalkThLsb+:$bits(cfg.t_walk)];
-    cfg.norm_max    = words[REG_NORM_MAX][$bits(cfg.norm_max)-1:0];
-    cfg.norm_min    = words[REG_NORM_MIN][$bits(cfg.norm_min)-1:0];
-    cfg.pwr_min     = words[REG_PWR_MIN];
-    cfg.snr_log2    = words[REG_SNR_CTRL][SnrLog2Lsb+:$bits(cfg.snr_log2)];
-    cfg.ted_en      = words[REG_TED_CTRL][TedEnBit];
-    cfg.kp_shift    = words[REG_TED_CTRL][KpShiftLsb+:NNQ_SHIFT_W];
-    cfg.ki_shift    = words[REG_TED_CTRL][KiShiftLsb+:NNQ_SHIFT_W];
-    cfg.prbs_poly   = words[REG_PRBS_CTRL][PrbsPolyLsb+:$bits(cfg.prbs_poly)];
-    cfg.prbs_inv    = words[REG_PRBS_CTRL][PrbsInvBit];
+    cfg.freq_shift      = words[REG_CR][FreqShiftLsb+:$bits(cfg.freq_shift)];
+    cfg.qam_scale       = words[REG_CR][QamScaleLsb+:$bits(cfg.qam_scale)];
+    cfg.win_log2        = words[REG_SUP_CTRL][WinLog2Lsb+:$bits(cfg.win_log2)];
+    cfg.auto_en         = words[REG_SUP_CTRL][AutoEnBit];
+    cfg.lock_count      = words[REG_SUP_CTRL][LockCountLsb+:$bits(cfg.lock_count)];
+    cfg.acq_timeout     = words[REG_SUP_CTRL][AcqTimeoutLsb+:$bits(cfg.acq_timeout)];
+    cfg.lock_th         = words[REG_LOCK_TH];
+    cfg.unlock_th       = words[REG_UNLOCK_TH];
+    cfg.t_corr          = words[REG_SUP_TH][CorrThLsb+:$bits(cfg.t_corr)];
+    cfg.t_det           = words[REG_SUP_TH][DetThLsb+:$bits(cfg.t_det)];
+    cfg.t_walk          = words[REG_SUP_TH][WalkThLsb+:$bits(cfg.t_walk)];
+    cfg.norm_max        = words[REG_NORM_MAX][$bits(cfg.norm_max)-1:0];
+    cfg.norm_min        = words[REG_NORM_MIN][$bits(cfg.norm_min)-1:0];
+    cfg.pwr_min         = words[REG_PWR_MIN];
+    cfg.disp_good_qpsk  = words[REG_DISP_LIM][GoodQpskLsb+:$bits(cfg.disp_good_qpsk)];
+    cfg.disp_keep_qpsk  = words[REG_DISP_LIM][KeepQpskLsb+:$bits(cfg.disp_keep_qpsk)];
+    cfg.disp_good_16qam = words[REG_DISP_LIM][Good16QamLsb+:$bits(cfg.disp_good_16qam)];
+    cfg.disp_keep_16qam = words[REG_DISP_LIM][Keep16QamLsb+:$bits(cfg.disp_keep_16qam)];
+    cfg.snr_log2        = words[REG_SNR_CTRL][SnrLog2Lsb+:$bits(cfg.snr_log2)];
+    cfg.ted_en          = words[REG_TED_CTRL][TedEnBit];
+    cfg.kp_shift        = words[REG_TED_CTRL][KpShiftLsb+:NNQ_SHIFT_W];
+    cfg.ki_shift        = words[REG_TED_CTRL][KiShiftLsb+:NNQ_SHIFT_W];
+    cfg.prbs_poly       = words[REG_PRBS_CTRL][PrbsPolyLsb+:$bits(cfg.prbs_poly)];
+    cfg.prbs_inv        = words[REG_PRBS_CTRL][PrbsInvBit];
     return cfg;
   endfunction
 

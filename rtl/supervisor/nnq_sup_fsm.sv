@@ -57,12 +57,6 @@ module nnq_sup_fsm
   localparam int unsigned GoodW = 4;
   localparam int unsigned AcqW = 16;
 
-  // Dispersion limits in units of 1/64. A window must pass the good limit to
-  // count toward lock, and lock is kept while the keep limit is met.
-  localparam logic [CountW-1:0] DispGoodQpsk = CountW'(77);
-  localparam logic [CountW-1:0] DispKeepQpsk = CountW'(84);
-  localparam logic [CountW-1:0] DispGood16qam = CountW'(94);
-  localparam logic [CountW-1:0] DispKeep16qam = CountW'(100);
   localparam int unsigned NormCmpW = $bits(rcfg_i.norm_max);
 
   // ---------------------------------------------------------------------------
@@ -137,8 +131,10 @@ module nnq_sup_fsm
   logic              mixed_keep;
 
   assign disp_count = (disp_x_count_i > disp_y_count_i) ? disp_x_count_i : disp_y_count_i;
-  assign disp_good  = qam_i ? DispGood16qam : DispGoodQpsk;
-  assign disp_keep  = qam_i ? DispKeep16qam : DispKeepQpsk;
+  // A window must pass the good limit to count toward lock, and lock is kept
+  // while the keep limit is met
+  assign disp_good  = CountW'(qam_i ? rcfg_i.disp_good_16qam : rcfg_i.disp_good_qpsk);
+  assign disp_keep  = CountW'(qam_i ? rcfg_i.disp_keep_16qam : rcfg_i.disp_keep_qpsk);
   assign mixed      = disp_good < disp_count;
   assign mixed_keep = disp_keep < disp_count;
 

@@ -207,6 +207,18 @@
 #define NNQ_PWR_MIN_OFFSET               0x0B8u
 #define NNQ_PWR_MIN_RESET                16384u
 
+/* Dispersion limits of the lock test in 1/64, good to count a window, keep to hold lock */
+#define NNQ_DISP_LIM_OFFSET              0x0BCu
+#define NNQ_DISP_LIM_RESET               0x645E544Du
+#define NNQ_DISP_LIM_GOOD_QPSK_SHIFT     0u
+#define NNQ_DISP_LIM_GOOD_QPSK_MASK      0x000000FFu
+#define NNQ_DISP_LIM_KEEP_QPSK_SHIFT     8u
+#define NNQ_DISP_LIM_KEEP_QPSK_MASK      0x0000FF00u
+#define NNQ_DISP_LIM_GOOD_16QAM_SHIFT    16u
+#define NNQ_DISP_LIM_GOOD_16QAM_MASK     0x00FF0000u
+#define NNQ_DISP_LIM_KEEP_16QAM_SHIFT    24u
+#define NNQ_DISP_LIM_KEEP_16QAM_MASK     0xFF000000u
+
 /* -----------------------------------------------------------------------------
  * Event counters and supervisor error
  * ----------------------------------------------------------------------------- */

@@ -70,6 +70,10 @@ module nnq_regs_tb
     output logic [            27:0]                cfg_norm_max,
     output logic [            27:0]                cfg_norm_min,
     output logic [            31:0]                cfg_pwr_min,
+    output logic [             7:0]                cfg_disp_good_qpsk,
+    output logic [             7:0]                cfg_disp_keep_qpsk,
+    output logic [             7:0]                cfg_disp_good_16qam,
+    output logic [             7:0]                cfg_disp_keep_16qam,
     output logic [             3:0]                cfg_snr_log2,
     output logic                                   cfg_ted_en,
     output logic [ NNQ_SHIFT_W-1:0]                cfg_kp_shift,
@@ -172,51 +176,55 @@ module nnq_regs_tb
       .prbs_clear_o   (prbs_clear)
   );
 
-  assign cfg_fmt         = rcfg.fmt;
-  assign cfg_freeze      = rcfg.freeze;
-  assign cfg_cr_bypass   = rcfg.cr_bypass;
-  assign cfg_leak_en     = rcfg.leak_en;
-  assign cfg_dc_en       = rcfg.dc_en;
-  assign cfg_agc_en      = rcfg.agc_en;
-  assign cfg_freq_en     = rcfg.freq_en;
-  assign cfg_dc_shift    = rcfg.dc_shift;
-  assign cfg_agc_shift   = rcfg.agc_shift;
-  assign cfg_agc_gain    = rcfg.agc_gain;
-  assign cfg_agc_target  = rcfg.agc_target;
-  assign cfg_skew_xi     = rcfg.skew[NNQ_LANE_XI];
-  assign cfg_skew_xq     = rcfg.skew[NNQ_LANE_XQ];
-  assign cfg_skew_yi     = rcfg.skew[NNQ_LANE_YI];
-  assign cfg_skew_yq     = rcfg.skew[NNQ_LANE_YQ];
-  assign cfg_step_acq    = rcfg.step_acq;
-  assign cfg_step_trk    = rcfg.step_trk;
-  assign cfg_leak_shift  = rcfg.leak_shift;
-  assign cfg_r2_qpsk     = rcfg.r2_qpsk;
-  assign cfg_r2_16qam    = rcfg.r2_16qam;
-  assign cfg_rde_r1      = rcfg.rde_r1;
-  assign cfg_rde_r2      = rcfg.rde_r2;
-  assign cfg_rde_r3      = rcfg.rde_r3;
-  assign cfg_rde_th12    = rcfg.rde_th12;
-  assign cfg_rde_th23    = rcfg.rde_th23;
-  assign cfg_grad_pos    = rcfg.grad_pos;
-  assign cfg_freq_shift  = rcfg.freq_shift;
-  assign cfg_qam_scale   = rcfg.qam_scale;
-  assign cfg_win_log2    = rcfg.win_log2;
-  assign cfg_auto_en     = rcfg.auto_en;
-  assign cfg_lock_count  = rcfg.lock_count;
-  assign cfg_acq_timeout = rcfg.acq_timeout;
-  assign cfg_lock_th     = rcfg.lock_th;
-  assign cfg_unlock_th   = rcfg.unlock_th;
-  assign cfg_t_corr      = rcfg.t_corr;
-  assign cfg_t_det       = rcfg.t_det;
-  assign cfg_t_walk      = rcfg.t_walk;
-  assign cfg_norm_max    = rcfg.norm_max;
-  assign cfg_norm_min    = rcfg.norm_min;
-  assign cfg_pwr_min     = rcfg.pwr_min;
-  assign cfg_snr_log2    = rcfg.snr_log2;
-  assign cfg_ted_en      = rcfg.ted_en;
-  assign cfg_kp_shift    = rcfg.kp_shift;
-  assign cfg_ki_shift    = rcfg.ki_shift;
-  assign cfg_prbs_poly   = rcfg.prbs_poly;
-  assign cfg_prbs_inv    = rcfg.prbs_inv;
+  assign cfg_fmt             = rcfg.fmt;
+  assign cfg_freeze          = rcfg.freeze;
+  assign cfg_cr_bypass       = rcfg.cr_bypass;
+  assign cfg_leak_en         = rcfg.leak_en;
+  assign cfg_dc_en           = rcfg.dc_en;
+  assign cfg_agc_en          = rcfg.agc_en;
+  assign cfg_freq_en         = rcfg.freq_en;
+  assign cfg_dc_shift        = rcfg.dc_shift;
+  assign cfg_agc_shift       = rcfg.agc_shift;
+  assign cfg_agc_gain        = rcfg.agc_gain;
+  assign cfg_agc_target      = rcfg.agc_target;
+  assign cfg_skew_xi         = rcfg.skew[NNQ_LANE_XI];
+  assign cfg_skew_xq         = rcfg.skew[NNQ_LANE_XQ];
+  assign cfg_skew_yi         = rcfg.skew[NNQ_LANE_YI];
+  assign cfg_skew_yq         = rcfg.skew[NNQ_LANE_YQ];
+  assign cfg_step_acq        = rcfg.step_acq;
+  assign cfg_step_trk        = rcfg.step_trk;
+  assign cfg_leak_shift      = rcfg.leak_shift;
+  assign cfg_r2_qpsk         = rcfg.r2_qpsk;
+  assign cfg_r2_16qam        = rcfg.r2_16qam;
+  assign cfg_rde_r1          = rcfg.rde_r1;
+  assign cfg_rde_r2          = rcfg.rde_r2;
+  assign cfg_rde_r3          = rcfg.rde_r3;
+  assign cfg_rde_th12        = rcfg.rde_th12;
+  assign cfg_rde_th23        = rcfg.rde_th23;
+  assign cfg_grad_pos        = rcfg.grad_pos;
+  assign cfg_freq_shift      = rcfg.freq_shift;
+  assign cfg_qam_scale       = rcfg.qam_scale;
+  assign cfg_win_log2        = rcfg.win_log2;
+  assign cfg_auto_en         = rcfg.auto_en;
+  assign cfg_lock_count      = rcfg.lock_count;
+  assign cfg_acq_timeout     = rcfg.acq_timeout;
+  assign cfg_lock_th         = rcfg.lock_th;
+  assign cfg_unlock_th       = rcfg.unlock_th;
+  assign cfg_t_corr          = rcfg.t_corr;
+  assign cfg_t_det           = rcfg.t_det;
+  assign cfg_t_walk          = rcfg.t_walk;
+  assign cfg_norm_max        = rcfg.norm_max;
+  assign cfg_norm_min        = rcfg.norm_min;
+  assign cfg_pwr_min         = rcfg.pwr_min;
+  assign cfg_disp_good_qpsk  = rcfg.disp_good_qpsk;
+  assign cfg_disp_keep_qpsk  = rcfg.disp_keep_qpsk;
+  assign cfg_disp_good_16qam = rcfg.disp_good_16qam;
+  assign cfg_disp_keep_16qam = rcfg.disp_keep_16qam;
+  assign cfg_snr_log2        = rcfg.snr_log2;
+  assign cfg_ted_en          = rcfg.ted_en;
+  assign cfg_kp_shift        = rcfg.kp_shift;
+  assign cfg_ki_shift        = rcfg.ki_shift;
+  assign cfg_prbs_poly       = rcfg.prbs_poly;
+  assign cfg_prbs_inv        = rcfg.prbs_inv;
 
 endmodule

@@ -60,6 +60,7 @@ REGS = {
     "NORM_MAX":   (0x0B0, "RW",  0x0FFFFFFF, 524288),
     "NORM_MIN":   (0x0B4, "RW",  0x0FFFFFFF, 32768),
     "PWR_MIN":    (0x0B8, "RW",  0xFFFFFFFF, 16384),
+    "DISP_LIM":   (0x0BC, "RW",  0xFFFFFFFF, (100 << 24) | (94 << 16) | (84 << 8) | 77),
     "CNT_LOCK":     (0x0C0, "RC", 0x0000FFFF, None),
     "CNT_UNLOCK":   (0x0C4, "RC", 0x0000FFFF, None),
     "CNT_REBUILD":  (0x0C8, "RC", 0x0000FFFF, None),
@@ -82,7 +83,7 @@ REGS = {
     "LOAD_PHASE": (0x900, "RW",  0x00000001, 0),
 }
 
-SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x0B8] + [
+SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x0BC] + [
     "SNR_CTRL", "TED_CTRL", "PRBS_CTRL"]
 
 # Registers that a build without the PRBS checker leaves empty
@@ -139,6 +140,10 @@ CFG_FIELDS = {
     "cfg_norm_max":   ("NORM_MAX", 0, 28),
     "cfg_norm_min":   ("NORM_MIN", 0, 28),
     "cfg_pwr_min":    ("PWR_MIN", 0, 32),
+    "cfg_disp_good_qpsk":  ("DISP_LIM", 0, 8),
+    "cfg_disp_keep_qpsk":  ("DISP_LIM", 8, 8),
+    "cfg_disp_good_16qam": ("DISP_LIM", 16, 8),
+    "cfg_disp_keep_16qam": ("DISP_LIM", 24, 8),
     "cfg_snr_log2":   ("SNR_CTRL", 0, 4),
     "cfg_ted_en":     ("TED_CTRL", 0, 1),
     "cfg_kp_shift":   ("TED_CTRL", 8, 5),
@@ -712,7 +717,7 @@ async def test_read_only_and_unmapped(dut):
     data, err = await bench.read(offset("CMD"))
     assert (data, err) == (0, 0)
 
-    unmapped = [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x090, 0x09C, 0x0BC, 0x0DC, 0x0E4,
+    unmapped = [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x090, 0x09C, 0x0E8, 0x0DC, 0x0E4,
                 0x0FC, 0x10C, 0x11C, 0x130, 0x13C, 0x140, 0x101, 0x12E, 0x3FC, 0x504, 0x5FC, 0x7FC, 0x904, 0xA00, 0xFFC, 0x041,
                 0x042, 0x043, 0x0A2, 0x0C1, 0x0E3, 0x402, 0x801]
     for f in range(NUM_FILTERS):
@@ -1435,6 +1440,8 @@ HEADER_FIELDS = [
     ("SUP_CTRL_ACQ_TIMEOUT", 16, 16),
     ("SUP_TH_T_CORR", 0, 8), ("SUP_TH_T_DET", 8, 8), ("SUP_TH_T_WALK", 16, 8),
     ("NORM_VALUE", 0, 28), ("CNT_VALUE", 0, 16),
+    ("DISP_LIM_GOOD_QPSK", 0, 8), ("DISP_LIM_KEEP_QPSK", 8, 8),
+    ("DISP_LIM_GOOD_16QAM", 16, 8), ("DISP_LIM_KEEP_16QAM", 24, 8),
     ("TAP_RE", 0, 16), ("TAP_IM", 16, 16),
     ("SNAP_PHASE_D", 0, 1), ("LOAD_PHASE_D", 0, 1),
     ("SNR_CTRL_SNR_LOG2", 0, 4), ("SNR_VALUE", 0, 16), ("SNR_VALID", 16, 1),
@@ -1454,6 +1461,7 @@ HEADER_REGS = {
     "GRAD_POS0": "GRAD_POS0", "GRAD_POS1": "GRAD_POS1", "CR": "CR",
     "SUP_CTRL": "SUP_CTRL", "LOCK_TH": "LOCK_TH", "UNLOCK_TH": "UNLOCK_TH",
     "SUP_TH": "SUP_TH", "NORM_MAX": "NORM_MAX", "NORM_MIN": "NORM_MIN", "PWR_MIN": "PWR_MIN",
+    "DISP_LIM": "DISP_LIM",
     "CNT_LOCK": "CNT_LOCK", "CNT_UNLOCK": "CNT_UNLOCK", "CNT_REBUILD": "CNT_REBUILD",
     "CNT_RECENTER": "CNT_RECENTER", "CNT_RST_DIV": "CNT_RST_DIV",
     "CNT_RST_TMO": "CNT_RST_TMO", "CNT_RST_SW": "CNT_RST_SW", "SUP_ERR": "SUP_ERR",

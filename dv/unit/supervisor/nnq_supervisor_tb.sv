@@ -37,6 +37,7 @@ module nnq_supervisor_tb
     input logic [                 27:0] norm_max_i,
     input logic [                 27:0] norm_min_i,
     input logic [                 31:0] pwr_min_i,
+    input logic [                 31:0] disp_lim_i,
     input logic [$bits(nnq_rcfg_t)-1:0] rcfg_rest_i,
 
     output logic                 act_restart_o,
@@ -61,35 +62,39 @@ module nnq_supervisor_tb
 
   // Fields the unit ignores are driven with noise
   always_comb begin
-    rcfg             = nnq_rcfg_t'(rcfg_rest_i);
-    rcfg.win_log2    = win_log2_i;
-    rcfg.auto_en     = auto_en_i;
-    rcfg.lock_count  = lock_count_i;
-    rcfg.acq_timeout = acq_timeout_i;
-    rcfg.lock_th     = lock_th_i;
-    rcfg.unlock_th   = unlock_th_i;
-    rcfg.t_corr      = t_corr_i;
-    rcfg.t_det       = t_det_i;
-    rcfg.t_walk      = t_walk_i;
-    rcfg.norm_max    = norm_max_i;
-    rcfg.norm_min    = norm_min_i;
-    rcfg.pwr_min     = pwr_min_i;
+    rcfg                 = nnq_rcfg_t'(rcfg_rest_i);
+    rcfg.win_log2        = win_log2_i;
+    rcfg.auto_en         = auto_en_i;
+    rcfg.lock_count      = lock_count_i;
+    rcfg.acq_timeout     = acq_timeout_i;
+    rcfg.lock_th         = lock_th_i;
+    rcfg.unlock_th       = unlock_th_i;
+    rcfg.t_corr          = t_corr_i;
+    rcfg.t_det           = t_det_i;
+    rcfg.t_walk          = t_walk_i;
+    rcfg.norm_max        = norm_max_i;
+    rcfg.norm_min        = norm_min_i;
+    rcfg.pwr_min         = pwr_min_i;
+    rcfg.disp_good_qpsk  = disp_lim_i[7:0];
+    rcfg.disp_keep_qpsk  = disp_lim_i[15:8];
+    rcfg.disp_good_16qam = disp_lim_i[23:16];
+    rcfg.disp_keep_16qam = disp_lim_i[31:24];
 
-    y_tag            = '0;
-    y_tag.valid      = y_valid_i;
-    y_tag.first      = tag_rest_i[0];
-    y_tag.fmt        = nnq_fmt_e'(tag_rest_i[1]);
-    y_tag.phase      = tag_rest_i[2];
-    y_tag.slip       = nnq_slip_e'(tag_rest_i[3:2]);
-    y_tag.grad_pos   = y_grad_pos_i;
+    y_tag                = '0;
+    y_tag.valid          = y_valid_i;
+    y_tag.first          = tag_rest_i[0];
+    y_tag.fmt            = nnq_fmt_e'(tag_rest_i[1]);
+    y_tag.phase          = tag_rest_i[2];
+    y_tag.slip           = nnq_slip_e'(tag_rest_i[3:2]);
+    y_tag.grad_pos       = y_grad_pos_i;
 
-    e_tag            = '0;
-    e_tag.valid      = e_valid_i;
-    e_tag.first      = tag_rest_i[3];
-    e_tag.fmt        = nnq_fmt_e'(tag_rest_i[2]);
-    e_tag.phase      = tag_rest_i[1];
-    e_tag.slip       = nnq_slip_e'(tag_rest_i[1:0]);
-    e_tag.grad_pos   = ~y_grad_pos_i;
+    e_tag                = '0;
+    e_tag.valid          = e_valid_i;
+    e_tag.first          = tag_rest_i[3];
+    e_tag.fmt            = nnq_fmt_e'(tag_rest_i[2]);
+    e_tag.phase          = tag_rest_i[1];
+    e_tag.slip           = nnq_slip_e'(tag_rest_i[1:0]);
+    e_tag.grad_pos       = ~y_grad_pos_i;
   end
 
   nnq_supervisor #(

@@ -17,12 +17,13 @@ ACQ_MAX = 0xFFFF
 SUP_ERR_MAX = 0xFFFFFFFF
 MEAN_MAX = 0xFFFFFFFF
 
-# Dispersion test: |y|^2 >> DISP_SHIFT squared, numerator of NUM_BITS, limits
-# in 1/64 (to count a good window, to keep lock) per format
+# Dispersion test: |y|^2 >> DISP_SHIFT squared, numerator of NUM_BITS
 DISP_SHIFT = 5
 NUM_BITS = 40
-DISP_GOOD = {0: 77, 1: 94}
-DISP_KEEP = {0: 84, 1: 100}
+
+# DISP_LIM bytes in 1/64 (to count a good window, to keep lock) per format
+DISP_GOOD_SHIFT = {0: 0, 1: 16}
+DISP_KEEP_SHIFT = {0: 8, 1: 24}
 
 ACQUIRE, TRACK, REBUILD, RECENTER, RESTART = range(5)
 EVT_LOCK_GAINED, EVT_LOCK_LOST, EVT_REBUILD, EVT_RECENTER = 0, 1, 2, 3
@@ -151,8 +152,10 @@ def conditions(m, cfg, compare):
     px_mean = min(m["px_mean"], MEAN_MAX)
     py_mean = min(m["py_mean"], MEAN_MAX)
     quiet = px_mean < compare["pwr_min"] or py_mean < compare["pwr_min"]
-    mixed = m["disp"] > DISP_GOOD[m["qam"]]
-    mixed_keep = m["disp"] > DISP_KEEP[m["qam"]]
+    good_limit = (cfg["disp_lim"] >> DISP_GOOD_SHIFT[m["qam"]]) & 0xFF
+    keep_limit = (cfg["disp_lim"] >> DISP_KEEP_SHIFT[m["qam"]]) & 0xFF
+    mixed = m["disp"] > good_limit
+    mixed_keep = m["disp"] > keep_limit
     return {
         "diverged": m["nrm"] > compare["norm_max"] or m["nrm"] < compare["norm_min"],
         "singular": singular,

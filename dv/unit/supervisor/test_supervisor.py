@@ -24,7 +24,15 @@ CFG_RESET = {
     "win_log2": 7, "auto_en": 1, "lock_count": 3, "acq_timeout": 64,
     "lock_th": 2000000, "unlock_th": 4000000, "t_corr": 128, "t_det": 16,
     "t_walk": 12, "norm_max": 1048576, "norm_min": 8192, "pwr_min": 4096,
+    "disp_lim": (100 << 24) | (94 << 16) | (84 << 8) | 77,
 }
+
+# DISP_LIM bytes of a window of either format, good limit then keep limit
+DISP_BYTES = {0: (0, 8), 1: (16, 24)}
+
+
+def disp_limits(good_qpsk, keep_qpsk, good_16qam, keep_16qam):
+    return (keep_16qam << 24) | (good_16qam << 16) | (keep_qpsk << 8) | good_qpsk
 
 
 # -----------------------------------------------------------------------------
@@ -165,6 +173,9 @@ class Stimulus:
         cfg["norm_max"] = rng.choice([1048576, 300000, (1 << 28) - 1])
         cfg["norm_min"] = rng.choice([8192, 50000, 0])
         cfg["pwr_min"] = rng.choice([4096, 100, 1 << 20])
+        cfg["disp_lim"] = rng.choice([CFG_RESET["disp_lim"]] * 4 + [
+            disp_limits(64, 72, 80, 90), disp_limits(255, 255, 255, 255), disp_limits(0, 0, 0, 0),
+            rng.getrandbits(32)])
 
     def beat(self):
         rng = self.rng
@@ -263,6 +274,9 @@ class Bench:
             choices.append(("t_corr", 256 * m["corr_mag"] // m["corr_pow"] + step))
         if m["s0"] and (16 * abs(m["s1"])) % m["s0"] == 0:
             choices.append(("t_walk", 16 * abs(m["s1"]) // m["s0"] + step))
+        for shift in DISP_BYTES[m["qam"]]:
+            limit = max(0, min(255, m["disp"] + step))
+            choices.append(("disp_lim", (cfg["disp_lim"] & ~(0xFF << shift)) | (limit << shift)))
         limits = {"t_det": 255, "t_corr": 255, "t_walk": 255, "norm_max": (1 << 28) - 1,
                   "norm_min": (1 << 28) - 1}
         name, value = rng.choice(choices)
