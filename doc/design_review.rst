@@ -431,3 +431,71 @@ worked to its cause before the fix.
      - Each test named by the table first runs once without a fault, and a
        row counts as caught only when that run passes.
      - ``make mutants``.
+
+1.7 Loss of signal
+------------------
+
+The loss-of-signal detector of the ingest (section 6.1 of the
+specification) was reviewed before its RTL was written, by a reviewer who
+had no part in its design. The reviewed design measured the beat power after
+DC removal, released on the first beat at the floor and held the loops only
+once the state was set. The findings and their fixes are listed below.
+
+.. list-table:: Loss-of-signal findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 37
+     - DP-QPSK at 12 dB arriving at 6 LSB rms per lane. The gain loop can
+       bring it to target (gain 5.3 of at most 16), but a floor of 64 marks
+       every beat low, the loss never ends and the block never acquires.
+     - medium
+     - LOS_FLOOR must lie well below AGC_TARGET / 256, the weakest input
+       the largest gain can bring to target, and the specification states
+       the bound. A first fix reset it to that bound, 4, but top_los_weak_p4
+       then found 78 % of the beats at 3 LSB rms low at P = 4, because a
+       lane's 8 samples spread well below its mean square, and the loss
+       never ended. LOS_FLOOR resets to 1 (12 % low, in runs of at most 3).
+     - top_los_weak_p4 (3 LSB rms at reset values, no loss of signal, the
+       gain rising), unit_regs_p4 and top_regs_p4 (reset value).
+   * - 38
+     - Every lane stuck at -128 at P = 48. Measured after DC removal, no
+       beat is low until D has followed the code for about 120 beats, while
+       the gain loop lowers A. The hold then keeps the stuck D and the
+       lowered A, and the returning signal is offset and too weak. The 23
+       beats before the hold also move D at any code.
+     - medium
+     - Each lane is judged by the spread of its raw beat,
+       ``S * sum(a^2) - (sum a)^2`` against ``LOS_FLOOR * S^2``, which is 0
+       for a constant of any code. The flag is formed by cycle t_b + 4, so a
+       low beat makes no DC or gain update in its lane from the first low
+       beat on, and LOS holds every lane.
+     - top_corner_dead_stuck (P = 48, lanes at -128 and +100),
+       top_corner_dead_stuck_p4, top_corner_dead, top_corner_dead_p4 (D and
+       A of the design and the model unchanged across the loss, no clipped
+       ingest output of the returning signal).
+   * - 39
+     - Input near the floor (mean square between 0.9 and 1.1 times it).
+       Releasing on the first beat at the floor makes the state chatter,
+       and every set clears the supervisor's window and raises an interrupt.
+     - low
+     - LOS clears only after LOS_COUNT consecutive beats that are not low,
+       the same run that sets it.
+     - top_los_p4 (beats alternating on both sides of the floor, no change
+       of state and no further event).
+   * - 40
+     - Beats between the start of a dead input and the set of LOS (16 plus
+       about 7 at reset) still update the taps and F with gradients that all
+       point one way.
+     - low
+     - A low beat is held from the first one. The tag carries a hold bit,
+       and a held beat makes no tap update and no update of F and is not
+       counted by the supervisor.
+     - top_corner_dead, top_corner_dead_p4 (taps and F unchanged across the
+       loss), unit_carrier_p4 (held beats in the reference),
+       unit_supervisor (test_loss_of_signal).

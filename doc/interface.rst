@@ -165,6 +165,8 @@ uses the value active in cycle t_b + offset.
    AGC_EN, AGC_GAIN                     7       Gain update of beat b
    AGC_SHIFT                            6       Gain update of beat b
    AGC_TARGET                           5       Gain update of beat b
+   LOS_FLOOR                            2       Low test of beat b
+   LOS_COUNT                            4       Loss-of-signal run of beat b
    FREEZE, STEP_ACQ, STEP_TRK,          22      Tap accumulator write of beat b
    LEAK_EN, LEAK_SHIFT                          (made in cycle t_b + 23)
    R2_QPSK, R2_16QAM, RDE_*             14      Error of beat b
@@ -250,6 +252,47 @@ of the beat's S values bsamp, the update is::
 
 In a cycle in which AGC_EN is 0, no update is made and A is AGC_GAIN * 256
 from the next cycle.
+
+**Loss of signal.** For each lane, with s1 the sum and s2 the sum of the
+squares of the beat's S raw samples a[m], the beat's spread is
+``V = S * s2 - s1^2``, which is S^2 times the variance of the beat's samples
+and 0 for a constant input of any code. A valid beat is low in a lane when
+``V < LOS_FLOOR * S^2`` (LOS_FLOOR as active in cycle t_b + 2), and a beat is
+low when it is low in any lane. LOS_FLOOR = 0 makes no beat low.
+
+The detector holds the state LOS and a 16-bit run count R, both 0 after
+reset. Every valid beat b updates them in cycle t_b + 4, with LOS_COUNT as
+active in that cycle (0 acts as 1), and the result is in force from cycle
+t_b + 5. A beat that is low while LOS is 0, or not low while LOS is 1,
+increments R, and when R reaches LOS_COUNT, LOS is inverted and R is
+cleared. Every other valid beat clears R. So LOS is set by LOS_COUNT
+consecutive low beats and cleared by LOS_COUNT consecutive beats that are
+not low, and an input gap holds both.
+
+The loops hold during a loss as follows.
+
+* A DC update or gain update made in a cycle in which LOS is in force is not
+  made, in any lane.
+* A beat makes no DC update and no gain update in a lane in which it is low.
+* A beat is held when it is low or when LOS is 1 after its own update.
+  A held beat makes no tap update (section 6.4) and no update of the
+  frequency accumulator (section 6.5), and the supervisor does not count it
+  (section 6.8).
+* A beat carries the loss when LOS is 1 after its own update.
+
+A dead input therefore leaves D, A, the taps and F at their values from
+before it, and the returning signal meets the gain it left. LOS_FLOOR must
+lie well below the weakest input that the gain loop can bring to its
+target, a mean square of AGC_TARGET / 256 at the largest gain of 16, or
+such an input is taken for a loss and never acquired. The margin is needed
+because a lane's beat holds only 2P samples, and at P = 4 their spread falls
+well below the lane's mean square. At 3 LSB rms on the test channel, 12 % of
+the beats of the layout build are low in some lane at LOS_FLOOR 1, in runs
+of at most 3 beats, and 78 % at LOS_FLOOR 4, in runs of up to 28. The reset
+value is 1. The skew filter, the sample histories, the NCO phase and the
+timing loop run on as for any beat. STATUS.LOS shows the state, and the
+loss-of-signal event (interrupt bit 8) pulses in the cycle in which LOS is
+set.
 
 **Skew.** Each lane has a skew value with a 5-bit integer part I (0 to 31)
 and an 8-bit fraction u (0 to 255). The lane is delayed by I + 2 + u/256
@@ -356,8 +399,8 @@ is the loop delay of 16 clocks::
    leak  = (acc >>> LEAK_SHIFT) if LEAK_EN else 0
    acc  <= sat_20(acc - leak + delta)
 
-An update is applied only if beat b is valid, FREEZE is 0 and the update is
-not discarded. With LEAK_EN at 0 every accumulator changes by exactly the
+An update is applied only if beat b is valid and not held (section 6.1),
+FREEZE is 0 and the update is not discarded. With LEAK_EN at 0 every accumulator changes by exactly the
 rounded, scaled gradient of its beat.
 
 **Software load.** A TAP_LOAD command completed in cycle c sets every
@@ -426,7 +469,7 @@ the previous valid beat (0 after reset)::
    F_b = sum over both polarizations and n = 0..P-1 of z4
 
 The accumulator F (complex, 32 bits signed per component, reset 0) is updated
-by every valid beat::
+by every valid beat that is not held (section 6.1)::
 
    F <= F + ((16 * F_b - F) >>> FREQ_SHIFT)
 
@@ -669,7 +712,7 @@ It measures the block over evaluation windows of 2^W valid beats, where W is
 WIN_LOG2, and makes one decision per window.
 
 **Windows.** Beats are counted when their error power is formed, in cycle
-t_b + 20. A window closes with its 2^W-th valid beat, using W as active in
+t_b + 20. A held beat (section 6.1) is not counted. A window closes with its 2^W-th valid beat, using W as active in
 that cycle, and the next window starts with the next valid beat. A tap write
 other than a gradient update (restart, software load, rebuild, re-center)
 made in cycle a aborts the window in progress and any decision not yet made,
@@ -841,19 +884,29 @@ equalizer at STEP_ACQ, with the evaluation offset of 64 cycles added once.
 At the reset values (W = 7, LOCK_COUNT = 3, P = 48) the bound is 30,720
 symbols plus the settling time.
 
-**Dead input.** A constant input is removed by the DC estimate, so the
-outputs fall to zero and the first window that is quiet drops lock
-(LOCK_LOST). The taps are left as they are, so no other test fires, and the
-acquisition count runs from that window. The restart (RESTART_TMO) is made
-in the decision of the ACQ_TIMEOUT-th quiet window, at most ``(ACQ_TIMEOUT +
-1) * 2^W * P`` symbols plus 64 cycles after the input went dead. At the reset
-values this is 65 * 6,144 = 399,360 symbols (16.0 us at 25 GBd), which is the
-acquisition timeout of 64 windows plus the one window in which the input
-died. The restart repeats every ACQ_TIMEOUT windows while the input stays
-dead. The gain loop raises the gain while the input is dead (to about 5.4
-times unity after 1,536 beats at the reset AGC_SHIFT), so the returning
-signal is clipped until the gain settles, and the equalizer can pass through
-rebuilds and re-centers before it locks again.
+**Loss of signal.** When the supervisor sees a beat that carries the loss
+(section 6.1), in cycle t_b + 20, the window in progress is cleared and a
+decision not yet made is aborted, also one due in that cycle. Lock is
+cleared (LOCK_LOST if it was set) and the state is ACQUIRE from cycle
+t_b + 21, and the good count is cleared. No action is requested and the
+acquisition count keeps its value. An action of that cycle is still made,
+and leaves lock cleared. No window closes while the beats carry the loss, so
+no timeout restart falls in a loss of any length. The next window starts
+with the first beat that is not held. With the taps and the ingest loops
+held, the first windows after the return are good, so lock returns
+``LOCK_COUNT * 2^W * P`` symbols plus LOS_COUNT beats and 64 cycles after
+the signal (about 22,300 symbols at the reset values and P = 48).
+
+**Dead input.** A dead input (any constant code, or noise below LOS_FLOOR)
+sets LOS after LOS_COUNT beats and is handled as above. With LOS_FLOOR 0 the
+detector is off, and a constant input is then removed by the DC estimate, so
+the outputs fall to zero and the first quiet window drops lock. The restart
+(RESTART_TMO) is made in the decision of the ACQ_TIMEOUT-th quiet window, at
+most ``(ACQ_TIMEOUT + 1) * 2^W * P`` symbols plus 64 cycles after the input
+went dead (399,360 symbols at the reset values), and repeats every
+ACQ_TIMEOUT windows. The gain loop then raises the gain (to about 5.4 times
+unity after 1,536 beats), so the returning signal is clipped until the gain
+settles.
 
 **Recovery bound.** Every recovery state lasts exactly one cycle, so the
 supervisor is back in ACQUIRE (or TRACK after a re-center under lock) in the
@@ -1064,16 +1117,18 @@ write of any value clearing it.
                                    [17] EN_PRBS, [23:20] taps per filter (15)
    0x008       CMD           WO    [0] COMMIT, [1] SNAPSHOT, [2] TAP_LOAD,
                                    [3] RESTART
-   0x00C       STATUS        RO    [0] COMMIT_PENDING, [1] LOCK, [6:4] supervisor state
+   0x00C       STATUS        RO    [0] COMMIT_PENDING, [1] LOCK, [2] LOS, [6:4] supervisor state
                                    (0 ACQUIRE, 1 TRACK, 2 REBUILD, 3 RECENTER,
                                    4 RESTART)
-   0x010       IRQ_STATUS    W1C   [7:0] event status, masked by IRQ_ENABLE
-   0x014       IRQ_ENABLE    RW    [7:0] enables
-   0x018       IRQ_RAW       RO    [7:0] event status before the mask
+   0x010       IRQ_STATUS    W1C   [8:0] event status, masked by IRQ_ENABLE
+   0x014       IRQ_ENABLE    RW    [8:0] enables
+   0x018       IRQ_RAW       RO    [8:0] event status before the mask
    0x040       CTRL          RW    [0] FMT, [1] FREEZE, [2] CR_BYPASS, [3] LEAK_EN,
                                    [4] DC_EN, [5] AGC_EN, [6] FREQ_EN
    0x044       INGEST        RW    [4:0] DC_SHIFT, [12:8] AGC_SHIFT, [27:16] AGC_GAIN
    0x048       AGC_TARGET    RW    [15:0] AGC_TARGET
+   0x04C       LOS_CTRL      RW    [15:0] LOS_FLOOR (variance per sample),
+                                   [31:16] LOS_COUNT (valid beats, 0 acts as 1)
    0x050       SKEW_XI       RW    [12:8] integer, [7:0] fraction
    0x054       SKEW_XQ       RW    as SKEW_XI
    0x058       SKEW_YI       RW    as SKEW_XI
@@ -1142,6 +1197,7 @@ Register        Reset value                      Meaning
 CTRL            0x70                             QPSK, DC, AGC and frequency on
 INGEST          (256 << 16) | (9 << 8) | 12      Gain 1.0, AGC shift 9, DC shift 12
 AGC_TARGET      1024                             Mean square per sample
+LOS_CTRL        (16 << 16) | 1                   LOS_COUNT 16, LOS_FLOOR 1
 SKEW_*          0
 STEP            (16 << 16) | (11 << 8) | 6       LEAK_SHIFT 16, STEP_TRK 11, STEP_ACQ 6
 R2_QPSK         8192
@@ -1265,7 +1321,10 @@ Bit    Event
 5      Restart on acquisition timeout
 6      Restart by software
 7      PRBS error
+8      Loss of signal
 =====  ==================
+
+The PRBS and loss-of-signal events have no event counter.
 
 8 Build options
 ===============

@@ -121,6 +121,15 @@ The datapath rules are checked as follows.
    * - Gain normalization and its limits (6.1)
      - unit_ingest_p4, top_model, top_cover_misc_p4 (cover_limits)
      - c_agc_high, c_agc_low
+   * - Loss of signal: low beats by their spread, set and release after
+       LOS_COUNT beats, a gap inside a run, one dead lane, D, A, taps and F
+       held, no clipped ingest output of the returning signal, relock
+       within 50,000 symbols (6.1, 6.8)
+     - top_corner_dead, top_corner_dead_s2, top_corner_dead_stuck (lanes at
+       -128 and +100), top_corner_dead_p4, top_corner_dead_stuck_p4,
+       top_los_p4, top_los_weak_p4 (3 LSB rms, no loss), the model
+       self-test test_loss_of_signal_by_hand
+     -
    * - Skew set used from t_a + 128, one set for all lanes, a second commit
        abandons the first computation (6.1)
      - unit_ingest_p4, top_model (two commits in quick succession),
@@ -186,8 +195,21 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
      - top_cover_sup_p4 (cover_restarts), unit_supervisor_p4
      - c_restart_div_acquire, c_restart_div_track
    * - Restart on acquisition time-out
-     - top_cover_sup_p4 (cover_restarts), top_corner_dead
+     - top_cover_sup_p4 (cover_restarts)
      - c_restart_tmo_acquire
+   * - A beat with loss of signal clears the window, aborts a due decision
+       and drops lock without an action, the acquisition count holds, and a
+       held beat is not counted
+     - unit_supervisor, unit_supervisor_p4 (test_loss_of_signal),
+       top_corner_dead (ACQ_TIMEOUT 8, no restart in 1,536 dead beats),
+       top_los_p4
+     -
+   * - Dispersion limits from DISP_LIM, per format, lock follows a change
+       of the limits in both directions
+     - top_corner_limits, top_corner_limits_p4, unit_supervisor,
+       unit_supervisor_p4 (limits placed on the count in test_boundaries),
+       the model self-test test_dispersion_limits_programmed
+     -
    * - Software restart and tap load from ACQUIRE and TRACK
      - top_cover_sup_p4 (cover_restarts)
      - c_restart_sw_acquire, c_restart_sw_track, c_load_acquire,
@@ -275,6 +297,12 @@ unit testbench.
    * - Command order, counters, interrupts (7.5, 7.6)
      - unit_regs_p4 (test_event_counters, test_counter_saturation,
        test_interrupts), top_model
+     -
+   * - LOS_CTRL and DISP_LIM fields through the commit, STATUS.LOS and
+       interrupt bit 8 in the second byte (7.2, 7.6)
+     - unit_regs_p4 (test_commit_activation, test_read_only_and_unmapped,
+       test_interrupts, test_register_header), top_regs_p4, top_corner_dead
+       (irq_o against the model with bit 8 enabled)
      -
 
 The event counters are checked at saturation by test_counter_saturation and

@@ -142,12 +142,15 @@ package nnq_pkg;
 
   typedef logic [NNQ_GRAD_MAX-1:0][NNQ_POS_W-1:0] nnq_grad_pos_t;
 
+  // hold: the beat adapts no loop, los: loss of signal after the beat's own count
   typedef struct packed {
     logic          valid;
     logic          first;
     nnq_fmt_e      fmt;
     logic          phase;
     nnq_slip_e     slip;
+    logic          hold;
+    logic          los;
     nnq_grad_pos_t grad_pos;
   } nnq_tag_t;
 
@@ -253,6 +256,8 @@ package nnq_pkg;
     logic [NNQ_SHIFT_W-1:0]               agc_shift;
     logic [NNQ_GAIN_W-1:0]                agc_gain;
     logic [15:0]                          agc_target;
+    logic [15:0]                          los_floor;
+    logic [15:0]                          los_count;
     logic [NNQ_LANES-1:0][NNQ_SKEW_W-1:0] skew;
     // adaptation
     logic [NNQ_SHIFT_W-1:0]               step_acq;
@@ -322,7 +327,7 @@ package nnq_pkg;
   // Interrupt and event bits
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned NNQ_EVT_W = 8;
+  localparam int unsigned NNQ_EVT_W = 9;
 
   typedef enum int unsigned {
     NNQ_EVT_LOCK_GAINED = 0,
@@ -332,7 +337,8 @@ package nnq_pkg;
     NNQ_EVT_RESTART_DIV = 4,
     NNQ_EVT_RESTART_TMO = 5,
     NNQ_EVT_RESTART_SW  = 6,
-    NNQ_EVT_PRBS_ERR    = 7
+    NNQ_EVT_PRBS_ERR    = 7,
+    NNQ_EVT_LOS         = 8
   } nnq_evt_e;
 
 endpackage

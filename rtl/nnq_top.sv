@@ -149,6 +149,7 @@ module nnq_top
   logic                           sw_restart;
   logic           [         31:0] sup_err;
   logic                           lock;
+  logic                           los;
   logic           [NNQ_EVT_W-1:0] events;
   logic           [NNQ_EVT_W-1:0] sup_events;
 
@@ -182,6 +183,7 @@ module nnq_top
       .sw_restart_o   (sw_restart),
       .sup_state_i    (sup_state),
       .lock_i         (lock),
+      .los_i          (los),
       .events_i       (events),
       .sup_err_i      (sup_err),
       .irq_o          (irq_o),
@@ -200,6 +202,7 @@ module nnq_top
 
   logic     [NNQ_LANES-1:0][S-1:0][NNQ_BFI_W-1:0] bf_in;
   nnq_tag_t                                       bf_in_tag;
+  logic                                           los_event;
 
   nnq_ingest #(
       .CFG       (CFG),
@@ -211,7 +214,9 @@ module nnq_top
       .rcfg_i         (rcfg),
       .cfg_activated_i(cfg_activated),
       .samples_o      (bf_in),
-      .tag_o          (bf_in_tag)
+      .tag_o          (bf_in_tag),
+      .los_o          (los),
+      .los_event_o    (los_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -380,6 +385,7 @@ module nnq_top
   always_comb begin
     events                   = sup_events;
     events[NNQ_EVT_PRBS_ERR] = prbs_event;
+    events[NNQ_EVT_LOS]      = los_event;
   end
 
   // ---------------------------------------------------------------------------

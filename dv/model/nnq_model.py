@@ -25,11 +25,15 @@ ACC_CENTER      = 256 << ACC_FRAC
 CENTER_TAP      = 7
 SKEW_DELAY      = 128
 BLOCK_ID        = 0x4E4E5101
+IRQ_MASK        = 0x1FF
+EVT_LOS         = 8
 RING            = 64
 TAPS_HISTORY    = 4096
 
 # Stage offsets from the arrival cycle
 OFS_DC_READ     = 1
+OFS_LOS_FLOOR   = 2
+OFS_LOS_COUNT   = 4
 OFS_GAIN_READ   = 2
 OFS_DC_SHIFT    = 3
 OFS_DC_UPDATE   = 4
@@ -94,6 +98,7 @@ REG_IRQ_RAW     = 0x018
 REG_CTRL        = 0x040
 REG_INGEST      = 0x044
 REG_AGC_TARGET  = 0x048
+REG_LOS_CTRL    = 0x04C
 REG_SKEW_XI     = 0x050
 REG_SKEW_XQ     = 0x054
 REG_SKEW_YI     = 0x058
@@ -155,6 +160,7 @@ SHADOW_MASKS = {
     REG_CTRL:       0x0000007F,
     REG_INGEST:     0x0FFF1F1F,
     REG_AGC_TARGET: 0x0000FFFF,
+    REG_LOS_CTRL:   0xFFFFFFFF,
     REG_SKEW_XI:    0x00001FFF,
     REG_SKEW_XQ:    0x00001FFF,
     REG_SKEW_YI:    0x00001FFF,
@@ -199,6 +205,7 @@ def shadow_reset_values(P, G):
         REG_CTRL:       0x70,
         REG_INGEST:     (256 << 16) | (9 << 8) | 12,
         REG_AGC_TARGET: 1024,
+        REG_LOS_CTRL:   (16 << 16) | 1,
         REG_SKEW_XI:    0,
         REG_SKEW_XQ:    0,
         REG_SKEW_YI:    0,
@@ -394,7 +401,7 @@ def skew_set(values):
 
 class Config:
     __slots__ = ("fmt", "freeze", "cr_bypass", "leak_en", "dc_en", "agc_en", "freq_en",
-                 "dc_shift", "agc_shift", "agc_gain", "agc_target", "skew",
+                 "dc_shift", "agc_shift", "agc_gain", "agc_target", "los_floor", "los_count", "skew",
                  "step_acq", "step_trk", "leak_shift", "r2_qpsk", "r2_16qam",
                  "rde_r1", "rde_r2", "rde_r3", "rde_th12", "rde_th23",
                  "grad_pos", "freq_shift", "qam_scale", "win_log2", "auto_en",
@@ -418,6 +425,8 @@ class Config:
         self.agc_shift = (ingest >> 8) & 0x1F
         self.agc_gain = (ingest >> 16) & 0xFFF
         self.agc_target = regs[REG_AGC_TARGET] & 0xFFFF
+        self.los_floor = regs[REG_LOS_CTRL] & 0xFFFF
+        self.los_count = max(1, regs[REG_LOS_CTRL] >> 16)
         self.skew = tuple(regs[r] & 0x1FFF for r in SKEW_REGS)
 
         step = regs[REG_STEP]
@@ -475,7 +484,8 @@ class Beat:
                  "freq_source", "a_dc", "bsamp", "power", "c", "window", "taps", "d",
                  "y", "e", "errpow", "freq_term", "soft", "bits", "dphi", "theta", "psi",
                  "dc_shift", "agc_shift", "agc_target", "slip", "quad", "tap_cfg",
-                 "freq_shift", "cr_cfg", "y1", "cost", "ted_u", "ted_cfg", "ted_word")
+                 "freq_shift", "cr_cfg", "y1", "cost", "ted_u", "ted_cfg", "ted_word",
+                 "low", "hold", "los", "los_floor")
 
     def __init__(self, t, valid):
         self.t = t
@@ -484,6 +494,9 @@ class Beat:
         self.soft = None
         self.bits = None
         self.slip = sup.SLIP_NONE
+        self.low = None
+        self.hold = False
+        self.los = False
 
 # =============================================================================
 # Model
@@ -542,6 +555,9 @@ class NnqModel:
         self._commit_ops = []
         self._irq_raw = 0
         self._irq_enable = 0
+        self._los = False
+        self._los_run = 0
+        self._los_drop = False
         self._load_taps = np.zeros((NUM_FILTERS, NUM_TAPS, 2), dtype=np.int64)
         self._load_d = 0
         self._snap_taps = np.zeros((NUM_FILTERS, NUM_TAPS, 2), dtype=np.int64)
@@ -649,6 +665,16 @@ class NnqModel:
     def dc_state(self):
         """D of the four lanes in force in the current cycle."""
         return self._dc.copy()
+
+    @property
+    def los_state(self):
+        """Loss of signal after the writes of earlier cycles."""
+        return self._los
+
+    def ingest_output(self, t):
+        """Butterfly input c of the valid beat that arrived in cycle t, while it is in flight."""
+        beat = self._beats.get(t)
+        return None if beat is None or not beat.valid else beat.c
 
     @property
     def gain_state(self):
@@ -790,10 +816,10 @@ class NnqModel:
             return False
 
         if reg == REG_IRQ_STATUS:
-            self._irq_raw &= ~(data & mask) & 0xFF
+            self._irq_raw &= ~(data & mask) & IRQ_MASK
             return False
         if reg == REG_IRQ_ENABLE:
-            self._irq_enable = ((self._irq_enable & ~mask) | (data & mask)) & 0xFF
+            self._irq_enable = ((self._irq_enable & ~mask) | (data & mask)) & IRQ_MASK
             return False
         if reg == REG_LOAD_TAP:
             f = (addr - REG_LOAD_TAP) >> 6
@@ -924,9 +950,15 @@ class NnqModel:
         if beat is not None:
             beat.freq_shift = cfg.freq_shift
 
-        # loop state writes
+        beat = beats.get(t - OFS_LOS_FLOOR)
+        if beat is not None:
+            beat.los_floor = cfg.los_floor
+
+        # loop state writes, with the loss of signal in force in this cycle
         self._update_dc(beats.get(t - OFS_DC_UPDATE), cfg)
         self._update_gain(beats.get(t - OFS_GAIN_UPDATE), cfg)
+        los_now = self._los
+        self._detect_loss(beats.get(t - OFS_LOS_COUNT), cfg)
         self._update_freq(tap_beat, cfg)
         if action is not None and action[0] == "restart":
             self._clear_carrier()
@@ -947,6 +979,8 @@ class NnqModel:
         self._resolve(decision)
         if prbs_event:
             self._events_now |= 1 << sup.EVT_PRBS_ERR
+        if self._los and not los_now:
+            self._events_now |= 1 << EVT_LOS
 
         # arrival
         activate = self._arrive(t, valid, xi, xq, yi, yq)
@@ -987,7 +1021,7 @@ class NnqModel:
                 "ted_valid": ted_valid, "irq": irq}
 
     def _capture(self):
-        status = int(self._pending) | (self._lock << 1) | (self._state << 4)
+        status = int(self._pending) | (self._lock << 1) | (int(self._los) << 2) | (self._state << 4)
         sync = self._prbs_sync
         return {"status": status, "irq_raw": self._irq_raw,
                 "counters": tuple(self._counters), "sup_err": self._sup_err,
@@ -1011,6 +1045,15 @@ class NnqModel:
         self._window = {"count": 0, "first": None, "E": 0, "PX": 0, "PY": 0,
                         "QX": 0, "QY": 0, "qam": False, "C": [[0, 0] for _ in sup.LAGS]}
 
+    def _los_abort(self, t):
+        """A beat with loss of signal clears the window and any decision not yet made."""
+        self._window_clear()
+        for cycle in sorted(self._decisions_due):
+            record = self._decisions_due.pop(cycle)
+            record.update(cycle=cycle, aborted_in=t, action=None, made=False)
+            self.decisions.append(record)
+        self._los_drop = True
+
     def _abort(self, t):
         self._window_from = t - OFS_ACTION_W
         self._window_clear()
@@ -1020,7 +1063,12 @@ class NnqModel:
             self.decisions.append(record)
 
     def _count_beat(self, beat, cfg, t):
-        if beat is None or not beat.valid or beat.t < self._window_from:
+        if beat is None or not beat.valid:
+            return
+        if beat.los:
+            self._los_abort(t)
+            return
+        if beat.hold or beat.t < self._window_from:
             return
         window = self._window
         window["count"] += 1
@@ -1152,6 +1200,14 @@ class NnqModel:
 
         if lock and not self._lock:
             events |= 1 << sup.EVT_LOCK_GAINED
+        # a loss of signal leaves lock whatever else happens in this cycle
+        if self._los_drop:
+            self._los_drop = False
+            self._good_count = 0
+            lock = 0
+            if state == sup.TRACK:
+                state = sup.ACQUIRE
+
         if self._lock and not lock:
             events |= 1 << sup.EVT_LOCK_LOST
         self._state, self._lock = state, lock
@@ -1253,18 +1309,41 @@ class NnqModel:
         beat.window = window
         beat.ted_u, self._ted_hist = mon.ted_detector(c, self._ted_hist, self.P)
 
+    def _lane_low(self, beat):
+        """Lanes whose beat variance lies below LOS_FLOOR, from the raw samples."""
+        if beat.low is None:
+            spread = self.S * (beat.raw * beat.raw).sum(axis=1) - beat.sum * beat.sum
+            beat.low = spread < beat.los_floor * self.S * self.S
+        return beat.low
+
     def _update_dc(self, beat, cfg):
         if not cfg.dc_en:
             self._dc = np.zeros(NUM_LANES, dtype=np.int64)
-        elif beat is not None and beat.valid:
-            self._dc = sat(self._dc + ((beat.sum * 256 - self.S * self._dc) >> beat.dc_shift), 16)
+        elif beat is not None and beat.valid and not self._los:
+            step = sat(self._dc + ((beat.sum * 256 - self.S * self._dc) >> beat.dc_shift), 16)
+            self._dc = np.where(self._lane_low(beat), self._dc, step)
 
     def _update_gain(self, beat, cfg):
         if not cfg.agc_en:
             self._gain = np.full(NUM_LANES, cfg.agc_gain * 256, dtype=np.int64)
-        elif beat is not None and beat.valid:
+        elif beat is not None and beat.valid and not self._los:
             delta = (beat.agc_target * self.S - beat.power) >> beat.agc_shift
-            self._gain = usat(self._gain + delta, 20)
+            self._gain = np.where(self._lane_low(beat), self._gain, usat(self._gain + delta, 20))
+
+    def _detect_loss(self, beat, cfg):
+        """Run count and loss-of-signal state, and the beat's hold and loss tag."""
+        if beat is None or not beat.valid:
+            return
+        low = bool(self._lane_low(beat).any())
+        if low != self._los:
+            self._los_run += 1
+            if self._los_run >= cfg.los_count:
+                self._los = not self._los
+                self._los_run = 0
+        else:
+            self._los_run = 0
+        beat.los = self._los
+        beat.hold = low or self._los
 
     # -------------------------------------------------------------------------
     # Butterfly
@@ -1315,7 +1394,7 @@ class NnqModel:
         beat.errpow = int((ep * ep).sum())
 
     def _tap_update(self, beat, cfg, state):
-        if cfg.freeze:
+        if cfg.freeze or beat.hold:
             return
         if self._discard_before is not None and beat.t < self._discard_before:
             return
@@ -1484,7 +1563,7 @@ class NnqModel:
     def _update_freq(self, beat, cfg):
         if not cfg.freq_en:
             self._freq = np.zeros(2, dtype=np.int64)
-        elif beat is not None and beat.valid:
+        elif beat is not None and beat.valid and not beat.hold:
             self._freq = wrap(self._freq + ((16 * beat.freq_term - self._freq) >> beat.freq_shift), 32)
 
     # -------------------------------------------------------------------------

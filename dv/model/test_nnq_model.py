@@ -1920,3 +1920,44 @@ def test_search_window_needs_whole_sub_blocks():
     for P, B in ((48, 8), (4, 4), (8, 2)):
         model = NnqModel(P=P, G=min(8, P), B=B)
         assert model._search_hist.shape == (16, 2, 16 // B - 1)
+
+
+def test_loss_of_signal_by_hand():
+    # constant beats set LOS with the 16th, in force 5 cycles after its
+    # arrival, across an input gap, and 16 live beats clear it. D and A
+    # never move on a low beat.
+    rng = np.random.default_rng(5)
+    model = NnqModel(P=4, G=4, B=4)
+    live = lambda: [rng.integers(-60, 60, 8) for _ in range(4)]
+    dead = [np.full(8, code, dtype=np.int64) for code in (100, -128, 3, 0)]
+    for _ in range(40):
+        model.step(True, *live())
+    trace = []
+    for _ in range(15):
+        model.step(True, *dead)
+        trace.append(model.los_state)
+    dc, gain = model.dc_state, model.gain_state
+    model.step(False, *dead)
+    model.step(True, *dead)
+    for _ in range(4):
+        model.step(True, *dead)
+        trace.append(model.los_state)
+    assert not any(trace[:18]) and trace[18]
+    for _ in range(40):
+        model.step(True, *dead)
+    assert np.array_equal(model.dc_state, dc) and np.array_equal(model.gain_state, gain)
+    back = []
+    for _ in range(24):
+        model.step(True, *live())
+        back.append(model.los_state)
+    assert all(back[:19]) and not back[19]
+    assert model.apb_read(nm.REG_IRQ_RAW)[0] & 0x100
+
+    # LOS_FLOOR 0 turns the detector off
+    assert model.apb_read(nm.REG_LOS_CTRL) == ((16 << 16) | 1, False)
+    model.apb_write(nm.REG_LOS_CTRL, 16 << 16)
+    model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    model.step(True, *live())
+    for _ in range(40):
+        model.step(True, *dead)
+    assert not model.los_state

@@ -16,6 +16,7 @@ import nnq_model_sup as sup
 
 REG = {
     "CMD":          0x008,
+    "IRQ_ENABLE":   0x014,
     "STATUS":       0x00C,
     "CTRL":         0x040,
     "INGEST":       0x044,
@@ -510,26 +511,30 @@ def dropout_scenario(P, seed, model_factory, lost=150, symbols=LOCK_TARGET + 8_0
                               plain_lock=lock_cycle - capture.t0))
 
 
-# Acquisition timeout of the dead-input run, in windows
+# Acquisition timeout of the dead-input run, in windows. It is short enough
+# to fire several times inside the dead time unless the loss of signal holds it.
 DEAD_TIMEOUT = 8
+
+# Loss-of-signal run length at reset, in valid beats
+LOS_COUNT_RESET = 16
+IRQ_LOS = 1 << 8
 
 
 def dead_scenario(P, seed, model_factory, dead_beats=1536, codes=(3, -2, 1, 4)):
-    """Constant ADC codes after lock, then the signal returns.
-
-    A constant input leaves the taps where they are, so the tap norm stays
-    inside NORM_MIN and NORM_MAX and only the acquisition timeout can
-    restart. The timeout is shortened so that it fires inside the dead time.
-    """
-    cfg = channel.ChannelConfig(symbols=60_000 + LOCK_TARGET, seed=seed, **PMD)
-    link = channel.generate(cfg)
-    generated = beats_of(link, P)
+    """Constant ADC codes after lock, then the signal returns."""
     window = 1 << SETTINGS["win_log2"]
     dead_at = 1000 + (seed % 4) * 37
+
+    # A small build relocks in fewer symbols, so its run ends 2,000 beats after the return
+    symbols = 60_000 + LOCK_TARGET if P >= 48 else (dead_at + 2_000) * P
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
+    link = channel.generate(cfg)
+    generated = beats_of(link, P)
     constant = np.repeat(np.asarray(codes, dtype=np.int64)[:, None], 2 * P, axis=1)
     entries = generated[:dead_at] + [constant.copy() for _ in range(dead_beats)] + generated[dead_at:]
     source = list(range(dead_at)) + [-1] * dead_beats + list(range(dead_at, len(generated)))
-    return Scenario("dead", P, link, setup_writes(timeout=DEAD_TIMEOUT), entries, source,
+    setup = [(REG["IRQ_ENABLE"], IRQ_LOS)] + setup_writes(timeout=DEAD_TIMEOUT)
+    return Scenario("dead", P, link, setup, entries, source,
                     info=dict(fmt=bits.QPSK, dead_at=dead_at, dead_beats=dead_beats, window=window))
 
 
@@ -570,6 +575,77 @@ def limits_scenario(P, seed, model_factory):
     for beat, limits in ((raised, LIMITS_RESET), (lowered, LIMITS_LOW), (widened, LIMITS_WIDE)):
         scenario.ops[beat - 4] = [(REG["DISP_LIM"], limits)]
         scenario.ops[beat] = [(REG["CMD"], CMD_COMMIT)]
+    return scenario
+
+
+def constant_beat(P, codes):
+    return np.repeat(np.asarray(codes, dtype=np.int64)[:, None], 2 * P, axis=1)
+
+
+def los_scenario(P, seed, model_factory):
+    """Inputs on both sides of the loss-of-signal floor after lock: a dead
+    run shorter than LOS_COUNT, a dead run with an input gap inside, one dead
+    lane, beats alternating between dead and live around a dead run, and the
+    signal back at the end."""
+    link = channel.generate(channel.ChannelConfig(symbols=5_200 * P, seed=seed, **PMD))
+    generated = beats_of(link, P)
+    dead = constant_beat(P, (5, -7, 2, 9))
+    entries, source, marks = [], [], {}
+    position = [0]
+
+    def live():
+        index = position[0]
+        position[0] += 1
+        return index, generated[index]
+
+    def put(name, items):
+        marks[name] = len(entries)
+        for index, beat in items:
+            entries.append(beat)
+            if beat is not None:
+                source.append(index)
+
+    def signal(count):
+        return [live() for _ in range(count)]
+
+    def dead_run(count):
+        return [(-1, dead.copy()) for _ in range(count)]
+
+    def alternate(count):
+        return [(-1, dead.copy()) if i % 2 else live() for i in range(count)]
+
+    def one_lane(count):
+        items = []
+        for _ in range(count):
+            _, beat = live()
+            beat = beat.copy()
+            beat[0] = dead[0]
+            items.append((-1, beat))
+        return items
+
+    put("start", signal(1200))
+    put("short", dead_run(LOS_COUNT_RESET - 6))
+    put("after_short", signal(400))
+    put("gap", dead_run(10) + [(-1, None)] * 6 + dead_run(10))
+    put("back1", signal(600))
+    put("one_lane", one_lane(40))
+    put("back2", signal(600))
+    put("alternate1", alternate(300))
+    put("dead", dead_run(40))
+    put("alternate2", alternate(300))
+    put("back3", signal(900))
+    setup = [(REG["IRQ_ENABLE"], IRQ_LOS)] + setup_writes()
+    return Scenario("los", P, link, setup, entries, source, info=dict(fmt=bits.QPSK, marks=marks))
+
+
+# The gain loop moves by about 14 / 65536 per beat at P = 4 on a 3 LSB input,
+# so 4,000 beats take it from 1.0 to about 1.85 on its way to 10.7
+WEAK_GAIN = 1.5
+
+
+def weak_scenario(P, seed, rms=3.0, symbols=4_000 * 4):
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, rms_lsb=rms, **PMD)
+    scenario = scenario_from("weak", P, cfg, setup_writes(), fmt=bits.QPSK, rms=rms)
     return scenario
 
 
@@ -836,21 +912,19 @@ def evaluate_dead(v):
         v.fail("lock not lost while the input was dead")
     else:
         v.note(f"lock lost {(lost[0] - dead) * s.P} symbols after the input went dead")
-    restarts = actions_between(v.model, dead, back + 64, ("restart",))
-    if not restarts:
-        v.fail("no restart while the input was dead")
-    else:
-        events = [a.get("event") for a in restarts]
-        v.note(f"restarts at +{[(a['cycle'] - dead) * s.P for a in restarts]} symbols, events {events}")
-        if restarts[0]["cycle"] < (lost[0] if lost else dead):
-            v.fail("restart before the loss of lock")
     again = [r for r in rises if r > back]
+    actions = actions_between(v.model, dead, again[0] if again else v.model.cycle)
+    if actions:
+        v.fail(f"actions {[(a['kind'], (a['cycle'] - dead) * s.P) for a in actions]} (symbols "
+               f"after the input went dead) before lock returned")
     if not again:
         v.fail("lock did not return with the signal")
     else:
         v.note(f"lock back {(again[0] - back) * s.P} symbols after the signal returned")
-        if (again[0] - back) * s.P > LOCK_TARGET:
-            v.fail(f"lock back after {(again[0] - back) * s.P} symbols, target {LOCK_TARGET}")
+        if (again[0] - back) * s.P > RELOCK_TARGET:
+            v.fail(f"lock back after {(again[0] - back) * s.P} symbols, target {RELOCK_TARGET}")
+    if not v.model.lock:
+        v.fail("not locked at the end of the run")
     for w in v.windows:
         if w.first >= output_symbol_at_cycle(s, c, again[0] if again else back) and w.same:
             v.fail("outputs on one polarization after the signal returned")
@@ -909,6 +983,43 @@ def evaluate_limits(v):
     actions = actions_between(model, c.t0, model.cycle)
     if actions:
         v.fail(f"actions {[(a['kind'], a['cycle'] - c.t0) for a in actions]} in the run")
+
+
+def evaluate_los(v):
+    """Loss-of-signal changes against the input, from the probe's trace."""
+    marks = v.scenario.info["marks"]
+    changes = v.scenario.info.get("los_changes")
+    if changes is None:
+        v.fail("no loss-of-signal trace")
+        return
+    expected = [("set", "gap"), ("clear", "back1"), ("set", "one_lane"), ("clear", "back2"),
+                ("set", "dead"), ("clear", "back3")]
+    v.note(f"loss of signal changes at entries {changes}, marks {marks}")
+    if len(changes) != len(expected):
+        v.fail(f"{len(changes)} loss-of-signal changes, expected {len(expected)}")
+        return
+    names = sorted(marks, key=marks.get)
+    for (kind, entry), (want, segment) in zip(changes, expected):
+        start = marks[segment]
+        stop = marks[names[names.index(segment) + 1]] if names.index(segment) + 1 < len(names) else None
+        late = start + LOS_COUNT_RESET + 6 + (6 if segment == "gap" else 0)
+        if kind != want or entry < start + LOS_COUNT_RESET or entry > late:
+            v.fail(f"loss of signal {kind} at entry {entry}, expected {want} from entry "
+                   f"{start + LOS_COUNT_RESET} to {late} ({segment})")
+    if not v.model.lock:
+        v.fail("not locked at the end of the run")
+
+
+def evaluate_weak(v):
+    changes = v.scenario.info.get("los_changes")
+    if changes is None:
+        v.fail("no loss-of-signal trace")
+    elif changes:
+        v.fail(f"loss of signal on an input of {v.scenario.info['rms']} LSB rms: {changes}")
+    gain = v.model.gain_state / 65536.0
+    v.note(f"gain {gain.round(2).tolist()} at the end of the run")
+    if gain.min() < WEAK_GAIN:
+        v.fail(f"gain {gain.round(2).tolist()} has not risen to {WEAK_GAIN} toward the target")
 
 
 # Symbols after a format switch before the bits are checked
@@ -1143,6 +1254,7 @@ EVALUATORS = {
     "coupling45": evaluate_plain, "dgd05": evaluate_plain, "dropout": evaluate_dropout,
     "dead": evaluate_dead, "switch": evaluate_switch, "walk": evaluate_walk,
     "qam": evaluate_qam, "phase": evaluate_phase, "limits": evaluate_limits,
+    "los": evaluate_los, "weak": evaluate_weak,
 }
 
 

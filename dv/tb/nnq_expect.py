@@ -17,6 +17,7 @@ CENTER_TAP = 7
 TAP_ONE = 256
 ACC_FRAC = 10
 LATENCY = 53
+LAT_INGEST = 8
 D_UPD = 16
 LOAD_LEAD = 6
 SNAP_LAG = 8
@@ -78,6 +79,7 @@ ADDR = {
     "CTRL":         0x040,
     "INGEST":       0x044,
     "AGC_TARGET":   0x048,
+    "LOS_CTRL":     0x04C,
     "SKEW_XI":      0x050,
     "SKEW_XQ":      0x054,
     "SKEW_YI":      0x058,
@@ -158,11 +160,12 @@ def reg_table(P, G, B, en_16qam=True, en_prbs=True):
         Reg("CMD",          0x008, "WO",  0, 0),
         Reg("STATUS",       0x00C, "RO",  0, 0),
         Reg("IRQ_STATUS",   0x010, "W1C", 0, 0),
-        Reg("IRQ_ENABLE",   0x014, "RW",  0, 0xFF),
+        Reg("IRQ_ENABLE",   0x014, "RW",  0, 0x1FF),
         Reg("IRQ_RAW",      0x018, "RO",  0, 0),
         Reg("CTRL",         0x040, "RW",  0x70, 0x7F),
         Reg("INGEST",       0x044, "RW",  (256 << 16) | (9 << 8) | 12, 0x0FFF1F1F),
         Reg("AGC_TARGET",   0x048, "RW",  1024, 0xFFFF),
+        Reg("LOS_CTRL",     0x04C, "RW",  (16 << 16) | 1, 0xFFFFFFFF),
         Reg("SKEW_XI",      0x050, "RW",  0, 0x1FFF),
         Reg("SKEW_XQ",      0x054, "RW",  0, 0x1FFF),
         Reg("SKEW_YI",      0x058, "RW",  0, 0x1FFF),
@@ -224,7 +227,7 @@ def tap_read_word(re, im):
 
 
 def unmapped_addresses():
-    return [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x090, 0x09C, 0x0E8, 0x0DC, 0x0E4,
+    return [0x01C, 0x020, 0x03C, 0x094, 0x08C, 0x090, 0x09C, 0x0E8, 0x0DC, 0x0E4,
             0x0FC, 0x10C, 0x11C, 0x130, 0x3FC,
             0x43C, 0x47C, 0x4BC, 0x4FC, 0x504, 0x5FC, 0x7FC, 0x83C, 0x87C,
             0x8BC, 0x8FC, 0x904, 0xA00, 0xC40, 0xFFC]

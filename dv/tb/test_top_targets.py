@@ -100,6 +100,7 @@ async def run_scenario(dut, build, env=None):
     env.monitors.append(collector)
     probe = scenario.info.get("probe")
     if probe is not None:
+        probe.capture = capture
         probe.attach(env)
 
     # watchdog over the whole scenario

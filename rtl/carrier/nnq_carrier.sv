@@ -101,6 +101,7 @@ module nnq_carrier
       .rst_n       (rst_n),
       .y_i         (y_i),
       .valid_i     (tag_i.valid),
+      .hold_i      (tag_i.hold),
       .restart_i   (restart_i),
       .freq_en_i   (rcfg_i.freq_en),
       .freq_shift_i(rcfg_i.freq_shift),

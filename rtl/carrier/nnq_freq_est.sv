@@ -16,6 +16,7 @@ module nnq_freq_est
     // verilator lint_on SYNCASYNCNET
     input  nnq_y_t      [NNQ_POLS-1:0][P-1:0] y_i,
     input  logic                              valid_i,
+    input  logic                              hold_i,
     input  logic                              restart_i,
     input  logic                              freq_en_i,
     input  logic        [ SHIFT_W-1:0]        freq_shift_i,
@@ -134,12 +135,15 @@ module nnq_freq_est
   // ---------------------------------------------------------------------------
 
   logic [EstimateLat:1] valid_q;
+  logic [EstimateLat:1] hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+      hold_q  <= '0;
     end else begin
       valid_q <= {valid_q[EstimateLat-1:1], valid_i};
+      hold_q  <= {hold_q[EstimateLat-1:1], hold_i};
     end
   end
 
@@ -293,7 +297,7 @@ module nnq_freq_est
       freq_q <= '0;
     end else if (restart_i || !freq_en_i) begin
       freq_q <= '0;
-    end else if (valid_q[EstimateLat]) begin
+    end else if (valid_q[EstimateLat] && !hold_q[EstimateLat]) begin
       freq_q.re <= leaky_step(freq_q.re, target_high.re, target_low.re, shift_sel_q, low_mask_q);
       freq_q.im <= leaky_step(freq_q.im, target_high.im, target_low.im, shift_sel_q, low_mask_q);
     end
@@ -354,7 +358,7 @@ module nnq_freq_est
 
   a_freq_holds : assert property (
     @(posedge clk) disable iff (!rst_n)
-    freq_en_i && !restart_i && !valid_q[EstimateLat] |=> $stable(freq_q)
+    freq_en_i && !restart_i && (!valid_q[EstimateLat] || hold_q[EstimateLat]) |=> $stable(freq_q)
   );
 
   a_freq_restart : assert property (

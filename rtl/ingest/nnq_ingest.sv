@@ -28,7 +28,11 @@ module nnq_ingest
     input logic      cfg_activated_i,
 
     output logic     [NNQ_LANES-1:0][S-1:0][NNQ_BFI_W-1:0] samples_o,
-    output nnq_tag_t                                       tag_o
+    output nnq_tag_t                                       tag_o,
+
+    // Loss of signal, and its event in the cycle it sets
+    output logic los_o,
+    output logic los_event_o
 );
 
   // ---------------------------------------------------------------------------
@@ -40,6 +44,10 @@ module nnq_ingest
   localparam int unsigned CoefBits = NNQ_FD_TAPS * NNQ_COEF_W;
 
   localparam logic [CountW-1:0] SwapCount = CountW'(NNQ_N_SKEW - 1);
+
+  // The lanes flag a low beat in this stage
+  localparam int unsigned LowStage = 4;
+  localparam int unsigned RunW = $bits(rcfg_i.los_count);
 
   // Coefficients carry ten fraction bits
   localparam int unsigned CoefOne = 1 << (NNQ_COEF_W - 2);
@@ -54,6 +62,8 @@ module nnq_ingest
 
   nnq_tag_t tag_q        [1:NNQ_LAT_ING];
   logic     prev_valid_q;
+  logic     beat_low;
+  logic     los_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,6 +86,8 @@ module nnq_ingest
       for (int stage = 3; stage <= NNQ_LAT_ING; stage++) begin
         tag_q[stage] <= tag_q[stage-1];
       end
+      tag_q[LowStage+1].hold <= tag_q[LowStage].valid && (beat_low || los_next);
+      tag_q[LowStage+1].los  <= tag_q[LowStage].valid && los_next;
     end
   end
 
@@ -172,6 +184,44 @@ module nnq_ingest
   end
 
   // ---------------------------------------------------------------------------
+  // Loss of signal
+  // ---------------------------------------------------------------------------
+
+  logic [NNQ_LANES-1:0] lane_low;
+  logic                 los_q;
+  logic                 los_shown_q;
+  logic [     RunW-1:0] run_q;
+  logic [       RunW:0] run_next;
+  logic [       RunW:0] run_need;
+  logic                 toward;
+  logic                 flip;
+
+  // A run of LOS_COUNT beats on the other side of the floor changes the state
+  assign beat_low = |lane_low;
+  assign toward   = tag_q[LowStage].valid && (los_q ? !beat_low : beat_low);
+  assign run_next = (RunW + 1)'(run_q) + 1'b1;
+  assign run_need = (rcfg_i.los_count == '0) ? (RunW + 1)'(1) : (RunW + 1)'(rcfg_i.los_count);
+  assign flip     = toward && (run_next >= run_need);
+  assign los_next = los_q ^ flip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      los_q       <= 1'b0;
+      los_shown_q <= 1'b0;
+      run_q       <= '0;
+    end else begin
+      los_q       <= los_next;
+      los_shown_q <= los_q;
+      if (tag_q[LowStage].valid) begin
+        run_q <= (toward && !flip) ? run_next[RunW-1:0] : '0;
+      end
+    end
+  end
+
+  assign los_o       = los_q;
+  assign los_event_o = los_q && !los_shown_q;
+
+  // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
 
@@ -195,6 +245,9 @@ module nnq_ingest
         .agc_shift_i (rcfg_i.agc_shift),
         .agc_gain_i  (rcfg_i.agc_gain),
         .agc_target_i(rcfg_i.agc_target),
+        .los_floor_i (rcfg_i.los_floor),
+        .los_i       (los_q),
+        .low_o       (lane_low[lane]),
         .skew_int_i  (lane_int),
         .coef_i      (lane_coef),
         .samples_o   (samples_o[lane])
@@ -227,6 +280,15 @@ module nnq_ingest
 
   a_first_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) tag_o.first |-> tag_o.valid);
+
+  a_hold_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_o.hold |-> tag_o.valid);
+
+  a_los_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_o.los |-> tag_o.hold);
+
+  a_los_needs_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) los_next != los_q |-> tag_q[LowStage].valid);
 
   a_swap_engine_idle :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> !engine_busy);

@@ -26,6 +26,11 @@ module nnq_ingest_lane
     input logic [NNQ_SHIFT_W-1:0] agc_shift_i,
     input logic [ NNQ_GAIN_W-1:0] agc_gain_i,
     input logic [           15:0] agc_target_i,
+    input logic [           15:0] los_floor_i,
+
+    // Loss of signal in force, and the beat's own low flag in cycle t + 4
+    input  logic los_i,
+    output logic low_o,
 
     // Skew set for stage 3
     input logic [NNQ_SKEW_INT_W-1:0]                 skew_int_i,
@@ -72,6 +77,11 @@ module nnq_ingest_lane
   localparam int unsigned PowerGroup = 4;
   localparam int unsigned PowerParts = (S + PowerGroup - 1) / PowerGroup;
   localparam int unsigned PartW = SquareW + $clog2(PowerGroup);
+
+  localparam int unsigned InPowerW = SquareW + GrowW;
+  localparam int unsigned MeanSquareW = 2 * RawSumW;
+  localparam int unsigned FloorW = 16 + 2 * GrowW;
+  localparam int unsigned SpreadW = nnq_max(nnq_max(InPowerW + GrowW, MeanSquareW), FloorW) + 2;
 
   localparam int unsigned IntMax = (1 << NNQ_SKEW_INT_W) - 1;
   localparam int unsigned ExtLen = NNQ_HIST_ING + S;
@@ -150,12 +160,83 @@ module nnq_ingest_lane
     end
   end
 
-  logic signed [ AdcDcW-1:0] adc_dc_s2  [S];
+  // Input power of the raw beat, in groups
+  logic [SquareW-1:0] in_square[S];
+  logic [PartW-1:0] in_part[PowerParts];
+
+  always_comb begin
+    for (int i = 0; i < S; i++) begin
+      in_square[i] = SquareW'(raw_s1[i]) * SquareW'(raw_s1[i]);
+    end
+    for (int g = 0; g < PowerParts; g++) begin
+      in_part[g] = '0;
+      for (int j = 0; j < PowerGroup; j++) begin
+        if (g * PowerGroup + j < S) begin
+          in_part[g] += PartW'(in_square[g*PowerGroup+j]);
+        end
+      end
+    end
+  end
+
+  logic signed [ AdcDcW-1:0] adc_dc_s2  [         S];
   logic signed [RawSumW-1:0] raw_sum_s2;
+  logic        [  PartW-1:0] in_part_s2 [PowerParts];
 
   always_ff @(posedge clk) begin
     adc_dc_s2  <= adc_dc;
     raw_sum_s2 <= raw_sum;
+    in_part_s2 <= in_part;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input spread, cycles t + 2 and t + 3
+  // ---------------------------------------------------------------------------
+
+  logic [   InPowerW-1:0] in_power;
+  logic [   InPowerW-1:0] in_power_s3;
+  logic [MeanSquareW-1:0] mean_square_s3;
+  logic [     FloorW-1:0] floor_s3;
+
+  always_comb begin
+    in_power = '0;
+    for (int g = 0; g < PowerParts; g++) begin
+      in_power += InPowerW'(in_part_s2[g]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_power_s3    <= in_power;
+    mean_square_s3 <= MeanSquareW'(raw_sum_s2 * raw_sum_s2);
+    floor_s3       <= FloorW'(los_floor_i) * FloorW'(SInt * SInt);
+  end
+
+  // S sum(a^2) - (sum a)^2 is S^2 times the beat's variance, so a constant
+  // input of any code is low. The three terms meet in one carry-save sum.
+  logic signed [SpreadW-1:0] spread_margin;
+  logic                      low_s4;
+
+  assign spread_margin = SpreadW'(in_power_s3) * SpreadW'(SInt) - SpreadW'(mean_square_s3)
+                       - SpreadW'(floor_s3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_s4 <= 1'b0;
+    end else begin
+      low_s4 <= spread_margin[SpreadW-1];
+    end
+  end
+
+  assign low_o = low_s4;
+
+  // The low flag follows the beat to its gain update
+  logic [LastStage:5] low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_q <= '0;
+    end else begin
+      low_q <= {low_q[LastStage-1:5], low_s4};
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -267,7 +348,7 @@ module nnq_ingest_lane
       dc_est_q <= '0;
     end else if (!dc_en_i) begin
       dc_est_q <= '0;
-    end else if (valid_q[4]) begin
+    end else if (valid_q[4] && !low_s4 && !los_i) begin
       dc_est_q <= dc_next;
     end
   end
@@ -432,7 +513,7 @@ module nnq_ingest_lane
       agc_acc_q <= AgcW'(NNQ_TAP_ONE * NNQ_TAP_ONE);
     end else if (!agc_en_i) begin
       agc_acc_q <= {agc_gain_i, AgcFracW'(0)};
-    end else if (valid_q[7]) begin
+    end else if (valid_q[7] && !low_q[7] && !los_i) begin
       agc_acc_q <= agc_next;
     end
   end
@@ -477,8 +558,8 @@ module nnq_ingest_lane
   logic            agc_hold;
   logic [AgcW-1:0] agc_forced;
 
-  assign dc_hold  = dc_en_i && !valid_q[4];
-  assign agc_hold = agc_en_i && !valid_q[7];
+  assign dc_hold  = dc_en_i && (!valid_q[4] || low_s4 || los_i);
+  assign agc_hold = agc_en_i && (!valid_q[7] || low_q[7] || los_i);
 
   always_ff @(posedge clk) begin
     agc_forced <= {agc_gain_i, AgcFracW'(0)};

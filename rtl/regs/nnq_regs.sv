@@ -32,6 +32,7 @@ module nnq_regs
     output logic                                             sw_restart_o,
     input  nnq_sup_state_e                                   sup_state_i,
     input  logic                                             lock_i,
+    input  logic                                             los_i,
     input  logic           [NNQ_EVT_W-1:0]                   events_i,
     input  logic           [         31:0]                   sup_err_i,
     output logic                                             irq_o,
@@ -77,13 +78,14 @@ module nnq_regs
     REG_ID:           '{12'h000, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
     REG_BUILD:        '{12'h004, ACC_RO,  32'h00F3_FFFF, 32'h0000_0000},
     REG_CMD:          '{12'h008, ACC_WO,  32'h0000_000F, 32'h0000_0000},
-    REG_STATUS:       '{12'h00C, ACC_RO,  32'h0000_0073, 32'h0000_0000},
-    REG_IRQ_STATUS:   '{12'h010, ACC_W1C, 32'h0000_00FF, 32'h0000_0000},
-    REG_IRQ_ENABLE:   '{12'h014, ACC_RW,  32'h0000_00FF, 32'h0000_0000},
-    REG_IRQ_RAW:      '{12'h018, ACC_RO,  32'h0000_00FF, 32'h0000_0000},
+    REG_STATUS:       '{12'h00C, ACC_RO,  32'h0000_0077, 32'h0000_0000},
+    REG_IRQ_STATUS:   '{12'h010, ACC_W1C, 32'h0000_01FF, 32'h0000_0000},
+    REG_IRQ_ENABLE:   '{12'h014, ACC_RW,  32'h0000_01FF, 32'h0000_0000},
+    REG_IRQ_RAW:      '{12'h018, ACC_RO,  32'h0000_01FF, 32'h0000_0000},
     REG_CTRL:         '{12'h040, ACC_RW,  32'h0000_007F, 32'h0000_0070},
     REG_INGEST:       '{12'h044, ACC_RW,  32'h0FFF_1F1F, 32'h0100_090C},
     REG_AGC_TARGET:   '{12'h048, ACC_RW,  32'h0000_FFFF, 32'h0000_0400},
+    REG_LOS_CTRL:     '{12'h04C, ACC_RW,  32'hFFFF_FFFF, 32'h0010_0001},
     REG_SKEW_XI:      '{12'h050, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
     REG_SKEW_XQ:      '{12'h054, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
     REG_SKEW_YI:      '{12'h058, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
@@ -493,6 +495,7 @@ module nnq_regs
     reg_value[REG_STATUS]                                       = '0;
     reg_value[REG_STATUS][StatusPendingBit]                     = pending_q;
     reg_value[REG_STATUS][StatusLockBit]                        = lock_i;
+    reg_value[REG_STATUS][StatusLosBit]                         = los_i;
     reg_value[REG_STATUS][StatusSupLsb+:$bits(nnq_sup_state_e)] = sup_state_i;
     reg_value[REG_IRQ_STATUS]                                   = word_t'(irq_status);
     reg_value[REG_IRQ_RAW]                                      = word_t'(irq_raw_q);

@@ -28,6 +28,7 @@ package nnq_regs_pkg;
     REG_CTRL,
     REG_INGEST,
     REG_AGC_TARGET,
+    REG_LOS_CTRL,
     REG_SKEW_XI,
     REG_SKEW_XQ,
     REG_SKEW_YI,
@@ -118,6 +119,7 @@ package nnq_regs_pkg;
 
   localparam int unsigned StatusPendingBit = 0;
   localparam int unsigned StatusLockBit    = 1;
+  localparam int unsigned StatusLosBit     = 2;
   localparam int unsigned StatusSupLsb     = 4;
 
   localparam int unsigned CtrlFmtBit       = 0;
@@ -135,6 +137,8 @@ package nnq_regs_pkg;
   localparam int unsigned StepTrkLsb       = 8;
   localparam int unsigned LeakShiftLsb     = 16;
   localparam int unsigned AgcTargetW       = 16;
+  localparam int unsigned LosFloorLsb      = 0;
+  localparam int unsigned LosCountLsb      = 16;
   localparam int unsigned FreqShiftLsb     = 0;
   localparam int unsigned QamScaleLsb      = 8;
   localparam int unsigned GradPosStride    = 8;
@@ -189,6 +193,8 @@ package nnq_regs_pkg;
     cfg.agc_shift         = words[REG_INGEST][AgcShiftLsb+:NNQ_SHIFT_W];
     cfg.agc_gain          = words[REG_INGEST][AgcGainLsb+:NNQ_GAIN_W];
     cfg.agc_target        = words[REG_AGC_TARGET][AgcTargetW-1:0];
+    cfg.los_floor         = words[REG_LOS_CTRL][LosFloorLsb+:$bits(cfg.los_floor)];
+    cfg.los_count         = words[REG_LOS_CTRL][LosCountLsb+:$bits(cfg.los_count)];
     cfg.skew[NNQ_LANE_XI] = words[REG_SKEW_XI][NNQ_SKEW_W-1:0];
     cfg.skew[NNQ_LANE_XQ] = words[REG_SKEW_XQ][NNQ_SKEW_W-1:0];
     cfg.skew[NNQ_LANE_YI] = words[REG_SKEW_YI][NNQ_SKEW_W-1:0];

@@ -20,6 +20,7 @@ module nnq_sup_fsm
     input nnq_rcfg_t rcfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic      close_i,
+    input logic      los_i,
 
     // Window metrics
     input logic [         31:0] err_mean_i,
@@ -71,7 +72,7 @@ module nnq_sup_fsm
     if (!rst_n) begin
       eval_busy_q <= 1'b0;
       eval_step_q <= '0;
-    end else if (act_any_o) begin
+    end else if (act_any_o || los_i) begin
       eval_busy_q <= 1'b0;
       eval_step_q <= '0;
     end else if (close_i) begin
@@ -83,8 +84,9 @@ module nnq_sup_fsm
     end
   end
 
-  // An action in the decision cycle itself also aborts the decision
-  assign decide = eval_busy_q && (eval_step_q == EvalW'(DecideStep)) && !act_any_o;
+  // An action or a loss of signal in the decision cycle itself also aborts
+  // the decision
+  assign decide = eval_busy_q && (eval_step_q == EvalW'(DecideStep)) && !act_any_o && !los_i;
 
   // ---------------------------------------------------------------------------
   // Conditions
@@ -209,10 +211,11 @@ module nnq_sup_fsm
       rebuild_r_q   <= '0;
       recenter_up_q <= 1'b0;
       sup_err_q     <= '0;
-    end else if (act_any_o) begin
-      // Only a re-center made under lock keeps it
-      state_q <= (act_o.recenter && lock_q) ? NNQ_SUP_TRACK : NNQ_SUP_ACQUIRE;
-      lock_q  <= act_o.recenter && lock_q;
+    end else if (act_any_o || los_i) begin
+      // Only a re-center made under lock keeps it, and a loss of signal
+      // leaves the acquisition count as it is
+      state_q <= (act_o.recenter && lock_q && !los_i) ? NNQ_SUP_TRACK : NNQ_SUP_ACQUIRE;
+      lock_q  <= act_o.recenter && lock_q && !los_i;
       good_q  <= '0;
       if (act_o.restart) begin
         acq_q <= '0;

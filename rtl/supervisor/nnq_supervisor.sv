@@ -18,7 +18,7 @@ module nnq_supervisor
     input nnq_y_t       [    NNQ_POLS-1:0][P-1:0] y_i,
     input nnq_tag_t                               y_tag_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the valid is read
+    // Only the valid, hold and loss of signal are read
     input nnq_tag_t                               e_tag_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic         [NNQ_ERRPOW_W-1:0]        err_pow_i,
@@ -97,6 +97,7 @@ module nnq_supervisor
   // ---------------------------------------------------------------------------
 
   logic                             act_any;
+  logic                             los_beat;
   logic                             close;
   logic [WinPowW-1:0]               win_px;
   logic [WinPowW-1:0]               win_py;
@@ -116,6 +117,8 @@ module nnq_supervisor
       .clk          (clk),
       .rst_n        (rst_n),
       .e_valid_i    (e_tag_i.valid),
+      .e_hold_i     (e_tag_i.hold),
+      .e_los_i      (e_tag_i.los),
       .err_pow_i    (err_pow_i),
       .px_i         (beat_px),
       .py_i         (beat_py),
@@ -127,6 +130,7 @@ module nnq_supervisor
       .qam_i        (beat_qam),
       .win_log2_i   (rcfg_i.win_log2),
       .act_i        (act_any),
+      .los_o        (los_beat),
       .close_o      (close),
       .win_px_o     (win_px),
       .win_py_o     (win_py),
@@ -316,6 +320,7 @@ module nnq_supervisor
       .rst_n         (rst_n),
       .rcfg_i        (rcfg_i),
       .close_i       (close),
+      .los_i         (los_beat),
       .err_mean_i    (err_mean),
       .px_mean_i     (px_mean),
       .py_mean_i     (py_mean),

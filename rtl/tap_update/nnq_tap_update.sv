@@ -153,13 +153,14 @@ module nnq_tap_update
   // Beat valid at the write cycle
   // ---------------------------------------------------------------------------
 
+  // A beat held by the ingest counts as not valid here
   logic [ValidDelay-1:0] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[ValidDelay-2:0], e_tag_i.valid};
+      valid_q <= {valid_q[ValidDelay-2:0], e_tag_i.valid && !e_tag_i.hold};
     end
   end
 

@@ -45,6 +45,8 @@
 #define NNQ_STATUS_COMMIT_PENDING_MASK   0x00000001u
 #define NNQ_STATUS_LOCK_SHIFT            1u
 #define NNQ_STATUS_LOCK_MASK             0x00000002u
+#define NNQ_STATUS_LOS_SHIFT             2u
+#define NNQ_STATUS_LOS_MASK              0x00000004u
 #define NNQ_STATUS_SUP_STATE_SHIFT       4u
 #define NNQ_STATUS_SUP_STATE_MASK        0x00000070u
 
@@ -64,7 +66,7 @@
 #define NNQ_IRQ_ENABLE_OFFSET            0x014u
 #define NNQ_IRQ_RAW_OFFSET               0x018u
 #define NNQ_IRQ_ENABLE_RESET             0x00000000u
-#define NNQ_IRQ_EVENTS_MASK              0x000000FFu
+#define NNQ_IRQ_EVENTS_MASK              0x000001FFu
 
 #define NNQ_IRQ_LOCK_GAINED              0x00000001u
 #define NNQ_IRQ_LOCK_LOST                0x00000002u
@@ -74,6 +76,7 @@
 #define NNQ_IRQ_RESTART_TMO              0x00000020u
 #define NNQ_IRQ_RESTART_SW               0x00000040u
 #define NNQ_IRQ_PRBS_ERR                 0x00000080u
+#define NNQ_IRQ_LOS                      0x00000100u
 
 /* -----------------------------------------------------------------------------
  * Shadowed configuration
@@ -109,6 +112,14 @@
 #define NNQ_AGC_TARGET_RESET             0x00000400u
 #define NNQ_AGC_TARGET_VALUE_SHIFT       0u
 #define NNQ_AGC_TARGET_VALUE_MASK        0x0000FFFFu
+
+/* Loss of signal: beat variance floor per sample, and the run of beats that sets or clears it */
+#define NNQ_LOS_CTRL_OFFSET              0x04Cu
+#define NNQ_LOS_CTRL_RESET               0x00100001u
+#define NNQ_LOS_CTRL_LOS_FLOOR_SHIFT     0u
+#define NNQ_LOS_CTRL_LOS_FLOOR_MASK      0x0000FFFFu
+#define NNQ_LOS_CTRL_LOS_COUNT_SHIFT     16u
+#define NNQ_LOS_CTRL_LOS_COUNT_MASK      0xFFFF0000u
 
 /* The four lanes share one layout */
 #define NNQ_SKEW_XI_OFFSET               0x050u

@@ -28,7 +28,8 @@ SLIP_NONE, SLIP_SKIP, SLIP_REPEAT = 0, 1, 2
 CLOCK_PS = 2000
 
 # Tag fields, most significant first
-TAG_FIELDS = (("valid", 1), ("first", 1), ("fmt", 1), ("phase", 1), ("slip", 2), ("grad_pos", 48))
+TAG_FIELDS = (("valid", 1), ("first", 1), ("fmt", 1), ("phase", 1), ("slip", 2), ("hold", 1),
+              ("los", 1), ("grad_pos", 48))
 
 
 def pack_tag(tag):
@@ -191,6 +192,8 @@ class Stimulus:
             "fmt": int(rng.integers(2)),
             "phase": int(rng.integers(2)),
             "slip": int(rng.integers(3)),
+            "hold": int(rng.integers(2)),
+            "los": int(rng.integers(2)),
             "grad_pos": int(rng.integers(1 << 48)),
         } for c in range(cycles)]
 

@@ -251,7 +251,8 @@ class CarrierRef:
         n_sub = p // b
 
         fb = self.beat_frequency_terms(valid, yr, yi, restart)
-        history = self.accumulator_history(valid, fb, stim.freq_en, stim.freq_shift, restart)
+        updates = valid & ~np.asarray(stim.hold, dtype=bool)
+        history = self.accumulator_history(updates, fb, stim.freq_en, stim.freq_shift, restart)
         delay = INPUT_OFFSET + FREQ_LOOKBACK
 
         # NCO and the two estimators

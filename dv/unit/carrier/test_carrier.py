@@ -47,6 +47,7 @@ class Stimulus:
         self.fmt = np.zeros(n_cycles, dtype=np.int64)
         self.slip = np.zeros(n_cycles, dtype=np.int64)
         self.first = rng.random(n_cycles) < 0.1
+        self.hold = rng.random(n_cycles) < 0.05
         self.tag_rest = rng.integers(0, 1 << 50, size=n_cycles, dtype=np.int64)
 
     def random_symbols(self, rng):
@@ -111,16 +112,19 @@ class Stimulus:
         self.slip = np.where(marked, rng.choice([SLIP_SKIP, SLIP_REPEAT], size=self.n), 0)
 
     def tag(self, c, tag_w):
-        """valid, first, fmt, phase, slip and the gradient positions, from
-        the top bit down. phase and the positions are random, and first is
-        only ever set on a valid beat."""
+        """valid, first, fmt, phase, slip, hold, loss of signal and the
+        gradient positions, from the top bit down. phase, the loss bit and
+        the positions are random, and first and hold are only ever set on a
+        valid beat."""
         rest = int(self.tag_rest[c])
-        low = tag_w - 6
+        low = tag_w - 8
         value = int(self.valid[c])
         value = (value << 1) | int(self.first[c] and self.valid[c])
         value = (value << 1) | int(self.fmt[c])
         value = (value << 1) | ((rest >> (low + 1)) & 1)
         value = (value << 2) | int(self.slip[c])
+        value = (value << 1) | int(self.hold[c] and self.valid[c])
+        value = (value << 1) | ((rest >> (low + 2)) & 1)
         return (value << low) | (rest & ((1 << low) - 1))
 
 

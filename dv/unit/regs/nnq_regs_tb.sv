@@ -41,6 +41,8 @@ module nnq_regs_tb
     output logic [ NNQ_SHIFT_W-1:0]                cfg_agc_shift,
     output logic [  NNQ_GAIN_W-1:0]                cfg_agc_gain,
     output logic [            15:0]                cfg_agc_target,
+    output logic [            15:0]                cfg_los_floor,
+    output logic [            15:0]                cfg_los_count,
     output logic [  NNQ_SKEW_W-1:0]                cfg_skew_xi,
     output logic [  NNQ_SKEW_W-1:0]                cfg_skew_xq,
     output logic [  NNQ_SKEW_W-1:0]                cfg_skew_yi,
@@ -93,6 +95,7 @@ module nnq_regs_tb
 
     input  logic [          2:0] sup_state,
     input  logic                 lock,
+    input  logic                 los,
     input  logic [NNQ_EVT_W-1:0] events,
     input  logic [         31:0] sup_err,
     output logic                 irq,
@@ -164,6 +167,7 @@ module nnq_regs_tb
       .sw_restart_o   (sw_restart),
       .sup_state_i    (nnq_sup_state_e'(sup_state)),
       .lock_i         (lock),
+      .los_i          (los),
       .events_i       (events),
       .sup_err_i      (sup_err),
       .irq_o          (irq),
@@ -187,6 +191,8 @@ module nnq_regs_tb
   assign cfg_agc_shift       = rcfg.agc_shift;
   assign cfg_agc_gain        = rcfg.agc_gain;
   assign cfg_agc_target      = rcfg.agc_target;
+  assign cfg_los_floor       = rcfg.los_floor;
+  assign cfg_los_count       = rcfg.los_count;
   assign cfg_skew_xi         = rcfg.skew[NNQ_LANE_XI];
   assign cfg_skew_xq         = rcfg.skew[NNQ_LANE_XQ];
   assign cfg_skew_yi         = rcfg.skew[NNQ_LANE_YI];

@@ -31,13 +31,14 @@ REGS = {
     "ID":         (0x000, "RO",  0xFFFFFFFF, None),
     "BUILD":      (0x004, "RO",  0x00F3FFFF, None),
     "CMD":        (0x008, "WO",  0x0000000F, None),
-    "STATUS":     (0x00C, "RO",  0x00000073, None),
-    "IRQ_STATUS": (0x010, "W1C", 0x000000FF, None),
-    "IRQ_ENABLE": (0x014, "RW",  0x000000FF, 0),
-    "IRQ_RAW":    (0x018, "RO",  0x000000FF, None),
+    "STATUS":     (0x00C, "RO",  0x00000077, None),
+    "IRQ_STATUS": (0x010, "W1C", 0x000001FF, None),
+    "IRQ_ENABLE": (0x014, "RW",  0x000001FF, 0),
+    "IRQ_RAW":    (0x018, "RO",  0x000001FF, None),
     "CTRL":       (0x040, "RW",  0x0000007F, 0x70),
     "INGEST":     (0x044, "RW",  0x0FFF1F1F, (256 << 16) | (9 << 8) | 12),
     "AGC_TARGET": (0x048, "RW",  0x0000FFFF, 1024),
+    "LOS_CTRL":   (0x04C, "RW",  0xFFFFFFFF, (16 << 16) | 1),
     "SKEW_XI":    (0x050, "RW",  0x00001FFF, 0),
     "SKEW_XQ":    (0x054, "RW",  0x00001FFF, 0),
     "SKEW_YI":    (0x058, "RW",  0x00001FFF, 0),
@@ -95,6 +96,10 @@ PRBS_MAX = 0xFFFFFFFF
 COUNTERS = ["CNT_LOCK", "CNT_UNLOCK", "CNT_REBUILD", "CNT_RECENTER",
             "CNT_RST_DIV", "CNT_RST_TMO", "CNT_RST_SW"]
 COUNT_MAX = 0xFFFF
+
+# Interrupt events, loss of signal last
+NUM_EVENTS = 9
+EVENTS_MASK = (1 << NUM_EVENTS) - 1
 BY_OFFSET = {spec[0]: name for name, spec in REGS.items()}
 SNAP_TAP_BASE = 0x400
 LOAD_TAP_BASE = 0x800
@@ -112,6 +117,8 @@ CFG_FIELDS = {
     "cfg_agc_shift":  ("INGEST", 8, 5),
     "cfg_agc_gain":   ("INGEST", 16, 12),
     "cfg_agc_target": ("AGC_TARGET", 0, 16),
+    "cfg_los_floor":  ("LOS_CTRL", 0, 16),
+    "cfg_los_count":  ("LOS_CTRL", 16, 16),
     "cfg_skew_xi":    ("SKEW_XI", 0, 13),
     "cfg_skew_xq":    ("SKEW_XQ", 0, 13),
     "cfg_skew_yi":    ("SKEW_YI", 0, 13),
@@ -271,7 +278,7 @@ class RegModel:
         if key == "CMD":
             return 0
         if key == "STATUS":
-            return self.pending | inp["lock"] << 1 | inp["sup_state"] << 4
+            return self.pending | inp["lock"] << 1 | inp["los"] << 2 | inp["sup_state"] << 4
         if key == "IRQ_STATUS":
             return self.raw & self.words["IRQ_ENABLE"]
         if key == "IRQ_RAW":
@@ -357,7 +364,7 @@ class RegModel:
                     impl = self.build.impl(key)
                     self.words[key] = (self.words[key] & ~(mask & impl)) | (data & mask & impl)
                 elif key == "IRQ_STATUS":
-                    clear = data & mask & 0xFF
+                    clear = data & mask & EVENTS_MASK
                 elif key == "CMD":
                     bits = data & mask
                     commit, snap, load = bits & 1, bits >> 1 & 1, bits >> 2 & 1
@@ -416,6 +423,7 @@ class Bench:
         self.event_at = {}
         self.random_events = 0.0
         self.lock = 0
+        self.los = 0
         self.sup_state = 0
         self.bank = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
         self.bank_phase = 0
@@ -468,6 +476,7 @@ class Bench:
         dut.events.value = 0
         dut.sup_err.value = 0
         dut.lock.value = 0
+        dut.los.value = 0
         dut.sup_state.value = 0
         dut.bank_re.value = 0
         dut.bank_im.value = 0
@@ -497,13 +506,13 @@ class Bench:
             self.bank_phase = self.rng.getrandbits(1)
         events = self.event_at.pop(self.cycle, 0)
         if self.random_events and self.rng.random() < self.random_events:
-            events |= 1 << self.rng.randrange(8)
+            events |= 1 << self.rng.randrange(NUM_EVENTS)
         if self.random_sup_err:
             self.sup_err = self.rng.getrandbits(32)
         if self.random_monitors:
             self.randomize_monitors()
         inp = dict(apb, rst_n=rst_n, adc_valid=int(self.valid_fn(self.cycle)) & rst_n,
-                   events=events, lock=self.lock, sup_state=self.sup_state,
+                   events=events, lock=self.lock, los=self.los, sup_state=self.sup_state,
                    sup_err=self.sup_err, bank=self.bank, bank_phase=self.bank_phase,
                    **self.monitor_inputs())
         for name in IDLE:
@@ -513,6 +522,7 @@ class Bench:
         dut.events.value = events
         dut.sup_err.value = self.sup_err
         dut.lock.value = self.lock
+        dut.los.value = self.los
         dut.sup_state.value = self.sup_state
         dut.bank_re.value = pack_taps(self.bank, 0)
         dut.bank_im.value = pack_taps(self.bank, 1)
@@ -553,7 +563,7 @@ class Bench:
         dut.events.value = 0
         for held in range(cycles + 1):
             inp = dict(IDLE, rst_n=1, adc_valid=int(dut.adc_valid.value),
-                       events=events if held < cycles else 0, lock=self.lock,
+                       events=events if held < cycles else 0, lock=self.lock, los=self.los,
                        sup_state=self.sup_state, sup_err=self.sup_err, bank=self.bank,
                        bank_phase=self.bank_phase, **self.monitor_inputs())
             self.model.clock(inp)
@@ -697,6 +707,7 @@ async def test_read_only_and_unmapped(dut):
     bench = await make_bench(dut, 3)
     rng = bench.rng
     bench.lock = 1
+    bench.los = 1
     bench.sup_state = 3
     bench.sup_err = 0x89ABCDEF
     data, err = await bench.read(offset("SUP_ERR"))
@@ -708,7 +719,7 @@ async def test_read_only_and_unmapped(dut):
         after, err = await bench.read(offset(name))
         assert err == 0 and after == before, name
     status, _ = await bench.read(offset("STATUS"))
-    assert status == (1 << 1) | (3 << 4)
+    assert status == (1 << 1) | (1 << 2) | (3 << 4)
 
     for f in range(NUM_FILTERS):
         assert await bench.write(tap_offset(SNAP_TAP_BASE, f, 3), 0x1FF) == 0
@@ -717,7 +728,7 @@ async def test_read_only_and_unmapped(dut):
     data, err = await bench.read(offset("CMD"))
     assert (data, err) == (0, 0)
 
-    unmapped = [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x090, 0x09C, 0x0E8, 0x0DC, 0x0E4,
+    unmapped = [0x01C, 0x020, 0x03C, 0x094, 0x08C, 0x090, 0x09C, 0x0E8, 0x0DC, 0x0E4,
                 0x0FC, 0x10C, 0x11C, 0x130, 0x13C, 0x140, 0x101, 0x12E, 0x3FC, 0x504, 0x5FC, 0x7FC, 0x904, 0xA00, 0xFFC, 0x041,
                 0x042, 0x043, 0x0A2, 0x0C1, 0x0E3, 0x402, 0x801]
     for f in range(NUM_FILTERS):
@@ -949,6 +960,25 @@ async def test_interrupts(dut):
     assert await bench.write(offset("IRQ_STATUS"), 0xFF, strb=0xE) == 0
     raw, _ = await bench.read(offset("IRQ_RAW"))
     assert raw == 0x0C
+
+    # The loss-of-signal bit sits in the second byte, for the enable and the clear
+    assert await bench.write(offset("IRQ_STATUS"), 0x0C) == 0
+    bench.event_at[bench.cycle] = 0x100
+    await bench.tick()
+    assert await bench.write(offset("IRQ_ENABLE"), 0x100, strb=0x1) == 0
+    assert hist[-1]["irq"] == 0
+    assert await bench.write(offset("IRQ_ENABLE"), 0x100, strb=0x2) == 0
+    await bench.tick()
+    assert hist[-1]["irq"] == 1
+    status, _ = await bench.read(offset("IRQ_STATUS"))
+    assert status == 0x100
+    assert await bench.write(offset("IRQ_STATUS"), 0x1FF, strb=0x1) == 0
+    raw, _ = await bench.read(offset("IRQ_RAW"))
+    assert raw == 0x100
+    assert await bench.write(offset("IRQ_STATUS"), 0x100, strb=0x2) == 0
+    raw, _ = await bench.read(offset("IRQ_RAW"))
+    assert raw == 0x000
+    assert await bench.write(offset("IRQ_ENABLE"), 0xFF) == 0
 
     # Random events against random clears and enables, checked by the model
     bench.random_events = 0.2
@@ -1384,7 +1414,7 @@ async def test_prbs_error_clear(dut):
 
 HEADER_VALUES = {
     "NNQ_ID_VALUE": BLOCK_ID,
-    "NNQ_IRQ_EVENTS_MASK": 0xFF,
+    "NNQ_IRQ_EVENTS_MASK": 0x1FF,
     "NNQ_IRQ_LOCK_GAINED": 1 << 0,
     "NNQ_IRQ_LOCK_LOST": 1 << 1,
     "NNQ_IRQ_REBUILD": 1 << 2,
@@ -1393,6 +1423,7 @@ HEADER_VALUES = {
     "NNQ_IRQ_RESTART_TMO": 1 << 5,
     "NNQ_IRQ_RESTART_SW": 1 << 6,
     "NNQ_IRQ_PRBS_ERR": 1 << 7,
+    "NNQ_IRQ_LOS": 1 << 8,
     "NNQ_SKEW_RESET": 0,
     "NNQ_GRAD_POS_FIELD_MASK": 0x3F3F3F3F,
     "NNQ_FILTER_WXX": 0,
@@ -1426,12 +1457,13 @@ HEADER_FIELDS = [
     ("BUILD_EN_PRBS", 17, 1), ("BUILD_TAPS", 20, 4),
     ("CMD_COMMIT", 0, 1), ("CMD_SNAPSHOT", 1, 1), ("CMD_TAP_LOAD", 2, 1),
     ("CMD_RESTART", 3, 1),
-    ("STATUS_COMMIT_PENDING", 0, 1), ("STATUS_LOCK", 1, 1), ("STATUS_SUP_STATE", 4, 3),
+    ("STATUS_COMMIT_PENDING", 0, 1), ("STATUS_LOCK", 1, 1), ("STATUS_LOS", 2, 1),
+    ("STATUS_SUP_STATE", 4, 3),
     ("CTRL_FMT", 0, 1), ("CTRL_FREEZE", 1, 1), ("CTRL_CR_BYPASS", 2, 1),
     ("CTRL_LEAK_EN", 3, 1), ("CTRL_DC_EN", 4, 1), ("CTRL_AGC_EN", 5, 1),
     ("CTRL_FREQ_EN", 6, 1),
     ("INGEST_DC_SHIFT", 0, 5), ("INGEST_AGC_SHIFT", 8, 5), ("INGEST_AGC_GAIN", 16, 12),
-    ("AGC_TARGET_VALUE", 0, 16),
+    ("AGC_TARGET_VALUE", 0, 16), ("LOS_CTRL_LOS_FLOOR", 0, 16), ("LOS_CTRL_LOS_COUNT", 16, 16),
     ("SKEW_FRAC", 0, 8), ("SKEW_INT", 8, 5),
     ("STEP_STEP_ACQ", 0, 5), ("STEP_STEP_TRK", 8, 5), ("STEP_LEAK_SHIFT", 16, 5),
     ("RADIUS_VALUE", 0, 20),
@@ -1454,7 +1486,7 @@ HEADER_FIELDS = [
 HEADER_REGS = {
     "ID": "ID", "BUILD": "BUILD", "CMD": "CMD", "STATUS": "STATUS",
     "IRQ_STATUS": "IRQ_STATUS", "IRQ_ENABLE": "IRQ_ENABLE", "IRQ_RAW": "IRQ_RAW",
-    "CTRL": "CTRL", "INGEST": "INGEST", "AGC_TARGET": "AGC_TARGET",
+    "CTRL": "CTRL", "INGEST": "INGEST", "AGC_TARGET": "AGC_TARGET", "LOS_CTRL": "LOS_CTRL",
     "SKEW_XI": "SKEW_XI", "SKEW_XQ": "SKEW_XQ", "SKEW_YI": "SKEW_YI", "SKEW_YQ": "SKEW_YQ",
     "STEP": "STEP", "R2_QPSK": "R2_QPSK", "R2_16QAM": "R2_16QAM", "RDE_R1": "RDE_R1",
     "RDE_R2": "RDE_R2", "RDE_R3": "RDE_R3", "RDE_TH12": "RDE_TH12", "RDE_TH23": "RDE_TH23",

@@ -19,6 +19,8 @@ module nnq_supervisor_tb
     input logic                                 y_valid_i,
     input logic [    $bits(nnq_grad_pos_t)-1:0] y_grad_pos_i,
     input logic                                 e_valid_i,
+    input logic                                 e_hold_i,
+    input logic                                 e_los_i,
     input logic [             NNQ_ERRPOW_W-1:0] err_pow_i,
     input logic [     $bits(nnq_tap_set_t)-1:0] tap_bank_i,
     input logic [                          3:0] tag_rest_i,
@@ -95,6 +97,8 @@ module nnq_supervisor_tb
     e_tag.phase          = tag_rest_i[1];
     e_tag.slip           = nnq_slip_e'(tag_rest_i[1:0]);
     e_tag.grad_pos       = ~y_grad_pos_i;
+    e_tag.hold           = e_hold_i;
+    e_tag.los            = e_los_i;
   end
 
   nnq_supervisor #(

@@ -236,8 +236,16 @@ class Supervisor:
         compare = self.cfg_last if self.cfg_last is not None else cfg
         self.cfg_last = dict(cfg)
 
+        # A beat with loss of signal drops lock and clears the window, and one
+        # held by the ingest is not counted
+        los = seen is not None and seen.get("los", False)
+        if los:
+            seen = None
+        elif seen is not None and seen.get("hold", False):
+            seen = None
+
         if action:
-            self.lock = out["act"]["recenter"] and self.lock
+            self.lock = out["act"]["recenter"] and self.lock and not los
             self.good = 0
             if out["act"]["restart"]:
                 self.acq = 0
@@ -246,6 +254,13 @@ class Supervisor:
             self.count = 0
             # Beats that arrived before t - 7 were filtered with the old taps
             self.skip_until = t + SEEN - WRITE_LEAD
+            return out
+
+        if los:
+            self.lock = False
+            self.good = 0
+            self.evaluation = None
+            self.count = 0
             return out
 
         if self.evaluation is not None and t == self.evaluation["close"] + DECIDE - SEEN:

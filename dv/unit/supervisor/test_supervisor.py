@@ -145,6 +145,8 @@ class Stimulus:
         self.err_kind = "low"
         self.valid_rate = 0.9
         self.positions = [rng.randrange(64) for _ in range(GRAD_MAX)]
+        self.los_run = 0
+        self.hold_rate = 0.0
 
     def regime(self):
         rng = self.rng
@@ -216,6 +218,8 @@ class Stimulus:
             "yy": yy,
             "pos": list(self.positions),
             "err_pow": rng.randint(*err),
+            "hold": valid and self.los_run > 0 or (valid and rng.random() < self.hold_rate),
+            "los": valid and self.los_run > 0,
         }
 
 
@@ -243,6 +247,8 @@ class Bench:
         dut.sw_restart_i.value = 0
         dut.y_valid_i.value = 0
         dut.e_valid_i.value = 0
+        dut.e_hold_i.value = 0
+        dut.e_los_i.value = 0
         dut.y_i.value = 0
         dut.y_grad_pos_i.value = 0
         dut.err_pow_i.value = 0
@@ -326,6 +332,8 @@ class Bench:
 
         # New beat at the ports in cycle t, seen by the unit from t + 14
         self.beats[t] = stim.beat()
+        if stim.los_run > 0 and self.beats[t]["valid"]:
+            stim.los_run -= 1
         self.beats.pop(t - SEEN - 1, None)
 
         y_beat = self.beats.get(t - Y_AT)
@@ -339,6 +347,8 @@ class Bench:
         else:
             dut.y_valid_i.value = 0
         dut.e_valid_i.value = int(e_beat is not None and e_beat["valid"])
+        dut.e_hold_i.value = int(e_beat is not None and e_beat["hold"])
+        dut.e_los_i.value = int(e_beat is not None and e_beat["los"])
         dut.err_pow_i.value = seen["err_pow"] if seen is not None else rng.getrandbits(ERRPOW_W)
         tag_rest = rng.getrandbits(4)
         dut.tag_rest_i.value = tag_rest
@@ -377,6 +387,8 @@ class Bench:
             self.note("lock gained")
         if expect["events"] & 2:
             self.note("lock lost")
+            if seen is not None and seen["valid"] and seen["los"]:
+                self.note("lock lost to loss of signal")
 
         await FallingEdge(dut.clk)
         self.t += 1
@@ -486,6 +498,28 @@ async def test_random(dut):
     dut._log.info("counts %s decisions %d", bench.counts, decisions)
     for name in ("restart", "rebuild", "recenter", "lock gained", "lock lost"):
         assert bench.counts.get(name, 0) >= 1, bench.counts
+
+
+@cocotb.test()
+async def test_loss_of_signal(dut):
+    """Runs of beats with loss of signal under lock, in acquisition and across
+    decisions, held beats in between, and a short timeout that must not fire."""
+    bench = await start(dut, 7)
+    stim = bench.stim
+    stim.cfg.update(win_log2=6, lock_count=1, acq_timeout=1)
+    stim.y_kind, stim.err_kind, stim.valid_rate = "qpsk", "low", 1.0
+    for block in range(24):
+        stim.hold_rate = bench.rng.choice([0.0, 0.0, 0.02, 0.2])
+        stim.valid_rate = bench.rng.choice([1.0, 1.0, 0.7])
+        for _ in range(bench.rng.randrange(90, 400)):
+            await bench.cycle(pulse_rate=0)
+        stim.los_run = bench.rng.choice([1, 2, 5, 40, 300])
+        for _ in range(stim.los_run + SEEN + 2):
+            await bench.cycle(pulse_rate=0)
+    dut._log.info("counts %s", bench.counts)
+    assert bench.counts.get("lock lost to loss of signal", 0) >= 4, bench.counts
+    assert bench.counts.get("lock gained", 0) >= 8, bench.counts
+    assert bench.counts.get("restart", 0) == 0, bench.counts
 
 
 # -----------------------------------------------------------------------------
