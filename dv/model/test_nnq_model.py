@@ -39,6 +39,11 @@ def read(model, addr):
     return value
 
 
+# LOS_CTRL with the detector off, for the hand cases whose constant or
+# one-sample beats would otherwise be held as low
+LOS_OFF = (nm.REG_LOS_CTRL, 16 << 16)
+
+
 def commit(model, writes):
     for addr, data in writes:
         assert not write(model, addr, data)
@@ -209,7 +214,7 @@ def test_register_access_rules():
     model = NnqModel(P=4, G=4, B=4)
 
     # unmapped, unaligned and word 15 of the tap ranges
-    for addr in (0x01C, 0x03C, 0x04C, 0x08C, 0x3FC, 0x43C, 0x504, 0x83C, 0x8FC, 0x904, 0x041, 0xFFC):
+    for addr in (0x01C, 0x03C, 0x094, 0x08C, 0x3FC, 0x43C, 0x504, 0x83C, 0x8FC, 0x904, 0x041, 0xFFC):
         assert model.apb_read(addr) == (0, True), hex(addr)
         assert write(model, addr, 0xFFFFFFFF), hex(addr)
 
@@ -299,7 +304,9 @@ def test_commit_pending_and_activation():
 def test_dc_update_by_hand():
     model = NnqModel(P=4, G=4, B=4)
     zeros = np.zeros(8, dtype=int)
-    tens = np.full(8, 10)
+    # 9 and 11 in turn sum like a constant 10 but spread at the floor, so
+    # the beat is not low
+    tens = np.array([9, 11] * 4)
     t0 = model.cycle
     for _ in range(6):
         model.step(True, tens, zeros, zeros, zeros)
@@ -323,14 +330,14 @@ def test_dc_update_by_hand():
 
 def test_gain_update_by_hand():
     model = NnqModel(P=4, G=4, B=4)
-    zeros = np.zeros(8, dtype=int)
+    ones = np.array([1, -1] * 4)
     t0 = model.cycle
-    model.step(True, zeros, zeros, zeros, zeros)
+    model.step(True, ones, ones, ones, ones)
     while model.cycle < t0 + 8:
         assert list(model.gain_state) == [65536] * 4
         idle(model)
-    # (1024 * 8 - 0) >> 9 = 16, made in cycle t0 + 7
-    assert list(model.gain_state) == [65552] * 4
+    # (1024 * 8 - 8) >> 9 = 15, made in cycle t0 + 7
+    assert list(model.gain_state) == [65551] * 4
 
 
 def pure_delay_setup(model, extra=()):
@@ -523,7 +530,7 @@ def test_frozen_taps_equal_convolution(P, G, B, d):
 def test_single_tap_update_by_hand():
     P, S = 4, 8
     model = NnqModel(P=P, G=4, B=4)
-    commit(model, [(nm.REG_CTRL, 0)])
+    commit(model, [(nm.REG_CTRL, 0), LOS_OFF])
     zeros = np.zeros(S, dtype=int)
     xi = zeros.copy()
     xi[1] = 50
@@ -552,7 +559,7 @@ def test_single_tap_update_by_hand():
 def test_leak_and_freeze():
     P, S = 4, 8
     model = NnqModel(P=P, G=4, B=4)
-    commit(model, [(nm.REG_CTRL, CTRL_LEAK_EN), (nm.REG_STEP, (4 << 16) | (11 << 8) | 8)])
+    commit(model, [(nm.REG_CTRL, CTRL_LEAK_EN), (nm.REG_STEP, (4 << 16) | (11 << 8) | 8), LOS_OFF])
     zeros = np.zeros(S, dtype=int)
     t0 = model.cycle
     for _ in range(30):
@@ -1252,7 +1259,7 @@ def supervisor_setup(model, ctrl=CTRL_FREEZE | CTRL_CR_BYPASS, sup_ctrl=0x16, ex
     """Window of 64 beats, no quiet windows, lock after one good window."""
     commit(model, [(nm.REG_CTRL, ctrl), (nm.REG_SUP_CTRL, (1 << 8) | sup_ctrl),
                    (nm.REG_PWR_MIN, 0), (nm.REG_LOCK_TH, 0xFFFFFFFF),
-                   (nm.REG_UNLOCK_TH, 0xFFFFFFFF)] + list(extra))
+                   (nm.REG_UNLOCK_TH, 0xFFFFFFFF), LOS_OFF] + list(extra))
 
 
 def run_beats(model, count, rng, spread=60, modulus=False):
