@@ -168,6 +168,7 @@ uses the value active in cycle t_b + offset.
    FREEZE, STEP_ACQ, STEP_TRK,          22      Tap accumulator write of beat b
    LEAK_EN, LEAK_SHIFT                          (made in cycle t_b + 23)
    R2_QPSK, R2_16QAM, RDE_*             14      Error of beat b
+   RDE_TH12, RDE_TH23                   14      Frequency term of beat b
    FREQ_EN                              23      Frequency accumulator update of beat b
    FREQ_SHIFT                           22      Frequency accumulator update of beat b
    FREQ_EN                              14      Frequency applied to beat b
@@ -420,10 +421,25 @@ within an iteration use the values from before the iteration.
 the previous valid beat (0 after reset)::
 
    z   = y[n] * conj(y[n-1])
-   z1  = sat_10(rnd(z, 6))
+   z1  = sat_10(rnd(z, h))
    z2  = sat_10(rnd(z1 * z1, 7))
    z4  = z2 * z2
-   F_b = sum over both polarizations and n = 0..P-1 of z4
+   F_b = sum over both polarizations and n = 0..P-1 of k_n * z4
+
+For a QPSK beat h = 6 and every k_n is 1. A 16QAM beat keeps only the pairs
+whose two symbols lie on the inner or the outer ring, because the fourth
+powers of those rings share one phase and those of the middle ring do not.
+With the ring thresholds of the error (section 6.3)::
+
+   ring(v) = (vr^2 + vi^2 < RDE_TH12) or (vr^2 + vi^2 >= RDE_TH23)
+   k_n     = 1 if ring(y[n]) and ring(y[n-1]), else 0
+   h       = 7
+
+The lower rounding keeps z2 of an outer-ring pair clear of saturation. The
+beat's tag gives its format, which applies to every pair of the beat,
+including the pair with y[-1], and ring(y[-1]) is taken with the thresholds
+of the beat that reads it. A 16QAM beat without a kept pair has F_b = 0, and
+its update is still made, so F decays by one step and keeps its angle.
 
 The accumulator F (complex, 32 bits signed per component, reset 0) is updated
 by every valid beat::

@@ -328,6 +328,14 @@ def nearest_level(x, qs):
     return np.where(x >= 2 * qs, 3 * qs, np.where(x >= 0, qs, np.where(x >= -2 * qs, -qs, -3 * qs)))
 
 
+def ring_pair(y, prev, cfg):
+    """Pairs of inner or outer ring symbols, which the 16QAM frequency term keeps."""
+    def ring(v):
+        m = np.abs(v) ** 2
+        return (m < cfg.rde_th12) | (m >= cfg.rde_th23)
+    return ring(y) & ring(prev)
+
+
 def search_costs(y1, B, qs):
     """16QAM cost of each test phase per sub-block, (phases, 2, P / B)."""
     u = rot(y1[None], SEARCH_PHASES[:, None, None])
@@ -368,6 +376,8 @@ def recover(y, cfg):
         # Frequency estimate
         prev = np.concatenate((last[:, None], y[:, b, :-1]), axis=1)
         z = y[:, b, :] * np.conj(prev)
+        if qam:
+            z = z / 2.0 * ring_pair(y[:, b, :], prev, cfg)
         z2 = (z / 2.0 ** 6) ** 2 / 2.0 ** 7
         total = np.sum(z2 ** 2)
         last = y[:, b, -1].copy()

@@ -74,6 +74,10 @@ SEARCH_PHASES   = (np.arange(16, dtype=np.int64) - 8) * 1024
 # Symbols in the window of one 16QAM phase estimate
 SEARCH_SPAN     = 16
 
+# Rounding of the frequency term's conjugate product, by format
+FREQ_DIFF_SHIFT_QPSK  = 6
+FREQ_DIFF_SHIFT_16QAM = 7
+
 # NCO symbol offset of a beat by its slip (none, skip, repeat)
 SLIP_STEP       = (0, 1, -1)
 
@@ -315,6 +319,15 @@ def rotate(yr, yi, phi):
     re = sat(rnd(yr * c + yi * s, 10), 10)
     im = sat(rnd(yi * c - yr * s, 10), 10)
     return re, im
+
+
+def outer_or_inner(yr, yi, th12, th23):
+    m = yr * yr + yi * yi
+    return (m < th12) | (m >= th23)
+
+
+def ring_pair(yr, yi, pr, pi, th12, th23):
+    return outer_or_inner(yr, yi, th12, th23) & outer_or_inner(pr, pi, th12, th23)
 
 
 def viterbi_phase(y1r, y1i, B):
@@ -1360,12 +1373,21 @@ class NnqModel:
         pr = np.concatenate((self._y_last[:, 0:1], yr[:, :-1]), axis=1)
         pi = np.concatenate((self._y_last[:, 1:2], yi[:, :-1]), axis=1)
         self._y_last = y[:, -1, :].copy()
-        z1r = sat(rnd(yr * pr + yi * pi, 6), 10)
-        z1i = sat(rnd(yi * pr - yr * pi, 6), 10)
+        qam = beat.fmt == 1 and self.en_16qam
+        shift = FREQ_DIFF_SHIFT_16QAM if qam else FREQ_DIFF_SHIFT_QPSK
+        z1r = sat(rnd(yr * pr + yi * pi, shift), 10)
+        z1i = sat(rnd(yi * pr - yr * pi, shift), 10)
         s_r, s_i = cmul(z1r, z1i, z1r, z1i)
         z2r = sat(rnd(s_r, 7), 10)
         z2i = sat(rnd(s_i, 7), 10)
         z4r, z4i = cmul(z2r, z2i, z2r, z2i)
+
+        # 16QAM keeps the pairs of inner and outer ring symbols
+        if qam:
+            cfg = beat.cr_cfg
+            keep = ring_pair(yr, yi, pr, pi, cfg.rde_th12, cfg.rde_th23)
+            z4r = np.where(keep, z4r, 0)
+            z4i = np.where(keep, z4i, 0)
         beat.freq_term = np.array([z4r.sum(), z4i.sum()], dtype=np.int64)
         entry = self.log.get(beat.t) if self.log_enabled else None
         if entry is not None:

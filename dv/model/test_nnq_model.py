@@ -205,6 +205,40 @@ def test_register_reset_values():
     assert read(layout, nm.REG_GRAD_POS1) == (0, False)
 
 
+def freq_term_of(model, fmt, y, y_last):
+    beat = nm.Beat(0, True)
+    beat.fmt = fmt
+    beat.y = np.asarray(y, dtype=np.int64)
+    beat.cr_cfg = model._cfg
+    model._y_last = np.asarray(y_last, dtype=np.int64)
+    model._carrier_freq_term(beat)
+    return beat.freq_term
+
+
+def test_16qam_frequency_term_keeps_inner_and_outer_pairs():
+    model = NnqModel(P=4, G=4, B=4)
+    inner, middle, outer = (29, 29), (86, 29), (86, 86)
+
+    # a middle-ring symbol drops both pairs it belongs to
+    y = np.array([[outer, middle, outer, inner], [inner, inner, outer, outer]])
+    last = np.array([outer, inner])
+    kept = freq_term_of(model, 1, y, last)
+    pairs = [(y[0, 0], last[0]), (y[0, 3], y[0, 2]), (y[1, 0], last[1]), (y[1, 1], y[1, 0]), (y[1, 2], y[1, 1]),
+             (y[1, 3], y[1, 2])]
+    expect = np.zeros(2, dtype=np.int64)
+    for a, b in pairs:
+        z = complex(*a) * complex(*b).conjugate()
+        z1 = complex(*[max(-512, min(511, (int(v) + 64) >> 7)) for v in (z.real, z.imag)])
+        z2 = complex(*[max(-512, min(511, (int(v) + 64) >> 7)) for v in ((z1 * z1).real, (z1 * z1).imag)])
+        expect += np.array([int((z2 * z2).real), int((z2 * z2).imag)])
+    assert np.array_equal(kept, expect)
+
+    # only middle-ring symbols leave no pair, and a QPSK beat keeps them all
+    y = np.array([[middle] * 4, [middle] * 4])
+    assert np.array_equal(freq_term_of(model, 1, y, np.array([middle, middle])), [0, 0])
+    assert np.any(freq_term_of(model, 0, y, np.array([middle, middle])) != 0)
+
+
 def test_register_access_rules():
     model = NnqModel(P=4, G=4, B=4)
 

@@ -16,6 +16,12 @@ module nnq_freq_est
     // verilator lint_on SYNCASYNCNET
     input  nnq_y_t      [NNQ_POLS-1:0][P-1:0] y_i,
     input  logic                              valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The format and the ring thresholds are read only in a build with 16QAM
+    input  logic                              qam_i,
+    input  logic        [NNQ_R2_W-1:0]        th12_i,
+    input  logic        [NNQ_R2_W-1:0]        th23_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                              restart_i,
     input  logic                              freq_en_i,
     input  logic        [ SHIFT_W-1:0]        freq_shift_i,
@@ -48,6 +54,7 @@ module nnq_freq_est
   localparam int unsigned Arity = 8;
   localparam int unsigned TreeStages = 3;
   localparam int unsigned DiffShift = 6;
+  localparam int unsigned RadiusW = NNQ_R2_W + 2;
   localparam int unsigned SquareShift = 7;
   localparam int unsigned ShiftCount = 2 ** SHIFT_W;
 
@@ -99,6 +106,19 @@ module nnq_freq_est
       return NNQ_Y_W'(YMin);
     end
     return NNQ_Y_W'(rounded);
+  endfunction
+
+  function automatic prod_t half(prod_t value);
+    prod_t h;
+    h.re = value.re >>> 1;
+    h.im = value.im >>> 1;
+    return h;
+  endfunction
+
+  function automatic logic signed [RadiusW-1:0] radius_excess(logic [NNQ_R2_W-1:0] threshold,
+                                                              nnq_y_t y);
+    return RadiusW'(y.re) * RadiusW'(y.re) + RadiusW'(y.im) * RadiusW'(y.im) -
+        $signed({2'b00, threshold});
   endfunction
 
   function automatic nnq_y_t round_sat_pair(prod_t value, int unsigned shift);
@@ -183,8 +203,69 @@ module nnq_freq_est
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
       for (int n = 0; n < P; n++) begin
-        diff_q[pol][n]     <= mul_conj(sequence_d[pol][n+1], sequence_d[pol][n]);
-        diff_sat_q[pol][n] <= round_sat_pair(diff_q[pol][n], DiffShift);
+        diff_q[pol][n] <= mul_conj(sequence_d[pol][n+1], sequence_d[pol][n]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ring selection
+  // ---------------------------------------------------------------------------
+
+  logic                       qam_diff;
+  logic [NNQ_POLS-1:0][P-1:0] keep_q;
+
+  if (CFG.EN_16QAM) begin : g_rings
+    logic                     qam_q;
+    logic                     qam_ring_q;
+    logic [NNQ_R2_W-1:0]      th12_q;
+    logic [NNQ_R2_W-1:0]      th23_q;
+    logic [NNQ_POLS-1:0][P:0] ring_q;
+
+    // The thresholds and the format are taken with the symbols
+    always_ff @(posedge clk) begin
+      qam_q      <= qam_i;
+      th12_q     <= th12_i;
+      th23_q     <= th23_i;
+      qam_ring_q <= qam_q;
+    end
+
+    // Inner or outer ring, |y|^2 < TH12 or not |y|^2 < TH23, each test the
+    // sign of one sum of squares
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int k = 0; k <= P; k++) begin
+          logic signed [RadiusW-1:0] over12;
+          logic signed [RadiusW-1:0] over23;
+          over12 = radius_excess(th12_q, sequence_d[pol][k]);
+          over23 = radius_excess(th23_q, sequence_d[pol][k]);
+          ring_q[pol][k] <= over12[RadiusW-1] || !over23[RadiusW-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int n = 0; n < P; n++) begin
+          keep_q[pol][n] <= !qam_ring_q || (ring_q[pol][n+1] && ring_q[pol][n]);
+        end
+      end
+    end
+
+    assign qam_diff = qam_ring_q;
+
+  end else begin : g_no_rings
+    assign qam_diff = 1'b0;
+    assign keep_q   = '1;
+  end
+
+  // A 16QAM product is rounded one bit lower, so the outer-ring pairs stay
+  // clear of the saturation of z2. rnd(z, 7) equals rnd(z >>> 1, 6).
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NNQ_POLS; pol++) begin
+      for (int n = 0; n < P; n++) begin
+        diff_sat_q[pol][n] <=
+            round_sat_pair(qam_diff ? half(diff_q[pol][n]) : diff_q[pol][n], DiffShift);
       end
     end
   end
@@ -197,10 +278,11 @@ module nnq_freq_est
   nnq_y_t [NNQ_POLS-1:0][P-1:0] square_sat_q;
   prod_t  [NNQ_POLS-1:0][P-1:0] fourth_q;
 
+  // A dropped pair is zeroed here, and z1 = 0 gives z4 = 0
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
       for (int n = 0; n < P; n++) begin
-        square_q[pol][n]     <= square(diff_sat_q[pol][n]);
+        square_q[pol][n]     <= keep_q[pol][n] ? square(diff_sat_q[pol][n]) : '0;
         square_sat_q[pol][n] <= round_sat_pair(square_q[pol][n], SquareShift);
         fourth_q[pol][n]     <= square(square_sat_q[pol][n]);
       end
@@ -346,6 +428,11 @@ module nnq_freq_est
     assert (FreqDelay >= CordicLat)
     else $fatal(1, "frequency delay is shorter than the CORDIC");
   end
+
+  a_qpsk_keeps_pairs : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !qam_diff |=> &keep_q
+  );
 
   a_freq_cleared : assert property (
     @(posedge clk) disable iff (!rst_n)

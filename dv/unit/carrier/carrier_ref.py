@@ -166,6 +166,12 @@ def vv_phase(y1r, y1i, subblock):
     return ang(vr, vi) >> 2
 
 
+def on_ring(yr, yi, th12, th23):
+    """Inner ring below TH12, outer ring at TH23 and above."""
+    m = yr * yr + yi * yi
+    return (m < int(th12)) | (m >= int(th23))
+
+
 def cycle_order(valid, restart, offset):
     """Yields ('beat', c) and ('restart', k) in the order the hardware sees
     them, for a state that beat c reads and writes in cycle c + offset and
@@ -190,8 +196,11 @@ class CarrierRef:
         self.b = subblock
         self.en_16qam = en_16qam
 
-    def beat_frequency_terms(self, valid, yr, yi, restart):
-        """F_b of every cycle, with y[-1] from the previous valid beat."""
+    def beat_frequency_terms(self, valid, yr, yi, restart, fmt, th12, th23):
+        """F_b of every cycle, with y[-1] from the previous valid beat. A
+        16QAM beat keeps the pairs whose two symbols both lie on the inner or
+        the outer ring, by the thresholds of its own input cycle, and rounds
+        the conjugate product one bit lower."""
         n_cycles = len(valid)
         fb = np.zeros((n_cycles, 2), dtype=np.int64)
         last_r = np.zeros(2, dtype=np.int64)
@@ -203,14 +212,21 @@ class CarrierRef:
                 continue
             pr = np.concatenate([last_r[:, None], yr[c][:, :-1]], axis=1)
             pi = np.concatenate([last_i[:, None], yi[c][:, :-1]], axis=1)
+            qam = self.en_16qam and fmt[c] == FMT_16QAM
+            shift = 7 if qam else 6
             zr = yr[c] * pr + yi[c] * pi
             zi = yi[c] * pr - yr[c] * pi
-            z1r = sat(rnd(zr, 6), Y_W)
-            z1i = sat(rnd(zi, 6), Y_W)
+            z1r = sat(rnd(zr, shift), Y_W)
+            z1i = sat(rnd(zi, shift), Y_W)
             sr, si = square(z1r, z1i)
             z2r = sat(rnd(sr, 7), Y_W)
             z2i = sat(rnd(si, 7), Y_W)
             z4r, z4i = square(z2r, z2i)
+            if qam:
+                keep = (on_ring(yr[c], yi[c], th12[c], th23[c])
+                        & on_ring(pr, pi, th12[c], th23[c]))
+                z4r = np.where(keep, z4r, 0)
+                z4i = np.where(keep, z4i, 0)
             fb[c] = (int(z4r.sum()), int(z4i.sum()))
             last_r = yr[c][:, -1].copy()
             last_i = yi[c][:, -1].copy()
@@ -250,8 +266,9 @@ class CarrierRef:
         p, b = self.p, self.b
         n_sub = p // b
 
-        fb = self.beat_frequency_terms(valid, yr, yi, restart)
+        fb = self.beat_frequency_terms(valid, yr, yi, restart, stim.fmt, stim.th12, stim.th23)
         history = self.accumulator_history(valid, fb, stim.freq_en, stim.freq_shift, restart)
+        self.history = history
         delay = INPUT_OFFSET + FREQ_LOOKBACK
 
         # NCO and the two estimators

@@ -13,17 +13,19 @@ module nnq_carrier_tb
     localparam int unsigned Y_W          = NNQ_POLS * P * $bits(nnq_y_t),
     localparam int unsigned SOFT_W       = NNQ_POLS * P * $bits(nnq_soft_t)
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic [   Y_W-1:0] y_i,
-    input  logic [ TAG_W-1:0] tag_i,
-    input  logic              restart_i,
-    input  logic              freq_en_i,
-    input  logic [       3:0] freq_shift_i,
-    input  logic [       7:0] qam_scale_i,
-    input  logic              cr_bypass_i,
-    output logic [SOFT_W-1:0] soft_o,
-    output logic [ TAG_W-1:0] tag_o
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic [     Y_W-1:0] y_i,
+    input  logic [   TAG_W-1:0] tag_i,
+    input  logic                restart_i,
+    input  logic                freq_en_i,
+    input  logic [         3:0] freq_shift_i,
+    input  logic [         7:0] qam_scale_i,
+    input  logic                cr_bypass_i,
+    input  logic [NNQ_R2_W-1:0] rde_th12_i,
+    input  logic [NNQ_R2_W-1:0] rde_th23_i,
+    output logic [  SOFT_W-1:0] soft_o,
+    output logic [   TAG_W-1:0] tag_o
 );
 
   localparam nnq_cfg_t CFG = '{
@@ -52,6 +54,8 @@ module nnq_carrier_tb
     rcfg.freq_shift = freq_shift_i;
     rcfg.qam_scale  = qam_scale_i;
     rcfg.cr_bypass  = cr_bypass_i;
+    rcfg.rde_th12   = rde_th12_i;
+    rcfg.rde_th23   = rde_th23_i;
   end
 
   nnq_carrier #(

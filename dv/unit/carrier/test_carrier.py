@@ -24,6 +24,10 @@ from carrier_ref import (
 POLS = 2
 CLOCK_NS = 2
 
+# Ring thresholds of the error unit at reset
+RDE_TH12 = 4915
+RDE_TH23 = 11469
+
 
 # -----------------------------------------------------------------------------
 # Stimulus
@@ -45,6 +49,8 @@ class Stimulus:
         self.restart = np.zeros(n_cycles, dtype=bool)
         self.qam_scale = np.full(n_cycles, 57, dtype=np.int64)
         self.fmt = np.zeros(n_cycles, dtype=np.int64)
+        self.th12 = np.full(n_cycles, RDE_TH12, dtype=np.int64)
+        self.th23 = np.full(n_cycles, RDE_TH23, dtype=np.int64)
         self.slip = np.zeros(n_cycles, dtype=np.int64)
         self.first = rng.random(n_cycles) < 0.1
         self.tag_rest = rng.integers(0, 1 << 50, size=n_cycles, dtype=np.int64)
@@ -172,6 +178,8 @@ class Bench:
         self.dut.qam_scale_i.value = 0
         self.dut.restart_i.value = 0
         self.dut.cr_bypass_i.value = 0
+        self.dut.rde_th12_i.value = 0
+        self.dut.rde_th23_i.value = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
@@ -194,9 +202,10 @@ class Bench:
         if not got.is_resolvable or got.to_unsigned() != expected:
             self.errors.append(f"{where}: tag_o {got} expected {expected:#x}")
 
-    async def run_segment(self, stim, drain=LATENCY, name="segment"):
+    async def run_segment(self, stim, drain=LATENCY, name="segment", probe=None):
         """Drives one segment from reset release and checks every output
-        cycle up to n + drain against the model."""
+        cycle up to n + drain against the model. probe(k) is called in every
+        cycle k before its inputs are driven."""
         if not self.en_16qam:
             stim.fmt[:] = 0
         ref = CarrierRef(self.p, self.b, self.en_16qam)
@@ -208,6 +217,8 @@ class Bench:
             await FallingEdge(self.dut.clk)
             if k == 0:
                 self.dut.rst_n.value = 1
+            if probe is not None:
+                probe(k)
             src = k - LATENCY
             self.check_tag(stim.tag(src, self.tag_w) if src >= 0 else 0, f"{name} cycle {k}")
             if src >= 0 and stim.valid[src]:
@@ -233,6 +244,8 @@ class Bench:
                 self.dut.qam_scale_i.value = int(stim.qam_scale[k])
                 self.dut.restart_i.value = int(stim.restart[k])
                 self.dut.cr_bypass_i.value = int(stim.bypass[k])
+                self.dut.rde_th12_i.value = int(stim.th12[k])
+                self.dut.rde_th23_i.value = int(stim.th23[k])
             else:
                 self.idle_inputs()
         self.dut._log.info(f"{name}: {checked} beats checked")
@@ -243,6 +256,14 @@ class Bench:
         for line in self.errors[:20]:
             self.dut._log.error(line)
         assert not self.errors, f"{len(self.errors)} mismatches"
+
+
+def random_thresholds(stim, rng):
+    """Ring thresholds that change under traffic, with the ends of their
+    range, so that no symbol, every symbol or one ring alone is kept."""
+    top = (1 << 20) - 1
+    stim.th12 = stim.random_runs(rng, [0, 1, RDE_TH12, 65536, top], 1, 20)
+    stim.th23 = stim.random_runs(rng, [0, RDE_TH12, RDE_TH23, 200000, top], 1, 20)
 
 
 def qpsk_quality(soft_r, soft_i, valid, skip_beats):
@@ -275,6 +296,7 @@ async def test_random_symbols(dut):
     stim.fmt = stim.random_runs(rng, [0, 1], 1, 8)
     stim.qam_scale = stim.random_runs(rng, np.arange(256), 1, 20)
     stim.random_slips(rng, 0.1)
+    random_thresholds(stim, rng)
     await bench.run_segment(stim, name="random")
     bench.finish()
 
@@ -419,6 +441,7 @@ async def test_16qam_random(dut):
         first = int(rng.integers(0, bench.p // bench.b)) * bench.b
         stim.yr[c, pol, first : first + bench.b] = 0
         stim.yi[c, pol, first : first + bench.b] = 0
+    random_thresholds(stim, rng)
     await bench.run_segment(stim, name="16qam random")
     bench.finish()
 
