@@ -1160,7 +1160,7 @@ RDE_TH12        4915
 RDE_TH23        11469
 GRAD_POS0/1     pos_j = j * (P / G) for j < G,
                 0 for j >= G
-CR              (57 << 8) | 8                    QAM_SCALE 57, FREQ_SHIFT 8
+CR              (57 << 8) | FREQ_SHIFT (below)   QAM_SCALE 57
 SUP_CTRL        (64 << 16) | (3 << 8) | 0x17     Timeout 64, LOCK_COUNT 3, AUTO_EN,
                                                  WIN_LOG2 7
 LOCK_TH         1200000
@@ -1179,6 +1179,24 @@ LOAD_PHASE      0
 SNAP_TAP        0
 SNAP_PHASE      0
 ==============  ===============================  ===================================
+
+The FREQ_SHIFT reset value depends on the build. The frequency accumulator
+averages about 2^FREQ_SHIFT beats, that is 2^FREQ_SHIFT * P symbols, and the
+reset value is the whole number s for which 2^s * P lies nearest to 12,288
+symbols on a log scale, which is the largest s with
+``4^s * P^2 <= 2 * 12288^2``. The values of the builds are listed below.
+
+==========================  ======  ==========  ================
+Build                       P       FREQ_SHIFT  Symbols averaged
+==========================  ======  ==========  ================
+Default, no 16QAM, no PRBS  48      8           12,288
+Layout                      4       12          16,384
+==========================  ======  ==========  ================
+
+At FREQ_SHIFT 8 the layout build would average 12 times fewer symbols, and
+the estimate would wander about 3.5 times as far. The 16QAM phase search
+turns a residual frequency into a phase bias of (16 - B) / 2 times that
+frequency (section 6.5), 6 symbols' worth in the layout build.
 
 The loop, step and supervisor values above are tuned for the acquisition
 channel of the targets (DP-QPSK at 12 dB through 10 sections of 0.03-sample

@@ -93,12 +93,17 @@ class FloatConfig:
     rde_th23: int = 11469
 
     grad_pos: tuple = None
-    freq_shift: int = 8
+    freq_shift: int = None
     qam_scale: int = 57
 
     track_from: int = None
     taps: np.ndarray = None
     phase: int = 0
+
+    def __post_init__(self):
+        # the reset value of the build, 2^FREQ_SHIFT * P nearest 12,288 symbols
+        if self.freq_shift is None:
+            self.freq_shift = int(np.floor(np.log2(48 * 256 / self.P) + 0.5))
 
     def positions(self):
         if self.grad_pos is not None:

@@ -78,6 +78,9 @@ SEARCH_SPAN     = 16
 FREQ_DIFF_SHIFT_QPSK  = 6
 FREQ_DIFF_SHIFT_16QAM = 7
 
+# FREQ_SHIFT reset keeps 2^FREQ_SHIFT * P near this many symbols in every build
+FREQ_SPAN_SYMBOLS = 48 << 8
+
 # NCO symbol offset of a beat by its slip (none, skip, repeat)
 SLIP_STEP       = (0, 1, -1)
 
@@ -193,6 +196,14 @@ PRBS_REGS = (REG_PRBS_CTRL, REG_PRBS_STATUS) + PRBS_ERR_REGS
 SKEW_REGS = (REG_SKEW_XI, REG_SKEW_XQ, REG_SKEW_YI, REG_SKEW_YQ)
 
 
+def freq_shift_reset(P):
+    """Nearest on a log scale: the largest s with 4^s P^2 <= 2 FREQ_SPAN_SYMBOLS^2."""
+    shift = 0
+    while shift < 15 and (4 ** (shift + 1)) * P * P <= 2 * FREQ_SPAN_SYMBOLS ** 2:
+        shift += 1
+    return shift
+
+
 def shadow_reset_values(P, G):
     pos = [j * (P // G) if j < G else 0 for j in range(GRAD_MAX)]
     pos0 = pos[0] | (pos[1] << 8) | (pos[2] << 16) | (pos[3] << 24)
@@ -215,7 +226,7 @@ def shadow_reset_values(P, G):
         REG_RDE_TH23:   11469,
         REG_GRAD_POS0:  pos0,
         REG_GRAD_POS1:  pos1,
-        REG_CR:         (57 << 8) | 8,
+        REG_CR:         (57 << 8) | freq_shift_reset(P),
         REG_SUP_CTRL:   (64 << 16) | (3 << 8) | 0x17,
         REG_LOCK_TH:    1200000,
         REG_UNLOCK_TH:  2000000,

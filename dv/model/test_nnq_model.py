@@ -203,6 +203,7 @@ def test_register_reset_values():
     layout = NnqModel(P=4, G=4, B=4)
     assert read(layout, nm.REG_GRAD_POS0) == (0 | (1 << 8) | (2 << 16) | (3 << 24), False)
     assert read(layout, nm.REG_GRAD_POS1) == (0, False)
+    assert read(layout, nm.REG_CR) == ((57 << 8) | 12, False)
 
 
 def freq_term_of(model, fmt, y, y_last):

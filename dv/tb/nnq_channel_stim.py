@@ -8,6 +8,7 @@ import numpy as np
 
 import bits
 import channel
+from nnq_expect import freq_shift_reset
 
 # -----------------------------------------------------------------------------
 # Register settings
@@ -51,7 +52,6 @@ CTRL_BASE = 0x70
 CTRL_16QAM = 1
 
 QAM_SCALE = 57
-FREQ_SHIFT = 8
 
 # STEP written with the format. The reset value (STEP_ACQ 6) is the QPSK one,
 # and 16QAM acquires at STEP_ACQ 8 because the CMA misadjustment at 6 passes
@@ -64,7 +64,6 @@ FORMAT_STEP = {
 # Loop and supervisor settings that converge on the test channel
 SETTINGS = dict(
     ingest=(256 << 16) | (9 << 8) | 12,
-    cr=(QAM_SCALE << 8) | FREQ_SHIFT,
     win_log2=7, lock_count=3, timeout=64, auto_en=1,
     lock_th=1_200_000, unlock_th=2_000_000,
     t_corr=128, t_det=16, t_walk=12,
@@ -76,9 +75,11 @@ def sup_ctrl(win_log2, lock_count, timeout, auto_en):
     return (timeout << 16) | (lock_count << 8) | (auto_en << 4) | win_log2
 
 
-def setup_writes(fmt=bits.QPSK, **changes):
-    """Register writes ending with a commit."""
-    s = dict(SETTINGS, **changes)
+def setup_writes(P, fmt=bits.QPSK, **changes):
+    """Register writes ending with a commit. FREQ_SHIFT is the build's reset
+    value, which keeps the frequency average near 12,288 symbols."""
+    s = dict(SETTINGS, cr=(QAM_SCALE << 8) | freq_shift_reset(P))
+    s.update(changes)
     ctrl = CTRL_BASE | (CTRL_16QAM if fmt == bits.QAM16 else 0)
     step = [(REG["STEP"], FORMAT_STEP[fmt])] if fmt == bits.QAM16 else []
     return [
@@ -446,12 +447,12 @@ def scenario_from(name, P, cfg, setup, beats=None, **info):
 
 def lock_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
-    return scenario_from("lock", P, cfg, setup_writes(), fmt=bits.QPSK)
+    return scenario_from("lock", P, cfg, setup_writes(P), fmt=bits.QPSK)
 
 
 def singular_scenario(P, seed, symbols=DISTINCT_TARGET + 4_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
-    return scenario_from("singular", P, cfg, singular_load_writes() + setup_writes(), fmt=bits.QPSK)
+    return scenario_from("singular", P, cfg, singular_load_writes() + setup_writes(P), fmt=bits.QPSK)
 
 
 def step_scenario(P, seed, step_deg, model_factory, after_lock_windows=2):
@@ -477,20 +478,20 @@ def step_scenario(P, seed, step_deg, model_factory, after_lock_windows=2):
     beats = step_beat + (RELOCK_TARGET + 12_000) // P
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, step_symbol=step_symbol,
                                 step_deg=step_deg, **PMD)
-    return scenario_from(f"step_{step_deg:g}", P, cfg, setup_writes(), beats=beats, fmt=bits.QPSK,
+    return scenario_from(f"step_{step_deg:g}", P, cfg, setup_writes(P), beats=beats, fmt=bits.QPSK,
                          step_beat=step_beat, step_symbol=step_symbol, step_deg=step_deg)
 
 
 def coupling_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, coupling_deg=45.0,
                                 angles=balanced_angles(seed, PMD["sections"]), **PMD)
-    return scenario_from("coupling45", P, cfg, setup_writes(), fmt=bits.QPSK)
+    return scenario_from("coupling45", P, cfg, setup_writes(P), fmt=bits.QPSK)
 
 
 def dgd_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=12.0, sections=1, dgd=0.5,
                                 angles=(np.deg2rad(35.0),))
-    return scenario_from("dgd05", P, cfg, setup_writes(), fmt=bits.QPSK)
+    return scenario_from("dgd05", P, cfg, setup_writes(P), fmt=bits.QPSK)
 
 
 def dropout_scenario(P, seed, model_factory, lost=150, symbols=LOCK_TARGET + 8_000):
@@ -527,7 +528,7 @@ def dead_scenario(P, seed, model_factory, dead_beats=1536, codes=(3, -2, 1, 4)):
     constant = np.repeat(np.asarray(codes, dtype=np.int64)[:, None], 2 * P, axis=1)
     entries = generated[:dead_at] + [constant.copy() for _ in range(dead_beats)] + generated[dead_at:]
     source = list(range(dead_at)) + [-1] * dead_beats + list(range(dead_at, len(generated)))
-    return Scenario("dead", P, link, setup_writes(timeout=DEAD_TIMEOUT), entries, source,
+    return Scenario("dead", P, link, setup_writes(P, timeout=DEAD_TIMEOUT), entries, source,
                     info=dict(fmt=bits.QPSK, dead_at=dead_at, dead_beats=dead_beats, window=window))
 
 
@@ -544,7 +545,7 @@ def switch_scenario(P, seed, first=700, second=1500, beats=2300):
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, snr_db=SWITCH_SNR,
                                 sections=10, dgd=0.03, fmt=bits.QPSK,
                                 format_switches=((first * P, bits.QAM16), (second * P, bits.QPSK)))
-    scenario = scenario_from("switch", P, cfg, setup_writes(), beats=beats,
+    scenario = scenario_from("switch", P, cfg, setup_writes(P), beats=beats,
                              fmt=None, first=first, second=second)
     for beat, fmt in ((first, bits.QAM16), (second, bits.QPSK)):
         writes = [(REG["STEP"], FORMAT_STEP[fmt])] + format_switch_writes(fmt)
@@ -567,7 +568,7 @@ def walk_scenario(P, seed, ppm=WALK_PPM, symbols=288_000):
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, clock_ppm=ppm,
                                 freq_offset_hz=200e6, snr_db=WALK_SNR, sections=PMD["sections"],
                                 dgd=PMD["dgd"])
-    setup = setup_writes()
+    setup = setup_writes(P)
     setup.insert(len(setup) - 1, (REG["STEP"], WALK_STEP))
     return scenario_from("walk", P, cfg, setup, beats=beats, fmt=bits.QPSK, ppm=ppm)
 
@@ -579,7 +580,7 @@ BER_QAM = 1e-3
 def qam_scenario(P, seed, symbols=120_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=QAM_SNR, sections=10, dgd=0.03,
                                 fmt=bits.QAM16)
-    return scenario_from("qam", P, cfg, setup_writes(fmt=bits.QAM16), fmt=bits.QAM16)
+    return scenario_from("qam", P, cfg, setup_writes(P, fmt=bits.QAM16), fmt=bits.QAM16)
 
 
 PHASES_RAD = (0.10, 0.30, -0.55, 0.75)
@@ -594,7 +595,7 @@ def phase_scenario(P, seed, fmt, phase_rad, symbols=None):
     symbols = symbols or PHASE_SYMBOLS[fmt]
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, fmt=fmt, sections=2, dgd=0.03,
                                 carrier_phase_rad=phase_rad)
-    return scenario_from(f"phase_{fmt}_{phase_rad:g}", P, cfg, setup_writes(fmt=fmt),
+    return scenario_from(f"phase_{fmt}_{phase_rad:g}", P, cfg, setup_writes(P, fmt=fmt),
                          fmt=fmt, phase=phase_rad)
 
 # -----------------------------------------------------------------------------

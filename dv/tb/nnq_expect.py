@@ -147,6 +147,11 @@ def grad_pos_reset(P, G):
     return word0, word1
 
 
+def freq_shift_reset(P):
+    """Whole exponent nearest, on a log scale, to 2^8 * 48 / P."""
+    return int(np.floor(np.log2(48 * 256 / P) + 0.5))
+
+
 def reg_table(P, G, B, en_16qam=True, en_prbs=True):
     """Scalar registers with reset value and readable field mask."""
     gp0, gp1 = grad_pos_reset(P, G)
@@ -176,7 +181,7 @@ def reg_table(P, G, B, en_16qam=True, en_prbs=True):
         Reg("RDE_TH23",     0x07C, "RW",  11469, r2_mask),
         Reg("GRAD_POS0",    0x080, "RW",  gp0, 0x3F3F3F3F),
         Reg("GRAD_POS1",    0x084, "RW",  gp1, 0x3F3F3F3F),
-        Reg("CR",           0x088, "RW",  (57 << 8) | 8, 0xFF0F),
+        Reg("CR",           0x088, "RW",  (57 << 8) | freq_shift_reset(P), 0xFF0F),
         Reg("SUP_CTRL",     0x0A0, "RW",  (64 << 16) | (3 << 8) | 0x17, 0xFFFF0F1F),
         Reg("LOCK_TH",      0x0A4, "RW",  1200000, 0xFFFFFFFF),
         Reg("UNLOCK_TH",    0x0A8, "RW",  2000000, 0xFFFFFFFF),

@@ -16,6 +16,9 @@ from test_top_targets import case_name, finish, run_scenario
 OFFSET_PHASE_RAD = 0.10
 OFFSET_HZ = 1e9
 
+# Fixed phase of the short 16QAM case, one of cs.PHASES_RAD
+LAYOUT_PHASE_RAD = 0.30
+
 
 # 16QAM gap case: the carrier steps by GAP_STEP_RAD while the input is away
 GAP_PHASE_RAD = 0.30
@@ -36,7 +39,7 @@ def offset_scenario(P, run_seed):
                                 dgd=0.03, carrier_phase_rad=OFFSET_PHASE_RAD,
                                 freq_offset_hz=OFFSET_HZ)
     return cs.scenario_from(f"phase_{fmt}_{OFFSET_PHASE_RAD:g}_offset", P, cfg,
-                            cs.setup_writes(fmt=fmt), fmt=fmt, phase=OFFSET_PHASE_RAD)
+                            cs.setup_writes(P, fmt=fmt), fmt=fmt, phase=OFFSET_PHASE_RAD)
 
 
 def gap_scenario(P, run_seed, step=GAP_STEP_RAD):
@@ -54,7 +57,7 @@ def gap_scenario(P, run_seed, step=GAP_STEP_RAD):
     gap_beat = cs.PHASE_SETTLE[fmt] // P + 64
     entries = before[:gap_beat] + [None] * GAP_LOST + after[gap_beat:]
     source = list(range(len(before)))
-    return cs.Scenario(f"qamgap_{fmt}_{step:g}", P, links[0], cs.setup_writes(fmt=fmt), entries,
+    return cs.Scenario(f"qamgap_{fmt}_{step:g}", P, links[0], cs.setup_writes(P, fmt=fmt), entries,
                        source, info=dict(fmt=fmt, phase=GAP_PHASE_RAD, gap_beat=gap_beat))
 
 
@@ -121,6 +124,9 @@ async def qam(dut):
     +NNQ_CASE=phase: fixed carrier phases without noise in both formats, and
     16QAM with a 1 GHz carrier offset, each run from reset, with no bit error
     after convergence.
+    +NNQ_CASE=phase_16qam: the 16QAM part of phase, one fixed phase
+    (LAYOUT_PHASE_RAD) and the 1 GHz offset, short enough for the layout
+    build in CI.
     +NNQ_CASE=gap: noiseless 16QAM with a carrier phase step of 26 degrees
     during an input gap, with no bit error after convergence.
     +NNQ_CASE=gap_still: the same gap without the phase step."""
@@ -140,6 +146,10 @@ async def qam(dut):
         env, verdict = await run_scenario(dut, lambda P, factory: offset_scenario(P, seed()), env)
         verdicts.append(verdict)
         finish(verdicts)
+    elif name == "phase_16qam":
+        env, fixed = await run_scenario(dut, phase_builder(bits.QAM16, LAYOUT_PHASE_RAD))
+        _, offset = await run_scenario(dut, lambda P, factory: offset_scenario(P, seed()), env)
+        finish([fixed, offset])
     elif name == "gap":
         _, verdict = await run_scenario(dut, lambda P, factory: gap_scenario(P, seed()))
         finish([verdict])

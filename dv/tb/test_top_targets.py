@@ -266,7 +266,7 @@ def at_reset(scenario, taps=()):
 
 
 def programmed(scenario):
-    writes = cs.setup_writes(**PROGRAMMED)
+    writes = cs.setup_writes(scenario.P, **PROGRAMMED)
     scenario.setup = writes[:-1] + [(cs.REG["STEP"], PROGRAMMED_STEP)] + writes[-1:]
     return scenario
 

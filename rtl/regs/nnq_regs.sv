@@ -66,6 +66,23 @@ module nnq_regs
   localparam word_t GradPos0Reset = grad_pos_reset(0);
   localparam word_t GradPos1Reset = grad_pos_reset(1);
 
+  // FREQ_SHIFT reset keeps the frequency average near 12,288 symbols in every
+  // build, the nearest 2^s P on a log scale (4^s P^2 <= 2 * 12288^2)
+  localparam longint FreqSpan = 48 * 256;
+
+  function automatic word_t cr_reset();
+    int unsigned shift;
+    shift = 0;
+    for (int unsigned s = 1; s < 16; s++) begin
+      if ((longint'(1) << (2 * s)) * P * P <= 2 * FreqSpan * FreqSpan) begin
+        shift = s;
+      end
+    end
+    return (word_t'(57) << 8) | word_t'(shift);
+  endfunction
+
+  localparam word_t CrReset = cr_reset();
+
   // A build without the checker keeps its registers mapped but empty
   localparam word_t PrbsCtrlFields = CFG.EN_PRBS ? 32'h0000_0013 : '0;
   localparam word_t PrbsStatusFields = CFG.EN_PRBS ? 32'h0000_0003 : '0;
@@ -98,7 +115,7 @@ module nnq_regs
     REG_RDE_TH23:     '{12'h07C, ACC_RW,  32'h000F_FFFF, 32'h0000_2CCD},
     REG_GRAD_POS0:    '{12'h080, ACC_RW,  32'h3F3F_3F3F, GradPos0Reset},
     REG_GRAD_POS1:    '{12'h084, ACC_RW,  32'h3F3F_3F3F, GradPos1Reset},
-    REG_CR:           '{12'h088, ACC_RW,  32'h0000_FF0F, 32'h0000_3908},
+    REG_CR:           '{12'h088, ACC_RW,  32'h0000_FF0F, CrReset},
     REG_SUP_CTRL:     '{12'h0A0, ACC_RW,  32'hFFFF_0F1F, 32'h0040_0317},
     REG_LOCK_TH:      '{12'h0A4, ACC_RW,  32'hFFFF_FFFF, 32'h0012_4F80},
     REG_UNLOCK_TH:    '{12'h0A8, ACC_RW,  32'hFFFF_FFFF, 32'h001E_8480},

@@ -160,7 +160,9 @@
 #define NNQ_GRAD_POS_RESET(j, p, g)      (((j) < (g)) * (j) * ((p) / (g)))
 
 #define NNQ_CR_OFFSET                    0x088u
-#define NNQ_CR_RESET                     0x00003908u
+/* FREQ_SHIFT reset of a build with p symbols per beat (8 at 48, 12 at 4) */
+#define NNQ_CR_FREQ_SHIFT_RESET(p)       (14u - ((p) > 1) - ((p) > 2) - ((p) > 4) - ((p) > 8) - ((p) > 16) - ((p) > 33))
+#define NNQ_CR_RESET(p)                  (0x00003900u | NNQ_CR_FREQ_SHIFT_RESET(p))
 #define NNQ_CR_FREQ_SHIFT_SHIFT          0u
 #define NNQ_CR_FREQ_SHIFT_MASK           0x0000000Fu
 #define NNQ_CR_QAM_SCALE_SHIFT           8u

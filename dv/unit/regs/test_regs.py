@@ -2,6 +2,7 @@
 # test_regs.py : register file unit tests against a cycle model
 # =============================================================================
 
+import math
 import os
 import random
 import re
@@ -52,7 +53,7 @@ REGS = {
     "RDE_TH23":   (0x07C, "RW",  0x000FFFFF, 11469),
     "GRAD_POS0":  (0x080, "RW",  0x3F3F3F3F, None),
     "GRAD_POS1":  (0x084, "RW",  0x3F3F3F3F, None),
-    "CR":         (0x088, "RW",  0x0000FF0F, (57 << 8) | 8),
+    "CR":         (0x088, "RW",  0x0000FF0F, None),
     "SUP_CTRL":   (0x0A0, "RW",  0xFFFF0F1F, (64 << 16) | (3 << 8) | 0x17),
     "LOCK_TH":    (0x0A4, "RW",  0xFFFFFFFF, 1200000),
     "UNLOCK_TH":  (0x0A8, "RW",  0xFFFFFFFF, 2000000),
@@ -172,6 +173,11 @@ def tap_word(re_part, im_part):
     return ((sext(im_part, TAP_W) & 0xFFFF) << 16) | (sext(re_part, TAP_W) & 0xFFFF)
 
 
+def freq_shift_reset(p):
+    """Nearest whole exponent, on a log scale, to 2^8 * 48 / p."""
+    return int(math.floor(math.log2(48 * 256 / p) + 0.5))
+
+
 class Build:
     def __init__(self, p, g, b, en_16qam, en_prbs):
         self.p, self.g, self.b = p, g, b
@@ -195,6 +201,8 @@ class Build:
         return REGS[name][2]
 
     def reset_value(self, name):
+        if name == "CR":
+            return (57 << 8) | freq_shift_reset(self.p)
         if name == "GRAD_POS0":
             return self.grad_pos_reset(0)
         if name == "GRAD_POS1":
@@ -1494,7 +1502,7 @@ async def test_register_header(dut):
     for name, stem in HEADER_REGS.items():
         assert macros[f"NNQ_{stem}_OFFSET"] == REGS[name][0], name
     for name in REGS:
-        if REGS[name][1] == "RW" and not name.startswith(("GRAD_POS", "SKEW")):
+        if REGS[name][1] == "RW" and not name.startswith(("GRAD_POS", "SKEW", "CR")):
             assert macros[f"NNQ_{name}_RESET"] == REGS[name][3], name
     for name, value in HEADER_VALUES.items():
         assert macros[name] == value, name
@@ -1502,6 +1510,8 @@ async def test_register_header(dut):
         assert macros[f"NNQ_{stem}_SHIFT"] == lsb, stem
         assert macros[f"NNQ_{stem}_MASK"] == ((1 << width) - 1) << lsb, stem
 
+    for p in range(1, 65):
+        assert macros["NNQ_CR_RESET"](p) == (57 << 8) | freq_shift_reset(p), p
     for j in range(GRAD_MAX):
         assert macros["NNQ_GRAD_POS_OFFSET"](j) == (0x080 if j < 4 else 0x084)
         assert macros["NNQ_GRAD_POS_MASK"](j) == 0x3F << (8 * (j % 4))
