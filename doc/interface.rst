@@ -444,7 +444,13 @@ its update is still made, so F decays by one step and keeps its angle.
 The accumulator F (complex, 32 bits signed per component, reset 0) is updated
 by every valid beat::
 
-   F <= F + ((16 * F_b - F) >>> FREQ_SHIFT)
+   F <= F + ((2^g * F_b - F) >>> FREQ_SHIFT)
+
+The gain g is the build's FREQ_SHIFT reset value less 4 (section 7.3), 4 in
+the default build and 8 in the layout build, so 2^g * F_b stays below 2^30
+in both builds. The shift rounds down, which biases each component of F by
+about -2^(FREQ_SHIFT - 1). The gain keeps that bias small against F at the
+reset value, also for the small terms of 16QAM.
 
 The update of beat b is made in cycle t_b + 23 (with FREQ_SHIFT as active in
 cycle t_b + 22) and is in force from cycle t_b + 24. In a cycle in which
@@ -1194,7 +1200,8 @@ Layout                      4       12          16,384
 ==========================  ======  ==========  ================
 
 At FREQ_SHIFT 8 the layout build would average 12 times fewer symbols, and
-the estimate would wander about 3.5 times as far. The 16QAM phase search
+the estimate would wander about 3.5 times as far. The gain g of the
+frequency accumulator (section 6.5) follows the same reset value. The 16QAM phase search
 turns a residual frequency into a phase bias of (16 - B) / 2 times that
 frequency (section 6.5), 6 symbols' worth in the layout build.
 

@@ -118,6 +118,27 @@ package nnq_pkg;
   localparam int unsigned NNQ_L_AGC = 6;
   localparam int unsigned NNQ_N_SKEW = 128;
   localparam int unsigned NNQ_L_FREQ = 32;
+
+  // FREQ_SHIFT reset of a build, the s for which 2^s P lies nearest 12,288
+  // symbols on a log scale (4^s P^2 <= 2 * 12288^2)
+  function automatic int unsigned nnq_freq_shift_reset(int unsigned p);
+    longint span;
+    int unsigned shift;
+    span  = 48 * 256;
+    shift = 0;
+    for (int unsigned s = 1; s < 16; s++) begin
+      if ((longint'(1) << (2 * s)) * p * p <= 2 * span * span) begin
+        shift = s;
+      end
+    end
+    return shift;
+  endfunction
+
+  // Gain of the frequency term, 16 at FREQ_SHIFT reset 8, so that the
+  // accumulator keeps the same headroom in every build
+  function automatic int unsigned nnq_freq_gain(int unsigned p);
+    return nnq_freq_shift_reset(p) - 4;
+  endfunction
   localparam int unsigned NNQ_CORDIC_IT = 14;
   localparam int unsigned NNQ_LAT_ERR = 4;
   localparam int unsigned NNQ_LAT_ERRPOW = 6;

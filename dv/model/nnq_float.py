@@ -333,6 +333,11 @@ def nearest_level(x, qs):
     return np.where(x >= 2 * qs, 3 * qs, np.where(x >= 0, qs, np.where(x >= -2 * qs, -qs, -3 * qs)))
 
 
+def freq_gain(P):
+    """Gain of the frequency term, 16 at P = 48, so F keeps its headroom at any P."""
+    return int(np.floor(np.log2(48 * 256 / P) + 0.5)) - 4
+
+
 def ring_pair(y, prev, cfg):
     """Pairs of inner or outer ring symbols, which the 16QAM frequency term keeps."""
     def ring(v):
@@ -387,7 +392,7 @@ def recover(y, cfg):
         total = np.sum(z2 ** 2)
         last = y[:, b, -1].copy()
         if cfg.freq_en:
-            freq = freq + (16.0 * total - freq) / 2.0 ** cfg.freq_shift
+            freq = freq + (2.0 ** freq_gain(P) * total - freq) / 2.0 ** cfg.freq_shift
         else:
             freq = 0j
         freq_after[b] = freq

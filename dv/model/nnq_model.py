@@ -204,6 +204,11 @@ def freq_shift_reset(P):
     return shift
 
 
+def freq_gain(P):
+    """Gain of the frequency term, 16 where the FREQ_SHIFT reset is 8."""
+    return freq_shift_reset(P) - 4
+
+
 def shadow_reset_values(P, G):
     pos = [j * (P // G) if j < G else 0 for j in range(GRAD_MAX)]
     pos0 = pos[0] | (pos[1] << 8) | (pos[2] << 16) | (pos[3] << 24)
@@ -515,6 +520,7 @@ class NnqModel:
         self.G = G
         self.B = B
         self.en_16qam = bool(en_16qam)
+        self.freq_gain = freq_gain(P)
         self.en_prbs = bool(en_prbs)
         self.log_enabled = True
 
@@ -1509,7 +1515,8 @@ class NnqModel:
         if not cfg.freq_en:
             self._freq = np.zeros(2, dtype=np.int64)
         elif beat is not None and beat.valid:
-            self._freq = wrap(self._freq + ((16 * beat.freq_term - self._freq) >> beat.freq_shift), 32)
+            target = beat.freq_term << self.freq_gain
+            self._freq = wrap(self._freq + ((target - self._freq) >> beat.freq_shift), 32)
 
     # -------------------------------------------------------------------------
     # SNR estimate and PRBS checker

@@ -684,6 +684,8 @@ def rot(yr, yi, phi):
 
 def carrier_reference(beats, P, B, freq_shift):
     """beats: list of (arrival cycle, y[2][P][2]) for valid beats, FREQ_EN always 1."""
+    # gain 16 at P = 48, scaled with 48 / P to the nearest power of two
+    gain = 2 ** (round(math.log2(48 / P)) + 4)
     F = (0, 0)
     F_after = []
     last = [(0, 0), (0, 0)]
@@ -714,7 +716,7 @@ def carrier_reference(beats, P, B, freq_shift):
                 Fb_i += 2 * z2r * z2i
                 pr, pi = yr, yi
             last[pol] = (pr, pi)
-        F = (F[0] + ((16 * Fb_r - F[0]) >> freq_shift), F[1] + ((16 * Fb_i - F[1]) >> freq_shift))
+        F = (F[0] + ((gain * Fb_r - F[0]) >> freq_shift), F[1] + ((gain * Fb_i - F[1]) >> freq_shift))
         F_after.append((t, F))
 
         soft = [[None] * P for _ in range(2)]

@@ -50,7 +50,7 @@ module nnq_freq_est
   localparam int unsigned ProdW = 2 * NNQ_Y_W + 1;
   localparam int unsigned SumW = ProdW + $clog2(Syms);
   localparam int unsigned AccW = 32;
-  localparam int unsigned GainShift = 4;
+  localparam int unsigned GainShift = nnq_freq_gain(P);
   localparam int unsigned Arity = 8;
   localparam int unsigned TreeStages = 3;
   localparam int unsigned DiffShift = 6;

@@ -66,22 +66,8 @@ module nnq_regs
   localparam word_t GradPos0Reset = grad_pos_reset(0);
   localparam word_t GradPos1Reset = grad_pos_reset(1);
 
-  // FREQ_SHIFT reset keeps the frequency average near 12,288 symbols in every
-  // build, the nearest 2^s P on a log scale (4^s P^2 <= 2 * 12288^2)
-  localparam longint FreqSpan = 48 * 256;
-
-  function automatic word_t cr_reset();
-    int unsigned shift;
-    shift = 0;
-    for (int unsigned s = 1; s < 16; s++) begin
-      if ((longint'(1) << (2 * s)) * P * P <= 2 * FreqSpan * FreqSpan) begin
-        shift = s;
-      end
-    end
-    return (word_t'(57) << 8) | word_t'(shift);
-  endfunction
-
-  localparam word_t CrReset = cr_reset();
+  // FREQ_SHIFT reset keeps the frequency average near 12,288 symbols
+  localparam word_t CrReset = (word_t'(57) << 8) | word_t'(nnq_freq_shift_reset(P));
 
   // A build without the checker keeps its registers mapped but empty
   localparam word_t PrbsCtrlFields = CFG.EN_PRBS ? 32'h0000_0013 : '0;

@@ -195,6 +195,8 @@ class CarrierRef:
         self.p = syms
         self.b = subblock
         self.en_16qam = en_16qam
+        # 16 where the FREQ_SHIFT reset is 8, 2^FREQ_SHIFT * P nearest 12,288 symbols
+        self.gain = 2 ** (int(math.floor(math.log2(48 * 256 / syms) + 0.5)) - 4)
 
     def beat_frequency_terms(self, valid, yr, yi, restart, fmt, th12, th23):
         """F_b of every cycle, with y[-1] from the previous valid beat. A
@@ -248,8 +250,8 @@ class CarrierRef:
                 fr, fi = 0, 0
             elif beat >= 0 and valid[beat]:
                 shift = int(freq_shift[c - shift_lag])
-                fr = fr + ((16 * int(fb[beat][0]) - fr) >> shift)
-                fi = fi + ((16 * int(fb[beat][1]) - fi) >> shift)
+                fr = fr + ((int(fb[beat][0]) * self.gain - fr) >> shift)
+                fi = fi + ((int(fb[beat][1]) * self.gain - fi) >> shift)
                 limit = 1 << (ACC_W - 1)
                 assert -limit <= fr < limit and -limit <= fi < limit, "accumulator overflow"
         return history

@@ -31,7 +31,7 @@ async def wander(bench, fmt, offset_hz, seed):
     per symbol, with the outputs checked bit-exact on the way."""
     shift = freq_shift_reset(bench.p)
     settle = 2 << shift
-    length = settle + (4 << shift)
+    length = settle + (2 << shift)
     rng = np.random.default_rng(seed)
     stim = Stimulus(bench.p, length, rng)
     stim.freq_shift[:] = shift

@@ -648,6 +648,7 @@ async def test_reset_values(dut):
     # Spot values typed from the reset table
     assert build.reset_value("INGEST") == 0x0100090C
     assert build.reset_value("STEP") == 0x00100B06
+    assert build.reset_value("CR") == (0x0000390C if build.p == 4 else 0x00003908)
     expected_pos = [j * (build.p // build.g) if j < build.g else 0 for j in range(GRAD_MAX)]
     sample = bench.history[-1]
     for j in range(GRAD_MAX):
@@ -655,7 +656,8 @@ async def test_reset_values(dut):
     assert sample["cfg_dc_en"] == 1 and sample["cfg_agc_en"] == 1 and sample["cfg_freq_en"] == 1
     assert sample["cfg_fmt"] == 0 and sample["cfg_agc_gain"] == 256
     supervisor = {
-        "cfg_qam_scale": 57, "cfg_freq_shift": 8, "cfg_win_log2": 7, "cfg_auto_en": 1,
+        "cfg_qam_scale": 57, "cfg_freq_shift": freq_shift_reset(build.p), "cfg_win_log2": 7,
+        "cfg_auto_en": 1,
         "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 1200000,
         "cfg_unlock_th": 2000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 12,
         "cfg_norm_max": 524288, "cfg_norm_min": 32768, "cfg_pwr_min": 16384,
@@ -818,7 +820,8 @@ async def test_commit_activation(dut):
         await bench.tick()
     pulses = [h["cycle"] for h in hist[gap_start:] if h["cfg_activated"]]
     assert pulses == [gap_end + 1]
-    assert hist[gap_end]["cfg_freq_shift"] == 8 and hist[gap_end + 1]["cfg_freq_shift"] == 9
+    shift = freq_shift_reset(bench.build.p)
+    assert hist[gap_end]["cfg_freq_shift"] == shift and hist[gap_end + 1]["cfg_freq_shift"] == 9
 
     # A commit in a cycle with a valid beat while an earlier one is pending
     gap_start, gap_end = bench.cycle + 1, bench.cycle + 12
