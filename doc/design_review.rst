@@ -431,3 +431,84 @@ worked to its cause before the fix.
      - Each test named by the table first runs once without a fault, and a
        row counts as caught only when that run passes.
      - ``make mutants``.
+
+1.7 Partitioned 16QAM frequency estimate
+----------------------------------------
+
+The 16QAM frequency term was changed to keep only the pairs of inner and
+outer ring symbols, selected with the ring thresholds of the error, and the
+change was reviewed in the same way. Row 37 is the failure that led to it,
+rows 38 to 40 are the findings of its review, and row 41 was found by the
+wander test of the layout build. Row 39 is also the cause of the bit errors
+of 16QAM in the layout build.
+
+.. list-table:: Partitioned frequency estimate findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 37
+     - 16QAM without carrier offset. The middle ring's fourth powers lie at
+       plus or minus 106 degrees from those of the other rings, so the
+       estimate wanders by up to 130 units of 2^-16 turn per symbol at
+       FREQ_SHIFT 8.
+     - medium
+     - A 16QAM beat keeps the pairs whose two symbols both lie on the inner
+       or the outer ring (RDE_TH12 and RDE_TH23, read in cycle t_b + 14) and
+       rounds the conjugate product one bit lower. A QPSK beat is unchanged.
+     - unit_carrier_p4, unit_carrier_p48 and unit_carrier_no16qam
+       (bit-exact, thresholds and format changing under traffic), model
+       self-test, unit_carrier_wander_p4 and _p48, top_qam_phase.
+   * - 38
+     - QPSK and 16QAM of equal power at 22 dB. The partitioned 16QAM
+       estimate still wanders 5 to 10 times as far as the QPSK one. QPSK
+       uses every pair, and the noise of consecutive differences cancels
+       along the run, while a middle-ring symbol breaks the run and about a
+       quarter of the pairs is kept.
+     - medium
+     - No design change within the partition. The wander test keeps its
+       bound of twice the QPSK wander and fails, and the README lists it as
+       a known issue with the measured figures.
+     - unit_carrier_wander_p4 and _p48 (known).
+   * - 39
+     - The frequency average holds 2^FREQ_SHIFT * P symbols, 12 times fewer
+       at P = 4 than at P = 48. At FREQ_SHIFT 8 the unpartitioned estimate
+       on noiseless 16QAM at P = 4 wanders by up to 363 units, the phase
+       search follows it with a lag of 6 symbols, and 0 to 72 bits of 72,000
+       per polarization are in error after settling (model, seeds 1 to 3,
+       four phases each, every run with errors on one polarization at
+       least).
+     - high
+     - The FREQ_SHIFT reset value depends on the build, so that
+       2^FREQ_SHIFT * P lies nearest 12,288 symbols (12 at P = 4), and the
+       test settings write the build's value.
+     - top_qam_phase_p4, unit_regs_p4 (reset value and header),
+       unit_carrier_wander_p4 (run at the build's value), model self-test.
+   * - 40
+     - Switch from QPSK to 16QAM under lock. The terms shrink by about 64
+       times and a quarter of the pairs is kept, so the first 16QAM beats
+       weigh little against F. The angle of F is kept, so the estimate
+       does not step.
+     - low
+     - No design change.
+     - top_corner_switch (dphi of the model, bit-exact with the RTL: over
+       the 256 beats after the switch to 16QAM no change from one beat to
+       the next exceeds the largest over the 256 beats before it, 1 unit on
+       seed 1). On the way back the QPSK terms outweigh F within a few
+       beats, and dphi moved from -4 to 5 before that switch to -4 to 8
+       after it, by up to 4 units per beat (seed 1).
+   * - 41
+     - 16QAM at 22 dB in the layout build, FREQ_SHIFT 12, gain 16. The
+       floor of the update biases each component of F by about -2048
+       against an F of about 85,000, so the 16QAM estimate sits about 60
+       units low (unit_carrier_wander_p4: 70 peak, 59 rms).
+     - medium
+     - The gain of the frequency term follows the build, 2^g with g the
+       FREQ_SHIFT reset less 4 (256 at P = 4), so F keeps the headroom and
+       the bias it has at P = 48.
+     - unit_carrier_p4 (bit-exact), unit_carrier_wander_p4, model self-test
+       (scalar reference at P = 4 and 16), top_qam_phase_p4.

@@ -156,6 +156,23 @@ The datapath rules are checked as follows.
      - unit_carrier_p4, unit_carrier_p48, top_model, top_cma_p4,
        top_corner_switch
      - c_soft_high, c_soft_low
+   * - 16QAM frequency term over pairs of inner and outer ring symbols,
+       ring thresholds of cycle t_b + 14, QPSK terms unchanged (6.5)
+     - unit_carrier_p4, unit_carrier_p48, unit_carrier_no16qam (thresholds,
+       their ends and the format changing under traffic), model self-test,
+       assertion ``a_qpsk_keeps_pairs``
+     -
+   * - 16QAM frequency wander at most twice the QPSK wander, 22 dB, 0 and
+       1 GHz, the build's FREQ_SHIFT (6.5)
+     - unit_carrier_wander_p4, unit_carrier_wander_p48 (both known)
+     -
+   * - No step of the frequency estimate when 16QAM starts (6.5)
+     - top_corner_switch
+     -
+   * - Noiseless 16QAM in the layout build, four phases and a 1 GHz
+       offset, no bit error after settling (6.5, 7.3)
+     - top_qam_phase_p4
+     -
    * - Differential decoding and inner bits (6.6)
      - unit_decision_p4, top_model, top_cma
      -
@@ -266,8 +283,9 @@ unit testbench.
    * - A build without 16QAM refuses a write that sets FMT (7.4)
      - unit_regs_no16qam (test_fmt_write), top_regs_no16qam
      - c_error_fmt_refused
-   * - Reset values (7.3)
-     - unit_regs_p4 (test_reset_values), top_regs (regs_reset_values)
+   * - Reset values, FREQ_SHIFT by build (7.3)
+     - unit_regs_p4 (test_reset_values, test_register_header), unit_regs,
+       top_regs (regs_reset_values), top_regs_p4
      -
    * - Shadow, staging and commit, last commit wins, commit in a gap (7.4)
      - unit_regs_p4, top_regs (regs_commit_pending, regs_commit_in_gap)
@@ -284,9 +302,9 @@ stored counts (``count_q`` of ``nnq_prbs_check``) a few flags below it from
 the testbench while no beat is in flight, after a clear, and then send bit
 errors. top_prbs_limit_p4 writes them to the limit in the top level and reads
 and clears them through PRBS_ERR_X and PRBS_ERR_Y. The frequency accumulator F of section 6.5 has no limit to cover,
-because it stays within the range of 16 F_b, which is below 2^30 in each
-component at P = 48 (96 terms of at most 2^19), so it cannot overflow its 32
-bits.
+because it stays within the range of 2^g F_b, which is below 2^30 in each
+component at P = 48 (96 terms of at most 2^19, g = 4) and at most 2^30 at
+P = 4 (8 terms, g = 8), so it cannot overflow its 32 bits.
 
 4 Cover points
 ==============

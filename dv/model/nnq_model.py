@@ -631,6 +631,7 @@ class NnqModel:
         self._slip_pending = None
         self._sw_request = None
         self.state_trace = bytearray()
+        self.dphi_trace = []
         self.decisions = []
         self.actions = []
 
@@ -1370,6 +1371,7 @@ class NnqModel:
             beat.dphi = _angle_scalar(int(beat.freq_source[0]), int(beat.freq_source[1])) >> 2
         else:
             beat.dphi = 0
+        self.dphi_trace.append((beat.t, beat.dphi))
 
         # narrow copies keep long runs small, and later stages fill in their fields
         if self.log_enabled:

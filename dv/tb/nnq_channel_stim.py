@@ -820,6 +820,10 @@ def evaluate_dead(v):
 SWITCH_SETTLE = 2_000
 
 
+# Beats on each side of a format switch over which the frequency estimate is compared
+SWITCH_FREQ_SPAN = 256
+
+
 def evaluate_switch(v):
     s, c = v.scenario, v.capture
     first, second = s.info["first"], s.info["second"]
@@ -850,6 +854,24 @@ def evaluate_switch(v):
         v.fail(f"polarization or absolute quadrant changed across the switches: {sorted(seen)}")
     else:
         v.note(f"outputs (polarization, quadrant rotation) {seen.pop()} throughout")
+
+    # The frequency estimate must not step when 16QAM starts, whose terms are
+    # far smaller than the QPSK ones in F: no change from one beat to the next
+    # after the switch exceeds the largest one before it. On the way back the
+    # QPSK terms soon outweigh F, and the figures are only noted.
+    trace = np.array(v.model.dphi_trace, dtype=np.int64)
+    for entry in (first, second):
+        t = v.cycle_of_entry(entry)
+        before = trace[(trace[:, 0] >= t - SWITCH_FREQ_SPAN) & (trace[:, 0] < t), 1]
+        after = trace[(trace[:, 0] >= t - 1) & (trace[:, 0] < t + SWITCH_FREQ_SPAN), 1]
+        step_before = int(np.abs(np.diff(before)).max())
+        step_after = int(np.abs(np.diff(after)).max())
+        v.note(f"dphi at the switch of beat {entry}: {before.min()} to {before.max()} before, "
+               f"{after.min()} to {after.max()} after, largest change per beat {step_before} "
+               f"before and {step_after} after")
+        if entry == first and step_after > step_before:
+            v.fail(f"frequency estimate stepped by {step_after} when 16QAM started "
+                   f"(at most {step_before} per beat before)")
 
     # bits per segment after the settling time
     rx = c.bit_stream()
