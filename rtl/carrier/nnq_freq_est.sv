@@ -278,7 +278,7 @@ module nnq_freq_est
   nnq_y_t [NNQ_POLS-1:0][P-1:0] square_sat_q;
   prod_t  [NNQ_POLS-1:0][P-1:0] fourth_q;
 
-  // A dropped pair is zeroed here, and z1 = 0 gives z4 = 0
+  // A dropped pair has its square zeroed here, so its z4 is 0
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
       for (int n = 0; n < P; n++) begin
