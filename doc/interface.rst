@@ -170,6 +170,7 @@ uses the value active in cycle t_b + offset.
    FREEZE, STEP_ACQ, STEP_TRK,          22      Tap accumulator write of beat b
    LEAK_EN, LEAK_SHIFT                          (made in cycle t_b + 23)
    R2_QPSK, R2_16QAM, RDE_*             14      Error of beat b
+   RDE_TH12, RDE_TH23                   14      Frequency term of beat b
    FREQ_EN                              23      Frequency accumulator update of beat b
    FREQ_SHIFT                           22      Frequency accumulator update of beat b
    FREQ_EN                              14      Frequency applied to beat b
@@ -463,15 +464,36 @@ within an iteration use the values from before the iteration.
 the previous valid beat (0 after reset)::
 
    z   = y[n] * conj(y[n-1])
-   z1  = sat_10(rnd(z, 6))
+   z1  = sat_10(rnd(z, h))
    z2  = sat_10(rnd(z1 * z1, 7))
    z4  = z2 * z2
-   F_b = sum over both polarizations and n = 0..P-1 of z4
+   F_b = sum over both polarizations and n = 0..P-1 of k_n * z4
+
+For a QPSK beat h = 6 and every k_n is 1. A 16QAM beat keeps only the pairs
+whose two symbols lie on the inner or the outer ring, because the fourth
+powers of those rings share one phase and those of the middle ring do not.
+With the ring thresholds of the error (section 6.3)::
+
+   ring(v) = (vr^2 + vi^2 < RDE_TH12) or (vr^2 + vi^2 >= RDE_TH23)
+   k_n     = 1 if ring(y[n]) and ring(y[n-1]), else 0
+   h       = 7
+
+The lower rounding keeps z2 of an outer-ring pair clear of saturation. The
+beat's tag gives its format, which applies to every pair of the beat,
+including the pair with y[-1], and ring(y[-1]) is taken with the thresholds
+of the beat that reads it. A 16QAM beat without a kept pair has F_b = 0, and
+its update is still made, so F decays by one step and keeps its angle.
 
 The accumulator F (complex, 32 bits signed per component, reset 0) is updated
 by every valid beat that is not held (section 6.1)::
 
-   F <= F + ((16 * F_b - F) >>> FREQ_SHIFT)
+   F <= F + ((2^g * F_b - F) >>> FREQ_SHIFT)
+
+The gain g is the build's FREQ_SHIFT reset value less 4 (section 7.3), 4 in
+the default build and 8 in the layout build, so 2^g * F_b stays below 2^30
+in both builds. The shift rounds down, which biases each component of F by
+about -2^(FREQ_SHIFT - 1). The gain keeps that bias small against F at the
+reset value, also for the small terms of 16QAM.
 
 The update of beat b is made in cycle t_b + 23 (with FREQ_SHIFT as active in
 cycle t_b + 22) and is in force from cycle t_b + 24. In a cycle in which
@@ -1209,7 +1231,7 @@ RDE_TH12        4915
 RDE_TH23        11469
 GRAD_POS0/1     pos_j = j * (P / G) for j < G,
                 0 for j >= G
-CR              (57 << 8) | 8                    QAM_SCALE 57, FREQ_SHIFT 8
+CR              (57 << 8) | FREQ_SHIFT (below)   QAM_SCALE 57
 SUP_CTRL        (64 << 16) | (3 << 8) | 0x17     Timeout 64, LOCK_COUNT 3, AUTO_EN,
                                                  WIN_LOG2 7
 LOCK_TH         1200000
@@ -1230,6 +1252,25 @@ LOAD_PHASE      0
 SNAP_TAP        0
 SNAP_PHASE      0
 ==============  ===============================  ===================================
+
+The FREQ_SHIFT reset value depends on the build. The frequency accumulator
+averages about 2^FREQ_SHIFT beats, that is 2^FREQ_SHIFT * P symbols, and the
+reset value is the whole number s for which 2^s * P lies nearest to 12,288
+symbols on a log scale, which is the largest s with
+``4^s * P^2 <= 2 * 12288^2``. The values of the builds are listed below.
+
+==========================  ======  ==========  ================
+Build                       P       FREQ_SHIFT  Symbols averaged
+==========================  ======  ==========  ================
+Default, no 16QAM, no PRBS  48      8           12,288
+Layout                      4       12          16,384
+==========================  ======  ==========  ================
+
+At FREQ_SHIFT 8 the layout build would average 12 times fewer symbols, and
+the estimate would wander about 3.5 times as far. The gain g of the
+frequency accumulator (section 6.5) follows the same reset value. The 16QAM phase search
+turns a residual frequency into a phase bias of (16 - B) / 2 times that
+frequency (section 6.5), 6 symbols' worth in the layout build.
 
 The loop, step and supervisor values above are tuned for the acquisition
 channel of the targets (DP-QPSK at 12 dB through 10 sections of 0.03-sample

@@ -78,6 +78,13 @@ SEARCH_PHASES   = (np.arange(16, dtype=np.int64) - 8) * 1024
 # Symbols in the window of one 16QAM phase estimate
 SEARCH_SPAN     = 16
 
+# Rounding of the frequency term's conjugate product, by format
+FREQ_DIFF_SHIFT_QPSK  = 6
+FREQ_DIFF_SHIFT_16QAM = 7
+
+# FREQ_SHIFT reset keeps 2^FREQ_SHIFT * P near this many symbols in every build
+FREQ_SPAN_SYMBOLS = 48 << 8
+
 # NCO symbol offset of a beat by its slip (none, skip, repeat)
 SLIP_STEP       = (0, 1, -1)
 
@@ -197,6 +204,19 @@ PRBS_REGS = (REG_PRBS_CTRL, REG_PRBS_STATUS) + PRBS_ERR_REGS
 SKEW_REGS = (REG_SKEW_XI, REG_SKEW_XQ, REG_SKEW_YI, REG_SKEW_YQ)
 
 
+def freq_shift_reset(P):
+    """Nearest on a log scale: the largest s with 4^s P^2 <= 2 FREQ_SPAN_SYMBOLS^2."""
+    shift = 0
+    while shift < 15 and (4 ** (shift + 1)) * P * P <= 2 * FREQ_SPAN_SYMBOLS ** 2:
+        shift += 1
+    return shift
+
+
+def freq_gain(P):
+    """Gain of the frequency term, 16 where the FREQ_SHIFT reset is 8."""
+    return freq_shift_reset(P) - 4
+
+
 def shadow_reset_values(P, G):
     pos = [j * (P // G) if j < G else 0 for j in range(GRAD_MAX)]
     pos0 = pos[0] | (pos[1] << 8) | (pos[2] << 16) | (pos[3] << 24)
@@ -220,7 +240,7 @@ def shadow_reset_values(P, G):
         REG_RDE_TH23:   11469,
         REG_GRAD_POS0:  pos0,
         REG_GRAD_POS1:  pos1,
-        REG_CR:         (57 << 8) | 8,
+        REG_CR:         (57 << 8) | freq_shift_reset(P),
         REG_SUP_CTRL:   (64 << 16) | (3 << 8) | 0x17,
         REG_LOCK_TH:    1200000,
         REG_UNLOCK_TH:  2000000,
@@ -325,6 +345,15 @@ def rotate(yr, yi, phi):
     re = sat(rnd(yr * c + yi * s, 10), 10)
     im = sat(rnd(yi * c - yr * s, 10), 10)
     return re, im
+
+
+def outer_or_inner(yr, yi, th12, th23):
+    m = yr * yr + yi * yi
+    return (m < th12) | (m >= th23)
+
+
+def ring_pair(yr, yi, pr, pi, th12, th23):
+    return outer_or_inner(yr, yi, th12, th23) & outer_or_inner(pr, pi, th12, th23)
 
 
 def viterbi_phase(y1r, y1i, B):
@@ -513,6 +542,7 @@ class NnqModel:
         self.G = G
         self.B = B
         self.en_16qam = bool(en_16qam)
+        self.freq_gain = freq_gain(P)
         self.en_prbs = bool(en_prbs)
         self.log_enabled = True
 
@@ -626,6 +656,7 @@ class NnqModel:
         self._slip_pending = None
         self._sw_request = None
         self.state_trace = bytearray()
+        self.dphi_trace = []
         self.decisions = []
         self.actions = []
 
@@ -1428,6 +1459,7 @@ class NnqModel:
             beat.dphi = _angle_scalar(int(beat.freq_source[0]), int(beat.freq_source[1])) >> 2
         else:
             beat.dphi = 0
+        self.dphi_trace.append((beat.t, beat.dphi))
 
         # narrow copies keep long runs small, and later stages fill in their fields
         if self.log_enabled:
@@ -1448,12 +1480,21 @@ class NnqModel:
         pr = np.concatenate((self._y_last[:, 0:1], yr[:, :-1]), axis=1)
         pi = np.concatenate((self._y_last[:, 1:2], yi[:, :-1]), axis=1)
         self._y_last = y[:, -1, :].copy()
-        z1r = sat(rnd(yr * pr + yi * pi, 6), 10)
-        z1i = sat(rnd(yi * pr - yr * pi, 6), 10)
+        qam = beat.fmt == 1 and self.en_16qam
+        shift = FREQ_DIFF_SHIFT_16QAM if qam else FREQ_DIFF_SHIFT_QPSK
+        z1r = sat(rnd(yr * pr + yi * pi, shift), 10)
+        z1i = sat(rnd(yi * pr - yr * pi, shift), 10)
         s_r, s_i = cmul(z1r, z1i, z1r, z1i)
         z2r = sat(rnd(s_r, 7), 10)
         z2i = sat(rnd(s_i, 7), 10)
         z4r, z4i = cmul(z2r, z2i, z2r, z2i)
+
+        # 16QAM keeps the pairs of inner and outer ring symbols
+        if qam:
+            cfg = beat.cr_cfg
+            keep = ring_pair(yr, yi, pr, pi, cfg.rde_th12, cfg.rde_th23)
+            z4r = np.where(keep, z4r, 0)
+            z4i = np.where(keep, z4i, 0)
         beat.freq_term = np.array([z4r.sum(), z4i.sum()], dtype=np.int64)
         entry = self.log.get(beat.t) if self.log_enabled else None
         if entry is not None:
@@ -1564,7 +1605,8 @@ class NnqModel:
         if not cfg.freq_en:
             self._freq = np.zeros(2, dtype=np.int64)
         elif beat is not None and beat.valid and not beat.hold:
-            self._freq = wrap(self._freq + ((16 * beat.freq_term - self._freq) >> beat.freq_shift), 32)
+            target = beat.freq_term << self.freq_gain
+            self._freq = wrap(self._freq + ((target - self._freq) >> beat.freq_shift), 32)
 
     # -------------------------------------------------------------------------
     # SNR estimate and PRBS checker

@@ -9,6 +9,7 @@ import numpy as np
 import bits
 import channel
 import nnq_model_sup as sup
+from nnq_expect import freq_shift_reset
 
 # -----------------------------------------------------------------------------
 # Register settings
@@ -54,7 +55,6 @@ CTRL_BASE = 0x70
 CTRL_16QAM = 1
 
 QAM_SCALE = 57
-FREQ_SHIFT = 8
 
 # STEP written with the format. The reset value (STEP_ACQ 6) is the QPSK one,
 # and 16QAM acquires at STEP_ACQ 8 because the CMA misadjustment at 6 passes
@@ -67,7 +67,6 @@ FORMAT_STEP = {
 # Loop and supervisor settings that converge on the test channel
 SETTINGS = dict(
     ingest=(256 << 16) | (9 << 8) | 12,
-    cr=(QAM_SCALE << 8) | FREQ_SHIFT,
     win_log2=7, lock_count=3, timeout=64, auto_en=1,
     lock_th=1_200_000, unlock_th=2_000_000,
     t_corr=128, t_det=16, t_walk=12,
@@ -79,9 +78,11 @@ def sup_ctrl(win_log2, lock_count, timeout, auto_en):
     return (timeout << 16) | (lock_count << 8) | (auto_en << 4) | win_log2
 
 
-def setup_writes(fmt=bits.QPSK, **changes):
-    """Register writes ending with a commit."""
-    s = dict(SETTINGS, **changes)
+def setup_writes(P, fmt=bits.QPSK, **changes):
+    """Register writes ending with a commit. FREQ_SHIFT is the build's reset
+    value, which keeps the frequency average near 12,288 symbols."""
+    s = dict(SETTINGS, cr=(QAM_SCALE << 8) | freq_shift_reset(P))
+    s.update(changes)
     ctrl = CTRL_BASE | (CTRL_16QAM if fmt == bits.QAM16 else 0)
     step = [(REG["STEP"], FORMAT_STEP[fmt])] if fmt == bits.QAM16 else []
     return [
@@ -449,12 +450,12 @@ def scenario_from(name, P, cfg, setup, beats=None, **info):
 
 def lock_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
-    return scenario_from("lock", P, cfg, setup_writes(), fmt=bits.QPSK)
+    return scenario_from("lock", P, cfg, setup_writes(P), fmt=bits.QPSK)
 
 
 def singular_scenario(P, seed, symbols=DISTINCT_TARGET + 4_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
-    return scenario_from("singular", P, cfg, singular_load_writes() + setup_writes(), fmt=bits.QPSK)
+    return scenario_from("singular", P, cfg, singular_load_writes() + setup_writes(P), fmt=bits.QPSK)
 
 
 def step_scenario(P, seed, step_deg, model_factory, after_lock_windows=2):
@@ -480,20 +481,20 @@ def step_scenario(P, seed, step_deg, model_factory, after_lock_windows=2):
     beats = step_beat + (RELOCK_TARGET + 12_000) // P
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, step_symbol=step_symbol,
                                 step_deg=step_deg, **PMD)
-    return scenario_from(f"step_{step_deg:g}", P, cfg, setup_writes(), beats=beats, fmt=bits.QPSK,
+    return scenario_from(f"step_{step_deg:g}", P, cfg, setup_writes(P), beats=beats, fmt=bits.QPSK,
                          step_beat=step_beat, step_symbol=step_symbol, step_deg=step_deg)
 
 
 def coupling_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, coupling_deg=45.0,
                                 angles=balanced_angles(seed, PMD["sections"]), **PMD)
-    return scenario_from("coupling45", P, cfg, setup_writes(), fmt=bits.QPSK)
+    return scenario_from("coupling45", P, cfg, setup_writes(P), fmt=bits.QPSK)
 
 
 def dgd_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=12.0, sections=1, dgd=0.5,
                                 angles=(np.deg2rad(35.0),))
-    return scenario_from("dgd05", P, cfg, setup_writes(), fmt=bits.QPSK)
+    return scenario_from("dgd05", P, cfg, setup_writes(P), fmt=bits.QPSK)
 
 
 def dropout_scenario(P, seed, model_factory, lost=150, symbols=LOCK_TARGET + 8_000):
@@ -533,7 +534,7 @@ def dead_scenario(P, seed, model_factory, dead_beats=1536, codes=(3, -2, 1, 4)):
     constant = np.repeat(np.asarray(codes, dtype=np.int64)[:, None], 2 * P, axis=1)
     entries = generated[:dead_at] + [constant.copy() for _ in range(dead_beats)] + generated[dead_at:]
     source = list(range(dead_at)) + [-1] * dead_beats + list(range(dead_at, len(generated)))
-    setup = [(REG["IRQ_ENABLE"], IRQ_LOS)] + setup_writes(timeout=DEAD_TIMEOUT)
+    setup = [(REG["IRQ_ENABLE"], IRQ_LOS)] + setup_writes(P, timeout=DEAD_TIMEOUT)
     return Scenario("dead", P, link, setup, entries, source,
                     info=dict(fmt=bits.QPSK, dead_at=dead_at, dead_beats=dead_beats, window=window))
 
@@ -568,7 +569,7 @@ def limits_scenario(P, seed, model_factory):
     widened = lowered + 6 * window
     beats = widened + 8 * window
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, **PMD)
-    scenario = scenario_from("limits", P, cfg, setup_writes() + [
+    scenario = scenario_from("limits", P, cfg, setup_writes(P) + [
         (REG["DISP_LIM"], LIMITS_LOW), (REG["CMD"], CMD_COMMIT)], beats=beats, fmt=bits.QPSK,
         raised=raised, lowered=lowered, widened=widened, plain_lock=lock_cycle - capture.t0)
     # the commit completes in the cycle of the entry, the shadow write four cycles before
@@ -634,7 +635,7 @@ def los_scenario(P, seed, model_factory):
     put("dead", dead_run(40))
     put("alternate2", alternate(300))
     put("back3", signal(900))
-    setup = [(REG["IRQ_ENABLE"], IRQ_LOS)] + setup_writes()
+    setup = [(REG["IRQ_ENABLE"], IRQ_LOS)] + setup_writes(P)
     return Scenario("los", P, link, setup, entries, source, info=dict(fmt=bits.QPSK, marks=marks))
 
 
@@ -645,7 +646,7 @@ WEAK_GAIN = 1.5
 
 def weak_scenario(P, seed, rms=3.0, symbols=4_000 * 4):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, rms_lsb=rms, **PMD)
-    scenario = scenario_from("weak", P, cfg, setup_writes(), fmt=bits.QPSK, rms=rms)
+    scenario = scenario_from("weak", P, cfg, setup_writes(P), fmt=bits.QPSK, rms=rms)
     return scenario
 
 
@@ -662,7 +663,7 @@ def switch_scenario(P, seed, first=700, second=1500, beats=2300):
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, snr_db=SWITCH_SNR,
                                 sections=10, dgd=0.03, fmt=bits.QPSK,
                                 format_switches=((first * P, bits.QAM16), (second * P, bits.QPSK)))
-    scenario = scenario_from("switch", P, cfg, setup_writes(), beats=beats,
+    scenario = scenario_from("switch", P, cfg, setup_writes(P), beats=beats,
                              fmt=None, first=first, second=second)
     for beat, fmt in ((first, bits.QAM16), (second, bits.QPSK)):
         writes = [(REG["STEP"], FORMAT_STEP[fmt])] + format_switch_writes(fmt)
@@ -685,7 +686,7 @@ def walk_scenario(P, seed, ppm=WALK_PPM, symbols=288_000):
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, clock_ppm=ppm,
                                 freq_offset_hz=200e6, snr_db=WALK_SNR, sections=PMD["sections"],
                                 dgd=PMD["dgd"])
-    setup = setup_writes()
+    setup = setup_writes(P)
     setup.insert(len(setup) - 1, (REG["STEP"], WALK_STEP))
     return scenario_from("walk", P, cfg, setup, beats=beats, fmt=bits.QPSK, ppm=ppm)
 
@@ -697,7 +698,7 @@ BER_QAM = 1e-3
 def qam_scenario(P, seed, symbols=120_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=QAM_SNR, sections=10, dgd=0.03,
                                 fmt=bits.QAM16)
-    return scenario_from("qam", P, cfg, setup_writes(fmt=bits.QAM16), fmt=bits.QAM16)
+    return scenario_from("qam", P, cfg, setup_writes(P, fmt=bits.QAM16), fmt=bits.QAM16)
 
 
 PHASES_RAD = (0.10, 0.30, -0.55, 0.75)
@@ -712,7 +713,7 @@ def phase_scenario(P, seed, fmt, phase_rad, symbols=None):
     symbols = symbols or PHASE_SYMBOLS[fmt]
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, fmt=fmt, sections=2, dgd=0.03,
                                 carrier_phase_rad=phase_rad)
-    return scenario_from(f"phase_{fmt}_{phase_rad:g}", P, cfg, setup_writes(fmt=fmt),
+    return scenario_from(f"phase_{fmt}_{phase_rad:g}", P, cfg, setup_writes(P, fmt=fmt),
                          fmt=fmt, phase=phase_rad)
 
 # -----------------------------------------------------------------------------
@@ -1026,6 +1027,10 @@ def evaluate_weak(v):
 SWITCH_SETTLE = 2_000
 
 
+# Beats on each side of a format switch over which the frequency estimate is compared
+SWITCH_FREQ_SPAN = 256
+
+
 def evaluate_switch(v):
     s, c = v.scenario, v.capture
     first, second = s.info["first"], s.info["second"]
@@ -1056,6 +1061,24 @@ def evaluate_switch(v):
         v.fail(f"polarization or absolute quadrant changed across the switches: {sorted(seen)}")
     else:
         v.note(f"outputs (polarization, quadrant rotation) {seen.pop()} throughout")
+
+    # The frequency estimate must not step when 16QAM starts, whose terms are
+    # far smaller than the QPSK ones in F: no change from one beat to the next
+    # after the switch exceeds the largest one before it. On the way back the
+    # QPSK terms soon outweigh F, and the figures are only noted.
+    trace = np.array(v.model.dphi_trace, dtype=np.int64)
+    for entry in (first, second):
+        t = v.cycle_of_entry(entry)
+        before = trace[(trace[:, 0] >= t - SWITCH_FREQ_SPAN) & (trace[:, 0] < t), 1]
+        after = trace[(trace[:, 0] >= t - 1) & (trace[:, 0] < t + SWITCH_FREQ_SPAN), 1]
+        step_before = int(np.abs(np.diff(before)).max())
+        step_after = int(np.abs(np.diff(after)).max())
+        v.note(f"dphi at the switch of beat {entry}: {before.min()} to {before.max()} before, "
+               f"{after.min()} to {after.max()} after, largest change per beat {step_before} "
+               f"before and {step_after} after")
+        if entry == first and step_after > step_before:
+            v.fail(f"frequency estimate stepped by {step_after} when 16QAM started "
+                   f"(at most {step_before} per beat before)")
 
     # bits per segment after the settling time
     rx = c.bit_stream()

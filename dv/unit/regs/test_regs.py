@@ -2,6 +2,7 @@
 # test_regs.py : register file unit tests against a cycle model
 # =============================================================================
 
+import math
 import os
 import random
 import re
@@ -53,7 +54,7 @@ REGS = {
     "RDE_TH23":   (0x07C, "RW",  0x000FFFFF, 11469),
     "GRAD_POS0":  (0x080, "RW",  0x3F3F3F3F, None),
     "GRAD_POS1":  (0x084, "RW",  0x3F3F3F3F, None),
-    "CR":         (0x088, "RW",  0x0000FF0F, (57 << 8) | 8),
+    "CR":         (0x088, "RW",  0x0000FF0F, None),
     "SUP_CTRL":   (0x0A0, "RW",  0xFFFF0F1F, (64 << 16) | (3 << 8) | 0x17),
     "LOCK_TH":    (0x0A4, "RW",  0xFFFFFFFF, 1200000),
     "UNLOCK_TH":  (0x0A8, "RW",  0xFFFFFFFF, 2000000),
@@ -184,6 +185,11 @@ def tap_word(re_part, im_part):
     return ((sext(im_part, TAP_W) & 0xFFFF) << 16) | (sext(re_part, TAP_W) & 0xFFFF)
 
 
+def freq_shift_reset(p):
+    """Nearest whole exponent, on a log scale, to 2^8 * 48 / p."""
+    return int(math.floor(math.log2(48 * 256 / p) + 0.5))
+
+
 class Build:
     def __init__(self, p, g, b, en_16qam, en_prbs):
         self.p, self.g, self.b = p, g, b
@@ -207,6 +213,8 @@ class Build:
         return REGS[name][2]
 
     def reset_value(self, name):
+        if name == "CR":
+            return (57 << 8) | freq_shift_reset(self.p)
         if name == "GRAD_POS0":
             return self.grad_pos_reset(0)
         if name == "GRAD_POS1":
@@ -655,6 +663,7 @@ async def test_reset_values(dut):
     # Spot values typed from the reset table
     assert build.reset_value("INGEST") == 0x0100090C
     assert build.reset_value("STEP") == 0x00100B06
+    assert build.reset_value("CR") == (0x0000390C if build.p == 4 else 0x00003908)
     expected_pos = [j * (build.p // build.g) if j < build.g else 0 for j in range(GRAD_MAX)]
     sample = bench.history[-1]
     for j in range(GRAD_MAX):
@@ -662,7 +671,8 @@ async def test_reset_values(dut):
     assert sample["cfg_dc_en"] == 1 and sample["cfg_agc_en"] == 1 and sample["cfg_freq_en"] == 1
     assert sample["cfg_fmt"] == 0 and sample["cfg_agc_gain"] == 256
     supervisor = {
-        "cfg_qam_scale": 57, "cfg_freq_shift": 8, "cfg_win_log2": 7, "cfg_auto_en": 1,
+        "cfg_qam_scale": 57, "cfg_freq_shift": freq_shift_reset(build.p), "cfg_win_log2": 7,
+        "cfg_auto_en": 1,
         "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 1200000,
         "cfg_unlock_th": 2000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 12,
         "cfg_norm_max": 524288, "cfg_norm_min": 32768, "cfg_pwr_min": 16384,
@@ -826,7 +836,8 @@ async def test_commit_activation(dut):
         await bench.tick()
     pulses = [h["cycle"] for h in hist[gap_start:] if h["cfg_activated"]]
     assert pulses == [gap_end + 1]
-    assert hist[gap_end]["cfg_freq_shift"] == 8 and hist[gap_end + 1]["cfg_freq_shift"] == 9
+    shift = freq_shift_reset(bench.build.p)
+    assert hist[gap_end]["cfg_freq_shift"] == shift and hist[gap_end + 1]["cfg_freq_shift"] == 9
 
     # A commit in a cycle with a valid beat while an earlier one is pending
     gap_start, gap_end = bench.cycle + 1, bench.cycle + 12
@@ -1534,7 +1545,7 @@ async def test_register_header(dut):
     for name, stem in HEADER_REGS.items():
         assert macros[f"NNQ_{stem}_OFFSET"] == REGS[name][0], name
     for name in REGS:
-        if REGS[name][1] == "RW" and not name.startswith(("GRAD_POS", "SKEW")):
+        if REGS[name][1] == "RW" and not name.startswith(("GRAD_POS", "SKEW", "CR")):
             assert macros[f"NNQ_{name}_RESET"] == REGS[name][3], name
     for name, value in HEADER_VALUES.items():
         assert macros[name] == value, name
@@ -1542,6 +1553,8 @@ async def test_register_header(dut):
         assert macros[f"NNQ_{stem}_SHIFT"] == lsb, stem
         assert macros[f"NNQ_{stem}_MASK"] == ((1 << width) - 1) << lsb, stem
 
+    for p in range(1, 65):
+        assert macros["NNQ_CR_RESET"](p) == (57 << 8) | freq_shift_reset(p), p
     for j in range(GRAD_MAX):
         assert macros["NNQ_GRAD_POS_OFFSET"](j) == (0x080 if j < 4 else 0x084)
         assert macros["NNQ_GRAD_POS_MASK"](j) == 0x3F << (8 * (j % 4))
