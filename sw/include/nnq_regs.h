@@ -45,6 +45,8 @@
 #define NNQ_STATUS_COMMIT_PENDING_MASK   0x00000001u
 #define NNQ_STATUS_LOCK_SHIFT            1u
 #define NNQ_STATUS_LOCK_MASK             0x00000002u
+#define NNQ_STATUS_LOS_SHIFT             2u
+#define NNQ_STATUS_LOS_MASK              0x00000004u
 #define NNQ_STATUS_SUP_STATE_SHIFT       4u
 #define NNQ_STATUS_SUP_STATE_MASK        0x00000070u
 
@@ -64,7 +66,7 @@
 #define NNQ_IRQ_ENABLE_OFFSET            0x014u
 #define NNQ_IRQ_RAW_OFFSET               0x018u
 #define NNQ_IRQ_ENABLE_RESET             0x00000000u
-#define NNQ_IRQ_EVENTS_MASK              0x000000FFu
+#define NNQ_IRQ_EVENTS_MASK              0x000001FFu
 
 #define NNQ_IRQ_LOCK_GAINED              0x00000001u
 #define NNQ_IRQ_LOCK_LOST                0x00000002u
@@ -74,6 +76,7 @@
 #define NNQ_IRQ_RESTART_TMO              0x00000020u
 #define NNQ_IRQ_RESTART_SW               0x00000040u
 #define NNQ_IRQ_PRBS_ERR                 0x00000080u
+#define NNQ_IRQ_LOS                      0x00000100u
 
 /* -----------------------------------------------------------------------------
  * Shadowed configuration
@@ -109,6 +112,14 @@
 #define NNQ_AGC_TARGET_RESET             0x00000400u
 #define NNQ_AGC_TARGET_VALUE_SHIFT       0u
 #define NNQ_AGC_TARGET_VALUE_MASK        0x0000FFFFu
+
+/* Loss of signal: beat variance floor per sample, and the run of beats that sets or clears it */
+#define NNQ_LOS_CTRL_OFFSET              0x04Cu
+#define NNQ_LOS_CTRL_RESET               0x00100001u
+#define NNQ_LOS_CTRL_LOS_FLOOR_SHIFT     0u
+#define NNQ_LOS_CTRL_LOS_FLOOR_MASK      0x0000FFFFu
+#define NNQ_LOS_CTRL_LOS_COUNT_SHIFT     16u
+#define NNQ_LOS_CTRL_LOS_COUNT_MASK      0xFFFF0000u
 
 /* The four lanes share one layout */
 #define NNQ_SKEW_XI_OFFSET               0x050u
@@ -160,7 +171,9 @@
 #define NNQ_GRAD_POS_RESET(j, p, g)      (((j) < (g)) * (j) * ((p) / (g)))
 
 #define NNQ_CR_OFFSET                    0x088u
-#define NNQ_CR_RESET                     0x00003908u
+/* FREQ_SHIFT reset of a build with p symbols per beat (8 at 48, 12 at 4) */
+#define NNQ_CR_FREQ_SHIFT_RESET(p)       (14u - ((p) > 1) - ((p) > 2) - ((p) > 4) - ((p) > 8) - ((p) > 16) - ((p) > 33))
+#define NNQ_CR_RESET(p)                  (0x00003900u | NNQ_CR_FREQ_SHIFT_RESET(p))
 #define NNQ_CR_FREQ_SHIFT_SHIFT          0u
 #define NNQ_CR_FREQ_SHIFT_MASK           0x0000000Fu
 #define NNQ_CR_QAM_SCALE_SHIFT           8u
@@ -206,6 +219,18 @@
 
 #define NNQ_PWR_MIN_OFFSET               0x0B8u
 #define NNQ_PWR_MIN_RESET                16384u
+
+/* Dispersion limits of the lock test in 1/64, good to count a window, keep to hold lock */
+#define NNQ_DISP_LIM_OFFSET              0x0BCu
+#define NNQ_DISP_LIM_RESET               0x645E544Du
+#define NNQ_DISP_LIM_GOOD_QPSK_SHIFT     0u
+#define NNQ_DISP_LIM_GOOD_QPSK_MASK      0x000000FFu
+#define NNQ_DISP_LIM_KEEP_QPSK_SHIFT     8u
+#define NNQ_DISP_LIM_KEEP_QPSK_MASK      0x0000FF00u
+#define NNQ_DISP_LIM_GOOD_16QAM_SHIFT    16u
+#define NNQ_DISP_LIM_GOOD_16QAM_MASK     0x00FF0000u
+#define NNQ_DISP_LIM_KEEP_16QAM_SHIFT    24u
+#define NNQ_DISP_LIM_KEEP_16QAM_MASK     0xFF000000u
 
 /* -----------------------------------------------------------------------------
  * Event counters and supervisor error

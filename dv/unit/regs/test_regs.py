@@ -2,6 +2,7 @@
 # test_regs.py : register file unit tests against a cycle model
 # =============================================================================
 
+import math
 import os
 import random
 import re
@@ -31,13 +32,14 @@ REGS = {
     "ID":         (0x000, "RO",  0xFFFFFFFF, None),
     "BUILD":      (0x004, "RO",  0x00F3FFFF, None),
     "CMD":        (0x008, "WO",  0x0000000F, None),
-    "STATUS":     (0x00C, "RO",  0x00000073, None),
-    "IRQ_STATUS": (0x010, "W1C", 0x000000FF, None),
-    "IRQ_ENABLE": (0x014, "RW",  0x000000FF, 0),
-    "IRQ_RAW":    (0x018, "RO",  0x000000FF, None),
+    "STATUS":     (0x00C, "RO",  0x00000077, None),
+    "IRQ_STATUS": (0x010, "W1C", 0x000001FF, None),
+    "IRQ_ENABLE": (0x014, "RW",  0x000001FF, 0),
+    "IRQ_RAW":    (0x018, "RO",  0x000001FF, None),
     "CTRL":       (0x040, "RW",  0x0000007F, 0x70),
     "INGEST":     (0x044, "RW",  0x0FFF1F1F, (256 << 16) | (9 << 8) | 12),
     "AGC_TARGET": (0x048, "RW",  0x0000FFFF, 1024),
+    "LOS_CTRL":   (0x04C, "RW",  0xFFFFFFFF, (16 << 16) | 1),
     "SKEW_XI":    (0x050, "RW",  0x00001FFF, 0),
     "SKEW_XQ":    (0x054, "RW",  0x00001FFF, 0),
     "SKEW_YI":    (0x058, "RW",  0x00001FFF, 0),
@@ -52,7 +54,7 @@ REGS = {
     "RDE_TH23":   (0x07C, "RW",  0x000FFFFF, 11469),
     "GRAD_POS0":  (0x080, "RW",  0x3F3F3F3F, None),
     "GRAD_POS1":  (0x084, "RW",  0x3F3F3F3F, None),
-    "CR":         (0x088, "RW",  0x0000FF0F, (57 << 8) | 8),
+    "CR":         (0x088, "RW",  0x0000FF0F, None),
     "SUP_CTRL":   (0x0A0, "RW",  0xFFFF0F1F, (64 << 16) | (3 << 8) | 0x17),
     "LOCK_TH":    (0x0A4, "RW",  0xFFFFFFFF, 1200000),
     "UNLOCK_TH":  (0x0A8, "RW",  0xFFFFFFFF, 2000000),
@@ -60,6 +62,7 @@ REGS = {
     "NORM_MAX":   (0x0B0, "RW",  0x0FFFFFFF, 524288),
     "NORM_MIN":   (0x0B4, "RW",  0x0FFFFFFF, 32768),
     "PWR_MIN":    (0x0B8, "RW",  0xFFFFFFFF, 16384),
+    "DISP_LIM":   (0x0BC, "RW",  0xFFFFFFFF, (100 << 24) | (94 << 16) | (84 << 8) | 77),
     "CNT_LOCK":     (0x0C0, "RC", 0x0000FFFF, None),
     "CNT_UNLOCK":   (0x0C4, "RC", 0x0000FFFF, None),
     "CNT_REBUILD":  (0x0C8, "RC", 0x0000FFFF, None),
@@ -82,7 +85,7 @@ REGS = {
     "LOAD_PHASE": (0x900, "RW",  0x00000001, 0),
 }
 
-SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x0B8] + [
+SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x0BC] + [
     "SNR_CTRL", "TED_CTRL", "PRBS_CTRL"]
 
 # Registers that a build without the PRBS checker leaves empty
@@ -94,6 +97,10 @@ PRBS_MAX = 0xFFFFFFFF
 COUNTERS = ["CNT_LOCK", "CNT_UNLOCK", "CNT_REBUILD", "CNT_RECENTER",
             "CNT_RST_DIV", "CNT_RST_TMO", "CNT_RST_SW"]
 COUNT_MAX = 0xFFFF
+
+# Interrupt events, loss of signal last
+NUM_EVENTS = 9
+EVENTS_MASK = (1 << NUM_EVENTS) - 1
 BY_OFFSET = {spec[0]: name for name, spec in REGS.items()}
 SNAP_TAP_BASE = 0x400
 LOAD_TAP_BASE = 0x800
@@ -111,6 +118,8 @@ CFG_FIELDS = {
     "cfg_agc_shift":  ("INGEST", 8, 5),
     "cfg_agc_gain":   ("INGEST", 16, 12),
     "cfg_agc_target": ("AGC_TARGET", 0, 16),
+    "cfg_los_floor":  ("LOS_CTRL", 0, 16),
+    "cfg_los_count":  ("LOS_CTRL", 16, 16),
     "cfg_skew_xi":    ("SKEW_XI", 0, 13),
     "cfg_skew_xq":    ("SKEW_XQ", 0, 13),
     "cfg_skew_yi":    ("SKEW_YI", 0, 13),
@@ -139,6 +148,10 @@ CFG_FIELDS = {
     "cfg_norm_max":   ("NORM_MAX", 0, 28),
     "cfg_norm_min":   ("NORM_MIN", 0, 28),
     "cfg_pwr_min":    ("PWR_MIN", 0, 32),
+    "cfg_disp_good_qpsk":  ("DISP_LIM", 0, 8),
+    "cfg_disp_keep_qpsk":  ("DISP_LIM", 8, 8),
+    "cfg_disp_good_16qam": ("DISP_LIM", 16, 8),
+    "cfg_disp_keep_16qam": ("DISP_LIM", 24, 8),
     "cfg_snr_log2":   ("SNR_CTRL", 0, 4),
     "cfg_ted_en":     ("TED_CTRL", 0, 1),
     "cfg_kp_shift":   ("TED_CTRL", 8, 5),
@@ -172,6 +185,11 @@ def tap_word(re_part, im_part):
     return ((sext(im_part, TAP_W) & 0xFFFF) << 16) | (sext(re_part, TAP_W) & 0xFFFF)
 
 
+def freq_shift_reset(p):
+    """Nearest whole exponent, on a log scale, to 2^8 * 48 / p."""
+    return int(math.floor(math.log2(48 * 256 / p) + 0.5))
+
+
 class Build:
     def __init__(self, p, g, b, en_16qam, en_prbs):
         self.p, self.g, self.b = p, g, b
@@ -195,6 +213,8 @@ class Build:
         return REGS[name][2]
 
     def reset_value(self, name):
+        if name == "CR":
+            return (57 << 8) | freq_shift_reset(self.p)
         if name == "GRAD_POS0":
             return self.grad_pos_reset(0)
         if name == "GRAD_POS1":
@@ -266,7 +286,7 @@ class RegModel:
         if key == "CMD":
             return 0
         if key == "STATUS":
-            return self.pending | inp["lock"] << 1 | inp["sup_state"] << 4
+            return self.pending | inp["lock"] << 1 | inp["los"] << 2 | inp["sup_state"] << 4
         if key == "IRQ_STATUS":
             return self.raw & self.words["IRQ_ENABLE"]
         if key == "IRQ_RAW":
@@ -352,7 +372,7 @@ class RegModel:
                     impl = self.build.impl(key)
                     self.words[key] = (self.words[key] & ~(mask & impl)) | (data & mask & impl)
                 elif key == "IRQ_STATUS":
-                    clear = data & mask & 0xFF
+                    clear = data & mask & EVENTS_MASK
                 elif key == "CMD":
                     bits = data & mask
                     commit, snap, load = bits & 1, bits >> 1 & 1, bits >> 2 & 1
@@ -411,6 +431,7 @@ class Bench:
         self.event_at = {}
         self.random_events = 0.0
         self.lock = 0
+        self.los = 0
         self.sup_state = 0
         self.bank = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
         self.bank_phase = 0
@@ -463,6 +484,7 @@ class Bench:
         dut.events.value = 0
         dut.sup_err.value = 0
         dut.lock.value = 0
+        dut.los.value = 0
         dut.sup_state.value = 0
         dut.bank_re.value = 0
         dut.bank_im.value = 0
@@ -492,13 +514,13 @@ class Bench:
             self.bank_phase = self.rng.getrandbits(1)
         events = self.event_at.pop(self.cycle, 0)
         if self.random_events and self.rng.random() < self.random_events:
-            events |= 1 << self.rng.randrange(8)
+            events |= 1 << self.rng.randrange(NUM_EVENTS)
         if self.random_sup_err:
             self.sup_err = self.rng.getrandbits(32)
         if self.random_monitors:
             self.randomize_monitors()
         inp = dict(apb, rst_n=rst_n, adc_valid=int(self.valid_fn(self.cycle)) & rst_n,
-                   events=events, lock=self.lock, sup_state=self.sup_state,
+                   events=events, lock=self.lock, los=self.los, sup_state=self.sup_state,
                    sup_err=self.sup_err, bank=self.bank, bank_phase=self.bank_phase,
                    **self.monitor_inputs())
         for name in IDLE:
@@ -508,6 +530,7 @@ class Bench:
         dut.events.value = events
         dut.sup_err.value = self.sup_err
         dut.lock.value = self.lock
+        dut.los.value = self.los
         dut.sup_state.value = self.sup_state
         dut.bank_re.value = pack_taps(self.bank, 0)
         dut.bank_im.value = pack_taps(self.bank, 1)
@@ -548,7 +571,7 @@ class Bench:
         dut.events.value = 0
         for held in range(cycles + 1):
             inp = dict(IDLE, rst_n=1, adc_valid=int(dut.adc_valid.value),
-                       events=events if held < cycles else 0, lock=self.lock,
+                       events=events if held < cycles else 0, lock=self.lock, los=self.los,
                        sup_state=self.sup_state, sup_err=self.sup_err, bank=self.bank,
                        bank_phase=self.bank_phase, **self.monitor_inputs())
             self.model.clock(inp)
@@ -640,6 +663,7 @@ async def test_reset_values(dut):
     # Spot values typed from the reset table
     assert build.reset_value("INGEST") == 0x0100090C
     assert build.reset_value("STEP") == 0x00100B06
+    assert build.reset_value("CR") == (0x0000390C if build.p == 4 else 0x00003908)
     expected_pos = [j * (build.p // build.g) if j < build.g else 0 for j in range(GRAD_MAX)]
     sample = bench.history[-1]
     for j in range(GRAD_MAX):
@@ -647,7 +671,8 @@ async def test_reset_values(dut):
     assert sample["cfg_dc_en"] == 1 and sample["cfg_agc_en"] == 1 and sample["cfg_freq_en"] == 1
     assert sample["cfg_fmt"] == 0 and sample["cfg_agc_gain"] == 256
     supervisor = {
-        "cfg_qam_scale": 57, "cfg_freq_shift": 8, "cfg_win_log2": 7, "cfg_auto_en": 1,
+        "cfg_qam_scale": 57, "cfg_freq_shift": freq_shift_reset(build.p), "cfg_win_log2": 7,
+        "cfg_auto_en": 1,
         "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 1200000,
         "cfg_unlock_th": 2000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 12,
         "cfg_norm_max": 524288, "cfg_norm_min": 32768, "cfg_pwr_min": 16384,
@@ -692,6 +717,7 @@ async def test_read_only_and_unmapped(dut):
     bench = await make_bench(dut, 3)
     rng = bench.rng
     bench.lock = 1
+    bench.los = 1
     bench.sup_state = 3
     bench.sup_err = 0x89ABCDEF
     data, err = await bench.read(offset("SUP_ERR"))
@@ -703,7 +729,7 @@ async def test_read_only_and_unmapped(dut):
         after, err = await bench.read(offset(name))
         assert err == 0 and after == before, name
     status, _ = await bench.read(offset("STATUS"))
-    assert status == (1 << 1) | (3 << 4)
+    assert status == (1 << 1) | (1 << 2) | (3 << 4)
 
     for f in range(NUM_FILTERS):
         assert await bench.write(tap_offset(SNAP_TAP_BASE, f, 3), 0x1FF) == 0
@@ -712,7 +738,7 @@ async def test_read_only_and_unmapped(dut):
     data, err = await bench.read(offset("CMD"))
     assert (data, err) == (0, 0)
 
-    unmapped = [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x090, 0x09C, 0x0BC, 0x0DC, 0x0E4,
+    unmapped = [0x01C, 0x020, 0x03C, 0x094, 0x08C, 0x090, 0x09C, 0x0E8, 0x0DC, 0x0E4,
                 0x0FC, 0x10C, 0x11C, 0x130, 0x13C, 0x140, 0x101, 0x12E, 0x3FC, 0x504, 0x5FC, 0x7FC, 0x904, 0xA00, 0xFFC, 0x041,
                 0x042, 0x043, 0x0A2, 0x0C1, 0x0E3, 0x402, 0x801]
     for f in range(NUM_FILTERS):
@@ -810,7 +836,8 @@ async def test_commit_activation(dut):
         await bench.tick()
     pulses = [h["cycle"] for h in hist[gap_start:] if h["cfg_activated"]]
     assert pulses == [gap_end + 1]
-    assert hist[gap_end]["cfg_freq_shift"] == 8 and hist[gap_end + 1]["cfg_freq_shift"] == 9
+    shift = freq_shift_reset(bench.build.p)
+    assert hist[gap_end]["cfg_freq_shift"] == shift and hist[gap_end + 1]["cfg_freq_shift"] == 9
 
     # A commit in a cycle with a valid beat while an earlier one is pending
     gap_start, gap_end = bench.cycle + 1, bench.cycle + 12
@@ -944,6 +971,25 @@ async def test_interrupts(dut):
     assert await bench.write(offset("IRQ_STATUS"), 0xFF, strb=0xE) == 0
     raw, _ = await bench.read(offset("IRQ_RAW"))
     assert raw == 0x0C
+
+    # The loss-of-signal bit sits in the second byte, for the enable and the clear
+    assert await bench.write(offset("IRQ_STATUS"), 0x0C) == 0
+    bench.event_at[bench.cycle] = 0x100
+    await bench.tick()
+    assert await bench.write(offset("IRQ_ENABLE"), 0x100, strb=0x1) == 0
+    assert hist[-1]["irq"] == 0
+    assert await bench.write(offset("IRQ_ENABLE"), 0x100, strb=0x2) == 0
+    await bench.tick()
+    assert hist[-1]["irq"] == 1
+    status, _ = await bench.read(offset("IRQ_STATUS"))
+    assert status == 0x100
+    assert await bench.write(offset("IRQ_STATUS"), 0x1FF, strb=0x1) == 0
+    raw, _ = await bench.read(offset("IRQ_RAW"))
+    assert raw == 0x100
+    assert await bench.write(offset("IRQ_STATUS"), 0x100, strb=0x2) == 0
+    raw, _ = await bench.read(offset("IRQ_RAW"))
+    assert raw == 0x000
+    assert await bench.write(offset("IRQ_ENABLE"), 0xFF) == 0
 
     # Random events against random clears and enables, checked by the model
     bench.random_events = 0.2
@@ -1379,7 +1425,7 @@ async def test_prbs_error_clear(dut):
 
 HEADER_VALUES = {
     "NNQ_ID_VALUE": BLOCK_ID,
-    "NNQ_IRQ_EVENTS_MASK": 0xFF,
+    "NNQ_IRQ_EVENTS_MASK": 0x1FF,
     "NNQ_IRQ_LOCK_GAINED": 1 << 0,
     "NNQ_IRQ_LOCK_LOST": 1 << 1,
     "NNQ_IRQ_REBUILD": 1 << 2,
@@ -1388,6 +1434,7 @@ HEADER_VALUES = {
     "NNQ_IRQ_RESTART_TMO": 1 << 5,
     "NNQ_IRQ_RESTART_SW": 1 << 6,
     "NNQ_IRQ_PRBS_ERR": 1 << 7,
+    "NNQ_IRQ_LOS": 1 << 8,
     "NNQ_SKEW_RESET": 0,
     "NNQ_GRAD_POS_FIELD_MASK": 0x3F3F3F3F,
     "NNQ_FILTER_WXX": 0,
@@ -1421,12 +1468,13 @@ HEADER_FIELDS = [
     ("BUILD_EN_PRBS", 17, 1), ("BUILD_TAPS", 20, 4),
     ("CMD_COMMIT", 0, 1), ("CMD_SNAPSHOT", 1, 1), ("CMD_TAP_LOAD", 2, 1),
     ("CMD_RESTART", 3, 1),
-    ("STATUS_COMMIT_PENDING", 0, 1), ("STATUS_LOCK", 1, 1), ("STATUS_SUP_STATE", 4, 3),
+    ("STATUS_COMMIT_PENDING", 0, 1), ("STATUS_LOCK", 1, 1), ("STATUS_LOS", 2, 1),
+    ("STATUS_SUP_STATE", 4, 3),
     ("CTRL_FMT", 0, 1), ("CTRL_FREEZE", 1, 1), ("CTRL_CR_BYPASS", 2, 1),
     ("CTRL_LEAK_EN", 3, 1), ("CTRL_DC_EN", 4, 1), ("CTRL_AGC_EN", 5, 1),
     ("CTRL_FREQ_EN", 6, 1),
     ("INGEST_DC_SHIFT", 0, 5), ("INGEST_AGC_SHIFT", 8, 5), ("INGEST_AGC_GAIN", 16, 12),
-    ("AGC_TARGET_VALUE", 0, 16),
+    ("AGC_TARGET_VALUE", 0, 16), ("LOS_CTRL_LOS_FLOOR", 0, 16), ("LOS_CTRL_LOS_COUNT", 16, 16),
     ("SKEW_FRAC", 0, 8), ("SKEW_INT", 8, 5),
     ("STEP_STEP_ACQ", 0, 5), ("STEP_STEP_TRK", 8, 5), ("STEP_LEAK_SHIFT", 16, 5),
     ("RADIUS_VALUE", 0, 20),
@@ -1435,6 +1483,8 @@ HEADER_FIELDS = [
     ("SUP_CTRL_ACQ_TIMEOUT", 16, 16),
     ("SUP_TH_T_CORR", 0, 8), ("SUP_TH_T_DET", 8, 8), ("SUP_TH_T_WALK", 16, 8),
     ("NORM_VALUE", 0, 28), ("CNT_VALUE", 0, 16),
+    ("DISP_LIM_GOOD_QPSK", 0, 8), ("DISP_LIM_KEEP_QPSK", 8, 8),
+    ("DISP_LIM_GOOD_16QAM", 16, 8), ("DISP_LIM_KEEP_16QAM", 24, 8),
     ("TAP_RE", 0, 16), ("TAP_IM", 16, 16),
     ("SNAP_PHASE_D", 0, 1), ("LOAD_PHASE_D", 0, 1),
     ("SNR_CTRL_SNR_LOG2", 0, 4), ("SNR_VALUE", 0, 16), ("SNR_VALID", 16, 1),
@@ -1447,13 +1497,14 @@ HEADER_FIELDS = [
 HEADER_REGS = {
     "ID": "ID", "BUILD": "BUILD", "CMD": "CMD", "STATUS": "STATUS",
     "IRQ_STATUS": "IRQ_STATUS", "IRQ_ENABLE": "IRQ_ENABLE", "IRQ_RAW": "IRQ_RAW",
-    "CTRL": "CTRL", "INGEST": "INGEST", "AGC_TARGET": "AGC_TARGET",
+    "CTRL": "CTRL", "INGEST": "INGEST", "AGC_TARGET": "AGC_TARGET", "LOS_CTRL": "LOS_CTRL",
     "SKEW_XI": "SKEW_XI", "SKEW_XQ": "SKEW_XQ", "SKEW_YI": "SKEW_YI", "SKEW_YQ": "SKEW_YQ",
     "STEP": "STEP", "R2_QPSK": "R2_QPSK", "R2_16QAM": "R2_16QAM", "RDE_R1": "RDE_R1",
     "RDE_R2": "RDE_R2", "RDE_R3": "RDE_R3", "RDE_TH12": "RDE_TH12", "RDE_TH23": "RDE_TH23",
     "GRAD_POS0": "GRAD_POS0", "GRAD_POS1": "GRAD_POS1", "CR": "CR",
     "SUP_CTRL": "SUP_CTRL", "LOCK_TH": "LOCK_TH", "UNLOCK_TH": "UNLOCK_TH",
     "SUP_TH": "SUP_TH", "NORM_MAX": "NORM_MAX", "NORM_MIN": "NORM_MIN", "PWR_MIN": "PWR_MIN",
+    "DISP_LIM": "DISP_LIM",
     "CNT_LOCK": "CNT_LOCK", "CNT_UNLOCK": "CNT_UNLOCK", "CNT_REBUILD": "CNT_REBUILD",
     "CNT_RECENTER": "CNT_RECENTER", "CNT_RST_DIV": "CNT_RST_DIV",
     "CNT_RST_TMO": "CNT_RST_TMO", "CNT_RST_SW": "CNT_RST_SW", "SUP_ERR": "SUP_ERR",
@@ -1494,7 +1545,7 @@ async def test_register_header(dut):
     for name, stem in HEADER_REGS.items():
         assert macros[f"NNQ_{stem}_OFFSET"] == REGS[name][0], name
     for name in REGS:
-        if REGS[name][1] == "RW" and not name.startswith(("GRAD_POS", "SKEW")):
+        if REGS[name][1] == "RW" and not name.startswith(("GRAD_POS", "SKEW", "CR")):
             assert macros[f"NNQ_{name}_RESET"] == REGS[name][3], name
     for name, value in HEADER_VALUES.items():
         assert macros[name] == value, name
@@ -1502,6 +1553,8 @@ async def test_register_header(dut):
         assert macros[f"NNQ_{stem}_SHIFT"] == lsb, stem
         assert macros[f"NNQ_{stem}_MASK"] == ((1 << width) - 1) << lsb, stem
 
+    for p in range(1, 65):
+        assert macros["NNQ_CR_RESET"](p) == (57 << 8) | freq_shift_reset(p), p
     for j in range(GRAD_MAX):
         assert macros["NNQ_GRAD_POS_OFFSET"](j) == (0x080 if j < 4 else 0x084)
         assert macros["NNQ_GRAD_POS_MASK"](j) == 0x3F << (8 * (j % 4))
