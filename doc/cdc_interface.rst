@@ -457,7 +457,7 @@ later, so software reads both words of a result after the interrupt.
 
 Software finds the dispersion by committing BETA values in steps and taking
 the BETA with the largest result. The tone lives in the pairs whose low bin k
-is within 0.05 N of N/4 for a roll-off of 0.1. The low bin k of a pair is
+is within 0.025 N of N/4 for a roll-off of 0.1 (the roll-off times N/4). The low bin k of a pair is
 even for the even half and odd for the odd half, and its pair is
 q = rev(k >> 1) >> 1. At N = 256 these are the 13 pairs below, which the
 dispersion-search target uses with T = 11 (2^11 blocks per point at 12 dB).
@@ -473,17 +473,20 @@ Odd (MON_SEL8 to 13)    46 (59), 30 (61), 62 (63), 1 (65), 33 (67), 17 (69)
 9 Dispersion and sign
 =====================
 
-The line is taken to multiply the spectrum of each polarization by
-``exp(-j pi lambda^2 D f^2 / c)``, where D is the accumulated dispersion in
-s/m (1 ps/nm is 10^-3 s/m), lambda is 1550 nm, c is 299,792,458 m/s and f is
-the baseband frequency. At a sample rate fs, bin k_s is f = k_s fs / N, so the
-line turns bin k_s by ``-beta k_s^2`` turns with
+Signals are written as sums of ``exp(+j 2 pi f t)`` at the baseband frequency
+f. A line of accumulated dispersion D (in s/m, where 1 ps/nm is 10^-3 s/m)
+multiplies the spectrum of each polarization by
+``exp(+j pi lambda^2 D f^2 / c)``, with lambda = 1550 nm and c = 299,792,458
+m/s. For the positive D of standard fibre at 1550 nm this delays the low
+optical frequencies more than the high ones. At a sample rate fs, bin k_s is
+f = k_s fs / N, so the line turns bin k_s by ``+b k_s^2`` turns with
 
-``beta = lambda^2 D fs^2 / (2 c N^2)``.
+``b = lambda^2 D fs^2 / (2 c N^2)``,
 
-The block compensates the line when BETA = round(2^24 beta). At fs = 50 GS/s
-one ps/nm is 2.5644 BETA units at N = 256 and 164.12 units at N = 32. BETA
-covers +-3,194 ps/nm at N = 32 and steps of 0.39 ps/nm at N = 256.
+and the block compensates the line when BETA = round(-2^24 b). At
+fs = 50 GS/s one ps/nm is -2.5644 BETA units at N = 256 and -164.12 units at
+N = 32. BETA covers +-3,194 ps/nm at N = 32 and steps of 0.39 ps/nm at
+N = 256.
 
 10 Registers
 ============

@@ -155,7 +155,7 @@ def dispersion_spread(d_ps_nm, sample_rate):
 def disperse(x, d_ps_nm, sample_rate):
     """Quadratic spectral phase of the line, applied to the whole record at once."""
     f = np.fft.fftfreq(x.size, 1.0 / sample_rate)
-    turn = -np.pi * WAVELENGTH_M ** 2 * (d_ps_nm * 1e-3) * f ** 2 / LIGHT_SPEED
+    turn = np.pi * WAVELENGTH_M ** 2 * (d_ps_nm * 1e-3) * f ** 2 / LIGHT_SPEED
     return np.fft.ifft(np.fft.fft(x) * np.exp(1j * turn))
 
 

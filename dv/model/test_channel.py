@@ -303,7 +303,8 @@ def test_dispersion_off_by_default():
 
 
 def test_dispersion_group_delay_sign():
-    # A narrow pulse at +f0 arrives lambda^2 D f0 / c later
+    # A narrow pulse at +f0 arrives lambda^2 D f0 / c earlier, as the high
+    # frequencies of standard fibre do
     rate = 50e9
     n = np.arange(8192)
     f0 = 8e9
@@ -311,7 +312,7 @@ def test_dispersion_group_delay_sign():
     d_ps_nm = 2000.0
     out = channel.disperse(pulse, d_ps_nm, rate)
     shift = (np.sum(n * np.abs(out) ** 2) - np.sum(n * np.abs(pulse) ** 2)) / np.sum(np.abs(pulse) ** 2)
-    expected = channel.WAVELENGTH_M ** 2 * d_ps_nm * 1e-3 * f0 / channel.LIGHT_SPEED * rate
+    expected = -channel.WAVELENGTH_M ** 2 * d_ps_nm * 1e-3 * f0 / channel.LIGHT_SPEED * rate
     assert abs(shift - expected) < 0.05 * abs(expected)
     assert np.allclose(channel.disperse(out, -d_ps_nm, rate), pulse, atol=1e-9)
 

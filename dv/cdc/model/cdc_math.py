@@ -396,14 +396,15 @@ def float_overlap_save(stream, beta, gain, n_fft):
 # -----------------------------------------------------------------------------
 
 def beta_per_ps_nm(n_fft, fs=SAMPLE_RATE):
-    """beta of 1 ps/nm in units of 2^-24 turn per bin squared."""
+    """Size of the beta of 1 ps/nm in units of 2^-24 turn per bin squared."""
     d = 1e-3
     return WAVELENGTH_M ** 2 * d * fs ** 2 / (2.0 * LIGHT_SPEED * n_fft ** 2) * 2.0 ** PHASE_W
 
 
 def beta_from_ps_nm(d_ps_nm, n_fft, fs=SAMPLE_RATE):
-    """BETA word that compensates d_ps_nm of accumulated dispersion."""
-    beta = math.floor(d_ps_nm * beta_per_ps_nm(n_fft, fs) + 0.5)
+    """BETA word that compensates d_ps_nm of accumulated dispersion. The line
+    turns bin k_s by +beta k_s^2, so the word has the opposite sign."""
+    beta = math.floor(-d_ps_nm * beta_per_ps_nm(n_fft, fs) + 0.5)
     if not -(1 << (BETA_W - 1)) <= beta < 1 << (BETA_W - 1):
         raise ValueError(f"{d_ps_nm} ps/nm leaves the BETA range at N = {n_fft}")
     return beta

@@ -233,8 +233,8 @@ def test_search_selects_match_the_pair_table():
 def test_beta_scale():
     assert abs(cm.beta_per_ps_nm(256) - 2.5644) < 1e-4
     assert abs(cm.beta_per_ps_nm(32) - 164.12) < 1e-2
-    assert cm.beta_from_ps_nm(1000, 256) == 2564
-    assert cm.beta_from_ps_nm(-2500, 32) == -410311
+    assert cm.beta_from_ps_nm(1000, 256) == -2564
+    assert cm.beta_from_ps_nm(-2500, 32) == 410311
     with pytest.raises(ValueError):
         cm.beta_from_ps_nm(3200, 32)
 
