@@ -268,3 +268,38 @@ async def test_reset_mid_run(dut):
         stim.idle(last + 2)
     _, fills = await run(dut, stim)
     require(len(fills) == 4, "runs after reset")
+
+
+@cocotb.test()
+async def test_quiet_without_commit(dut):
+    """No write, done or busy after reset or after a finished run until a commit."""
+    n_fft = fft_size(dut)
+    rng = np.random.default_rng(4105)
+    stim = Stimulus(rng)
+    last = n_fft + FIRST_WRITE - 1
+    # Hold off well past N + 64, so an engine that starts on its own late
+    # still shows within the quiet stretch.
+    quiet = 4 * n_fft + TARGET_FILL
+
+    # after reset
+    stim.idle(quiet)
+
+    # after a finished run, twice
+    for _ in range(2):
+        stim.commit(int(rng.integers(BETA_MIN, BETA_MAX + 1)), int(rng.integers(0, GAIN_MAX + 1)))
+        stim.idle(last + quiet)
+
+    # after a restarted run
+    stim.commit(int(rng.integers(BETA_MIN, BETA_MAX + 1)), 1024)
+    stim.idle(n_fft // 2)
+    stim.commit(int(rng.integers(BETA_MIN, BETA_MAX + 1)), int(rng.integers(0, GAIN_MAX + 1)))
+    stim.idle(last + quiet)
+
+    # after a reset in mid-run
+    stim.commit(int(rng.integers(BETA_MIN, BETA_MAX + 1)), 1024)
+    stim.idle(FIRST_WRITE + 2)
+    stim.reset(2)
+    stim.idle(quiet)
+
+    _, fills = await run(dut, stim)
+    require(len(fills) == 3, "runs that finish")
