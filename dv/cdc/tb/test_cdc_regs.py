@@ -2,6 +2,8 @@
 # test_cdc_regs.py : register map, errors, interrupts and saturation counters
 # =============================================================================
 
+import collections
+
 import numpy as np
 
 import cocotb
@@ -110,6 +112,151 @@ async def regs_access(dut):
     await env.read("STATUS", expect=2 | (cm.SOURCE_RESET << 2))
     await env.finish(drain=4)
     env.cover("refused_unmapped", "refused_misaligned", "refused_cmd_both", "cmd_no_byte0")
+    env.check()
+
+
+# -----------------------------------------------------------------------------
+# Staging and active address steps
+# -----------------------------------------------------------------------------
+
+SNAPSHOT_NAMES = [name for name in cm.ADDR if name not in ("ACT_DATA", "MON_SEL0")]
+
+
+async def snapshot(env):
+    """Every readable register but ACT_DATA, whose read steps ACT_ADDR."""
+    values = {}
+    for name in SNAPSHOT_NAMES:
+        values[name] = await env.read(name, expect_err=0)
+    for index in range(cm.MON_SELS):
+        values[f"MON_SEL{index}"] = await env.read(cm.mon_sel_addr(index), expect_err=0)
+    return values
+
+
+class AddressSteps:
+    """Reads both addresses after every access, against the model and the
+    count of steps, and the other registers against their values before."""
+
+    def __init__(self, env):
+        self.env = env
+        self.stg = env.model.stg_addr
+        self.act = env.model.act_addr
+        self.before = None
+        self.accesses = collections.Counter()
+
+    async def settle(self):
+        self.before = await snapshot(self.env)
+
+    async def check(self, what, stg_step=0, act_step=0, full=True):
+        env, model = self.env, self.env.model
+        N = env.N
+        self.stg = (self.stg + stg_step) % N
+        self.act = (self.act + act_step) % N
+        self.accesses[what] += 1
+        if (model.stg_addr, model.act_addr) != (self.stg, self.act):
+            env.error(f"after {what}: model STG_ADDR {model.stg_addr} ACT_ADDR {model.act_addr}, "
+                      f"{self.stg} and {self.act} by the steps taken")
+        await env.read("STG_ADDR", expect=model.stg_addr, expect_err=0)
+        await env.read("ACT_ADDR", expect=model.act_addr, expect_err=0)
+        if not full:
+            return
+        after = await snapshot(env)
+        for name, value in after.items():
+            if name in ("STG_ADDR", "ACT_ADDR"):
+                continue
+            if value != self.before[name]:
+                env.error(f"after {what}: {name} 0x{value:08x}, 0x{self.before[name]:08x} before")
+        self.before = after
+
+    async def stage(self, word, strb=0xF, refused=False, full=True):
+        await self.env.write("STG_DATA", word, strb=strb, expect_err=int(refused))
+        await self.check("refused STG_DATA write" if refused else "STG_DATA write",
+                         stg_step=0 if refused else 1, full=full)
+
+    async def active(self, full=True):
+        await self.env.read("ACT_DATA", expect_err=0)
+        await self.check("ACT_DATA read", act_step=1, full=full)
+
+
+@cocotb.test()
+async def regs_address_steps(dut):
+    """STG_ADDR steps after every accepted STG_DATA write, ACT_ADDR after
+    every ACT_DATA read, both wrapping at N, and nothing else moves."""
+    env = CdcEnv(dut, max_cycles=400000)
+    await env.start()
+    rng = np.random.default_rng(env.seed + 34)
+    N = env.N
+
+    def word():
+        return int(rng.integers(0, 1 << 32))
+
+    # settings away from their reset values, monitor off
+    for name, mask in RW_MASKS.items():
+        await env.write(name, word() & (mask & ~1 if name == "MON_CTRL" else mask))
+    for index in range(cm.MON_SELS):
+        await env.write(cm.mon_sel_addr(index), word())
+
+    # The full snapshot costs over a hundred cycles, so it is taken around
+    # the wrap, at the ends and at every eighth access.
+    def snapshot_due(index):
+        return index < 5 or index > N or index % 8 == 0
+
+    # staging writes from N - 3, across the wrap and past the start
+    steps = AddressSteps(env)
+    await steps.settle()
+    await env.write("STG_ADDR", N - 3, expect_err=0)
+    steps.stg = N - 3
+    await steps.check("STG_ADDR write")
+    for index in range(N + 4):
+        strb = 0 if index == 3 else int(rng.integers(1, 16))
+        await steps.stage(word(), strb=strb, full=snapshot_due(index))
+
+    # accesses next to STG_DATA that must not step it
+    await env.read("STG_DATA", expect=0, expect_err=0)
+    await steps.check("STG_DATA read")
+    await env.write(cm.ADDR["STG_DATA"] + 2, word(), expect_err=1)
+    await steps.check("misaligned STG_DATA write")
+
+    # active reads from N - 2, across the wrap and past the start
+    await env.write("ACT_ADDR", N - 2, expect_err=0)
+    steps.act = N - 2
+    await steps.check("ACT_ADDR write")
+    for index in range(N + 3):
+        await steps.active(full=snapshot_due(index))
+    await env.write("ACT_DATA", word(), expect_err=0)
+    await steps.check("ACT_DATA write")
+    await env.read(cm.ADDR["ACT_DATA"] + 1, expect=0, expect_err=1)
+    await steps.check("misaligned ACT_DATA read")
+
+    # refused while the engine runs
+    # The run lasts N + 7 cycles, too short for a full snapshot, so only the
+    # addresses are read back until it has ended.
+    await env.commit()
+    for _ in range(3):
+        await steps.stage(word(), refused=True, full=False)
+    if not env.model.busy:
+        env.error("stimulus missed: the engine ended before the last refused write")
+
+    # refused while the swap is pending in an input gap
+    await sq.wait_engine_idle(env)
+    await steps.settle()
+    for _ in range(3):
+        await steps.stage(word(), refused=True)
+        await steps.active()
+    if not env.model.pending:
+        env.error("stimulus missed: no swap pending during the refused writes")
+
+    # accepted again once the swap has taken place
+    sq.background_traffic(env, rng, 4)
+    await sq.wait_no_pending(env)
+    await env.finish()
+    await steps.settle()
+    for _ in range(3):
+        await steps.stage(word(), strb=int(rng.integers(1, 16)))
+        await steps.active()
+
+    env.log.info(f"accesses checked: {dict(steps.accesses)}")
+    await env.finish(drain=4)
+    env.cover("refused_stage_busy", "refused_stage_pending", "refused_stage_pending_gap")
     env.check()
 
 
