@@ -64,6 +64,7 @@ side by side on six cores.
                                                        monitor_settings_writes,
                                                        monitor_long_window
    cdc_top_regs_n32            32     ci     4         regs_reset_values, regs_access,
+                                                       regs_address_steps,
                                                        regs_interrupts, regs_saturation
    cdc_top_reset_n32           32     ci     7         reset_mid_traffic, reset_first_transfer
    cdc_top_random_n32          32     ci     11        random_mix
@@ -150,7 +151,9 @@ a unit shows as a mismatch of the block.
      - c_sat_x, c_sat_y
    * - Saturation counters per polarization, addition one cycle after the
        beat, clear in the cycle of an addition (6.5)
-     - cdc_top_regs_n32 (regs_saturation), cdc_top_random_n32
+     - cdc_top_regs_n32 (regs_saturation), cdc_top_random_n32,
+       cdc_top_stream_n32 and cdc_top_stream (counters and IRQ_STATUS read
+       out of reset and after every stream)
      - c_sat_x, c_sat_y, c_sat_clear_meets_add_x,
        c_sat_clear_meets_add_y
    * - Filter response, delay of M/2 with the reset set (6.6)
@@ -175,8 +178,10 @@ The coefficient rules are checked as follows.
        the arithmetic), every swap of an engine set
      -
    * - Engine schedule, BUSY, ENGINE interrupt and swap request at
-       X + N + 7 (7.2)
-     - cdc_top_targets (target_engine_time), cdc_top_bank_n32
+       X + N + 7, no run without a commit (7.2)
+     - cdc_top_targets (target_engine_time), cdc_top_bank_n32,
+       unit_cdc_engine_n32 (test_quiet_without_commit, 4N + 64 cycles
+       after reset and after every run)
      - c_engine_done
    * - Commit in every engine state, last commit wins, a commit cancels a
        pending swap, a commit in the swap's cycle (7.2, 10.4)
@@ -196,7 +201,9 @@ The coefficient rules are checked as follows.
    * - Staging writes with strobes, STG_ADDR increment and wrap, active
        readback with ACT_ADDR increment, a read in a swap's cycle returns the
        old word (7.4)
-     - cdc_top_bank_n32 (bank_software_load)
+     - cdc_top_bank_n32 (bank_software_load), cdc_top_regs_n32
+       (regs_address_steps reads both addresses and the other registers
+       back after every access, refused writes included)
      - c_act_read_at_swap
    * - STG_DATA and CMD.SWAP refused while the engine runs or a swap is
        pending, also during an input gap, with nothing changed (7.4, 10.4)
