@@ -32,6 +32,15 @@ async def check_counters(env, saturating=False):
     if saturating and not (counts[0] and counts[1] and model.irq_status & cm.IRQ_SAT):
         env.error(f"stimulus missed: saturation counts X {counts[0]} Y {counts[1]}")
 
+    # A write of any value clears a counter
+    if saturating:
+        for name in ("SAT_X", "SAT_Y"):
+            await env.write(name, 0x5A5A_5A5A, expect_err=0)
+        await env.read("SAT_X", expect=model.sat_x, expect_err=0)
+        await env.read("SAT_Y", expect=model.sat_y, expect_err=0)
+        if model.sat_x or model.sat_y:
+            env.error(f"counters not cleared in the model: X {model.sat_x} Y {model.sat_y}")
+
 
 async def start(env):
     await env.start()
