@@ -16,13 +16,13 @@ Each exclusion is FILE LINES KIND REASON, with LINES a line, a range (120-134),
 line, branch or all. An entry without a reason, or one that matches nothing in
 a file that the data covers, is an error.
 
-Cover points are the cover properties of the checkers in dv/cover and of the
-RTL, each counted once whatever the instances and tests it appears in. A
-checker's point that appears in no data file, because no run compiled it, is
-an error. Every
-point must be hit, but for those listed in dv/cover/unhit.txt with a reason,
-which are printed as misses. A listed point that is hit, or that is not in the
-data, is an error.
+Cover points are the cover properties of the checkers in dv/cover (or the
+folder of --cover-dir) and of the RTL, each counted once whatever the
+instances and tests it appears in. A checker's point that appears in no data
+file, because no run compiled it, is an error. Every point must be hit, but
+for those listed in dv/cover/unhit.txt (or the file of --unhit) with a
+reason, which are printed as misses. A listed point that is hit, or that is
+not in the data, is an error.
 
 The run fails when lines or branches in total fall below --min (90 unless
 given). With --report-only a figure below it is printed as a miss and the exit
@@ -368,6 +368,8 @@ def main():
                         help="path prefixes of the files whose cover properties count")
     parser.add_argument("--unhit", default=str(ROOT / "dv" / "cover" / "unhit.txt"),
                         help="cover points known to be unhit, each with its reason")
+    parser.add_argument("--cover-dir", default=str(ROOT / "dv" / "cover"),
+                        help="folder of the cover checkers whose points must all be in the data")
     options = parser.parse_args()
 
     paths = [Path(p) for p in options.data]
@@ -398,7 +400,7 @@ def main():
             points = merge(paths, merged)
         figures = tally(points, options.rtl, entries)
         covers = cover_points(points, tuple(options.covers.split(",")))
-        declared = declared_covers(ROOT / "dv" / "cover")
+        declared = declared_covers(options.cover_dir)
         known = read_unhit(options.unhit)
         times = run_times(folders)
     except ReportError as err:
