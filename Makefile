@@ -213,7 +213,7 @@ CDC_CFG_reduced := NNQ_CDC_CFG_REDUCED
 CDC_TESTLIST    ?= dv/cdc/testlist
 CDC_TEST_DIR    ?= $(BUILD_DIR)/cdc-test
 
-.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test
+.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test cdc-coverage
 
 cdc-lint-elab:
 	@$(PARALLEL) $(addprefix cdc-verilator-lint-,$(CDC_BUILDS)) \
@@ -264,3 +264,18 @@ cdc-test:
 	  --jobs $(JOBS) --tier $(TIER) $(CDC_TESTLIST); rc=$$?; \
 	wait $$model || rc=1; \
 	echo "compensator model self-tests:"; tail -n 30 $(BUILD_DIR)/cdc-model-test.log; exit $$rc
+
+# Coverage of rtl/cdc by dv/cdc/coverlist under Verilator, with the block's own
+# exclusions, cover checkers and list of unhit points. COVERAGE_MIN and
+# COVERAGE_REPORT act as in make coverage.
+CDC_COVERAGE_DIR ?= $(BUILD_DIR)/cdc-coverage
+
+cdc-coverage:
+	@start=$$(date +%s); \
+	python3 scripts/run_tests.py --sim scripts/cocotb_verilator.sh --build $(CDC_COVERAGE_DIR) \
+	  --jobs $(JOBS) --timeout 900 dv/cdc/coverlist; rc=$$?; \
+	python3 scripts/coverage_report.py --testlist dv/cdc/coverlist --build $(CDC_COVERAGE_DIR) \
+	  --min $(COVERAGE_MIN) --merged $(CDC_COVERAGE_DIR)/merged.dat --rtl rtl/cdc/ \
+	  --exclusions dv/cdc/coverage_exclusions.txt --covers dv/cdc/cover/,rtl/cdc/ \
+	  --cover-dir dv/cdc/cover --unhit dv/cdc/cover/unhit.txt $(COVERAGE_REPORT) || rc=1; \
+	echo "cdc-coverage: $$(( $$(date +%s) - start )) s"; exit $$rc

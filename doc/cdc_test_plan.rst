@@ -118,16 +118,18 @@ a unit shows as a mismatch of the block.
      - every test with traffic, bit-exact, with random tables and random
        dispersions, cdc_top_stream and cdc_top_stream_n32 (stream_limits,
        extreme coefficients and full-scale input)
-     - c_multiply_saturation
+     - c_mult_sat_x, c_mult_sat_y, c_inverse_sat_x, c_inverse_sat_y,
+       c_combine_sat_x, c_combine_sat_y
    * - Output rounding and saturation, beat order (6.5)
      - cdc_top_stream_n32 (stream_continuous), cdc_top_regs_n32
        (regs_saturation)
      - c_sat_x, c_sat_y
    * - Saturation counters per polarization, addition one cycle after the
-       beat, clear in the cycle of an addition (6.5)
-     - cdc_top_regs_n32 (regs_saturation), cdc_top_random_n32
+       beat, clear in the cycle of an addition, hold at 2^32 - 1 (6.5)
+     - cdc_top_regs_n32 (regs_saturation), cdc_top_random_n32,
+       cdc_top_cover_n32 (cover_counter_limit)
      - c_sat_x, c_sat_y, c_sat_clear_meets_add_x,
-       c_sat_clear_meets_add_y
+       c_sat_clear_meets_add_y, c_sat_limit_x, c_sat_limit_y
    * - Filter response, delay of M/2 with the reset set (6.6)
      - the model's self-test test_reset_set_delays_the_stream, every test
        before its first swap
@@ -155,10 +157,11 @@ The coefficient rules are checked as follows.
      - c_engine_done
    * - Commit in every engine state, last commit wins, a commit cancels a
        pending swap, a commit in the swap's cycle (7.2, 10.4)
-     - cdc_top_bank_n32 (bank_commit_states), cdc_top_bank_long
+     - cdc_top_bank_n32 (bank_commit_states), cdc_top_bank_long,
+       cdc_top_cover_n32 (cover_cancel_before_block)
      - c_commit_idle, c_commit_before_write, c_commit_writing,
        c_commit_last_write, c_commit_pending, c_commit_in_swap_cycle,
-       c_swap_cancelled
+       c_swap_cancelled, c_even_after_cancel
    * - Swap with the even half, in an odd half's cycle, in an idle cycle,
        after a long gap, from both sources; both halves of a block use one
        set; stamps (7.3)
@@ -202,12 +205,14 @@ The monitor rules are checked as follows.
    * - A settings write ends a window, the next window starts with the first
        block multiplied after the write (8.2)
      - cdc_top_monitor_n32 (monitor_settings_writes)
-     - c_window_ended_by_settings
+     - c_window_ended_by_settings, c_result_after_settings
    * - Results at the end of m + 12, COUNT, STAMP, MONITOR interrupt,
-       results held while EN is low (8.3)
+       results held while EN is low, tone saturated at 20 bits and
+       accumulators held at 2^48 - 1 (8.1, 8.3)
      - cdc_top_monitor_n32, cdc_top_monitor_n32 (monitor_long_window) at
-       the reset T of 11
-     - c_monitor_result
+       the reset T of 11, cdc_top_cover_n32 (cover_monitor_limit)
+     - c_monitor_result, c_tone_sat_x, c_tone_sat_y, c_acc_limit_x,
+       c_acc_limit_y
 
 3.5 Registers
 -------------
@@ -241,75 +246,181 @@ The register rules are checked as follows.
        check
      - c_irq_clear_meets_event
 
-4 Cover points
-==============
+4 Coverage
+==========
 
-The block has no cover checkers yet. The points below are the ones its
-tests need, named as they would be in a checker bound into the top level.
-The model counts each of them under the same name without the ``c_`` prefix,
-and the tests named in section 3 fail when their stimulus misses a point
-they aim at.
+4.1 Coverage runs
+-----------------
+
+The runs of ``dv/cdc/coverlist`` repeat CI runs of the test list under
+Verilator with line, branch and cover point coverage (``make cdc-coverage``).
+They are the reduced-build runs on one model, with cdc_top_monitor_n32
+without its long window, the directed runs of section 4.4, and one
+default-build stream run on a second model. The default-build model is built
+without line coverage and gives only its cover points. Its line and branch
+points are the same source positions as those of the reduced build, and
+building them would take several times the CPU time of the whole
+reduced-build part.
+
+cdc_top_random_init_n32 runs on the simulator only. With Verilator's random
+start state the synchronized reset can start low and never fall, so the flops
+that it clears keep their random values up to the first clock edge, where
+``a_no_ready_in_reset`` fails.
+
+4.2 Coverage target
+-------------------
+
+``make cdc-coverage`` fails when any of the rules below is broken.
+
+.. list-table:: Coverage rules
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Measure
+     - Rule
+   * - Lines of ``rtl/cdc``
+     - At least 90%, with the reasoned exclusions of
+       ``dv/cdc/coverage_exclusions.txt``
+   * - Branches of ``rtl/cdc``
+     - At least 90%, with the same exclusions
+   * - Cover points
+     - Every point hit. A point listed in ``dv/cdc/cover/unhit.txt`` with its
+       reason is printed as a miss by name and does not fail the target. A
+       listed point that is hit, or that no longer exists, fails the target.
+
+The exclusions are constant functions that run only at elaboration, the
+saturating arms of functions, which return from the function and which
+Verilator 5.052 never counts even when they run, and one arm that no build
+reaches. The cover points of section 4.3 show that the saturating arms run.
+The reset synchronizer and the APB package are shared with the equalizer,
+lie outside ``rtl/cdc`` and are not counted.
+
+4.3 Cover points
+----------------
+
+Cover points are cover properties of checker modules in ``dv/cdc/cover``,
+which are bound into the units by module name
+(``dv/cdc/cover/nnq_cdc_cover_bind.sv``). They read ports and a few internal
+signals of the units and change nothing. Only the coverage runs compile them.
+A point is named by its checker and its label and counts once however many
+instances, builds and runs hit it. The model counts most of them under the
+same name without the ``c_`` prefix, and the tests of section 3 fail when
+their stimulus misses a point they aim at.
 
 .. list-table:: Cover points
    :header-rows: 1
-   :widths: 36 64
+   :widths: 40 60
 
    * - Point
      - Hit when
-   * - c_build_default, c_build_reduced
+   * - nnq_cdc_top_cover.c_build_default, c_build_reduced
      - A block reaches the multiply in the default and in the reduced build
-   * - c_read_first_cycle, c_write_first_cycle
-     - A read is in its first access cycle, or a write completes, in the
-       first cycle out of reset
-   * - c_reset_busy, c_reset_pending, c_reset_held_a,
+   * - nnq_cdc_top_cover.c_read_first_cycle, c_write_first_cycle
+     - A read is in its access phase, or a write completes, in the first
+       cycle out of reset
+   * - nnq_cdc_top_cover.c_reset_busy, c_reset_pending, c_reset_held_a,
        c_reset_blocks_in_flight
      - The reset asserts while the engine runs, while a swap is pending,
        while the framer holds an A beat, or with blocks in the pipeline
-   * - c_gap_between_halves, c_long_gap
+   * - nnq_cdc_top_cover.c_gap_between_halves, c_long_gap
      - An invalid cycle lies between the A and the B beat of a block, or
        more than 2L + 3 cycles lie between two valid beats
-   * - c_commit_idle, c_commit_before_write, c_commit_writing,
-       c_commit_last_write, c_commit_pending, c_commit_in_swap_cycle
-     - A commit completes with the engine idle, between the commit and the
-       first write, during the writes, in the cycle of the last write, while
-       a swap is pending, and in the cycle of a swap
-   * - c_swap_cancelled
-     - A commit cancels a pending swap
-   * - c_engine_done
+   * - nnq_cdc_engine_cover.c_commit_idle, c_commit_before_write,
+       c_commit_writing, c_commit_last_write
+     - A commit completes with the engine idle, or restarts a run between
+       its commit and its first write, during its writes, or in the cycle of
+       its last write
+   * - nnq_cdc_engine_cover.c_engine_done
      - The engine ends a run
-   * - c_swap_place_even, c_swap_place_odd, c_swap_place_idle
-     - The first cycle of a pending swap has the even half of a block, its
-       odd half, or no half at the multiply
-   * - c_swap_in_gap, c_pending_in_gap
-     - A swap waits more than four cycles for a block, and STATUS is read
-       during such a wait with no block in the pipeline
-   * - c_swap_engine, c_swap_software
+   * - nnq_cdc_bank_cover.c_commit_pending, c_swap_cancelled,
+       c_commit_in_swap_cycle
+     - A commit completes while a swap is pending, cancels it, or meets the
+       swap in its cycle
+   * - nnq_cdc_bank_cover.c_even_after_cancel
+     - An even half reaches the multiply in the cycle after a commit
+       cancelled the pending swap
+   * - nnq_cdc_bank_cover.c_swap_place_even, c_swap_place_odd,
+       c_swap_place_idle
+     - A swap follows a first pending cycle that had the even half of a
+       block, its odd half, or no half at the multiply
+   * - nnq_cdc_bank_cover.c_swap_in_gap
+     - A swap waits more than four cycles for a block
+   * - nnq_cdc_bank_cover.c_swap_engine, c_swap_software
      - A swap takes an engine set or a software set
-   * - c_refused_stage_busy, c_refused_stage_pending, c_refused_swap_busy,
-       c_refused_swap_pending
+   * - nnq_cdc_top_cover.c_pending_in_gap
+     - STATUS is read while a swap waits with no block in the pipeline
+   * - nnq_cdc_top_cover.c_refused_stage_busy, c_refused_stage_pending,
+       c_refused_swap_busy, c_refused_swap_pending
      - A staging write or a swap request is refused while the engine runs
        or while a swap is pending
-   * - c_refused_stage_pending_gap, c_refused_swap_pending_gap
+   * - nnq_cdc_top_cover.c_refused_stage_pending_gap,
+       c_refused_swap_pending_gap
      - The same while a swap is pending with no block in the pipeline
-   * - c_act_read_at_swap
+   * - nnq_cdc_top_cover.c_act_read_at_swap
      - An ACT_DATA read takes its data in the cycle of a swap
-   * - c_window_ended_by_swap, c_window_ended_by_settings,
-       c_monitor_result
-     - A monitor window ends early at a swap or at a settings write, or
-       ends with a result
-   * - c_sat_x, c_sat_y
+   * - nnq_cdc_monitor_cover.c_window_ended_by_swap,
+       c_window_ended_by_settings
+     - A block with another stamp, or the first block after a settings
+       write, meets an open window
+   * - nnq_cdc_monitor_cover.c_monitor_result
+     - A window ends with a result
+   * - nnq_cdc_monitor_cover.c_result_after_settings
+     - A result is given in the twelve cycles after a settings write, for a
+       window that was complete before it
+   * - nnq_cdc_monitor_cover.c_tone_sat_x, c_tone_sat_y
+     - The block tone of a polarization saturates at 20 bits
+   * - nnq_cdc_monitor_cover.c_acc_limit_x, c_acc_limit_y
+     - An addition carries an accumulator to 2^48 - 1 or meets it there
+   * - nnq_cdc_mult_cover.c_mult_sat_x, c_mult_sat_y
+     - The spectral multiply saturates a value of each polarization
+   * - nnq_cdc_inverse_cover.c_inverse_sat_x, c_inverse_sat_y
+     - An inverse stage saturates a value of each polarization
+   * - nnq_cdc_inverse_cover.c_combine_sat_x, c_combine_sat_y
+     - The combine saturates a value of each polarization
+   * - nnq_cdc_output_cover.c_sat_x, c_sat_y
      - An output value of each polarization saturates
-   * - c_sat_clear_meets_add_x, c_sat_clear_meets_add_y
+   * - nnq_cdc_output_cover.c_sat_clear_meets_add_x,
+       c_sat_clear_meets_add_y
      - A counter clear completes in the cycle of a non-zero addition
-   * - c_multiply_saturation
-     - The spectral multiply saturates a value
-   * - c_irq_clear_meets_event
+   * - nnq_cdc_output_cover.c_sat_limit_x, c_sat_limit_y
+     - An addition carries a counter to 2^32 - 1 or meets it there
+   * - nnq_cdc_top_cover.c_irq_clear_meets_event
      - A write of one to an IRQ_STATUS bit completes in the cycle of its
        event
-   * - c_refused_unmapped, c_refused_misaligned, c_refused_cmd_both
-     - A transfer ends with PSLVERR for each cause
-   * - c_cmd_no_byte0
+   * - nnq_cdc_top_cover.c_refused_unmapped, c_refused_misaligned,
+       c_refused_cmd_both
+     - A transfer ends with PSLVERR for each cause of the map
+   * - nnq_cdc_top_cover.c_cmd_no_byte0
      - A CMD write without byte 0 completes with no effect
+
+4.4 Directed cover tests
+------------------------
+
+The tests of ``dv/cdc/tb/test_cdc_cover.py`` (run cdc_top_cover_n32) reach
+the limits and one placement that the other tests leave out, and are checked
+against the model like every other test.
+
+.. list-table:: Directed cover tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - cover_monitor_limit
+     - A table with H[0] and H[N/2] a quarter turn apart, the eight even
+       selects on pair 0 and T = 10. Every even sample is 126 + 126j and
+       every odd one 0, so bins 0 and N/2 are large, both parts of the tone
+       saturate and both accumulators pass 2^48 - 1 after 513 of the 1024
+       blocks. The results read all ones.
+   * - cover_counter_limit
+     - Both saturation counters are written to 2^32 - 6 by the testbench with
+       no beat in flight, and the model takes the same value. Full-scale
+       beats through a table of extreme coefficients carry them to the limit
+       and hold them there, and a write clears each in turn.
+   * - cover_cancel_before_block
+     - With a block every four cycles, a swap request completes in the cycle
+       of an odd half and a commit two cycles later, in the cycle before the
+       next even half, which must keep the old set
 
 5 Targets
 =========
@@ -342,6 +453,7 @@ run takes the eleven points with 48 blocks each.
 6 Known limits
 ==============
 
-The saturation counters and the monitor accumulators are not driven to their
-limits (2^32 - 1 and 2^48 - 1), because the top level cannot reach them in a
-simulation of useful length. The model holds both at their limits.
+The saturation counters cannot reach 2^32 - 1 from the input in a simulation
+of useful length, so cover_counter_limit writes them close to the limit from
+the testbench and checks the rest of the way. The monitor accumulators reach
+2^48 - 1 from the input (cover_monitor_limit).

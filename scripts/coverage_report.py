@@ -197,7 +197,9 @@ BOUND = re.compile(r"\.u_\w*cover\.(?P<name>.+)$")
 def cover_name(point):
     """Checker module and point, the same in every test and build."""
     module = point["page"].rpartition("/")[2] or Path(point["file"]).stem
-    module = re.sub(r"__[A-Za-z0-9]+$", "", module)
+    # A copy of a module with other parameters carries their codes after a
+    # double underscore, and codes of several parameters are joined by one
+    module = re.sub(r"__\w+$", "", module)
     hier = point["hier"]
     for code, text in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
         hier = hier.replace(code, text)

@@ -29,13 +29,13 @@ module nnq_cdc_bank_cover
   // Place of the first pending cycle and the wait for the swap
   // ---------------------------------------------------------------------------
 
-  logic   take_even;
-  logic   take_odd;
-  logic   pending_seen_q;
-  logic   first;
+  logic take_even;
+  logic take_odd;
+  logic pending_seen_q;
+  logic first;
   place_e place_q;
-  logic   [7:0] wait_q;
-  logic   cancel_q;
+  logic [7:0] wait_q;
+  logic cancel_q;
 
   assign take_even = take_tag.valid && !take_tag.odd;
   assign take_odd  = take_tag.valid && take_tag.odd;

@@ -59,7 +59,9 @@ bind nnq_cdc_mult nnq_cdc_mult_cover #(
     .partial(prod_q)
 );
 
-bind nnq_cdc_monitor nnq_cdc_monitor_cover u_cover (
+bind nnq_cdc_monitor nnq_cdc_monitor_cover #(
+    .TONE_W(ToneW)
+) u_cover (
     .clk          (clk),
     .rst_n        (rst_n),
     .restart      (restart_i),
@@ -70,6 +72,8 @@ bind nnq_cdc_monitor nnq_cdc_monitor_cover u_cover (
     .block_stamp  (block_e.stamp),
     .window_open  (window_open_q),
     .window_stamp (window_stamp_q),
+    .tone_last    (group_odd_q),
+    .tone         (tone_q),
     .accumulate   (accumulate),
     .keep         (acc_keep_q),
     .acc          (acc_q),

@@ -15,10 +15,10 @@ module nnq_cdc_inverse_cover
 ) (
     // verilator lint_off UNUSEDSIGNAL
     // The stamp of the tag is not read
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input nnq_cdc_tag_t                                 tag,
-    input nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][H-1:0]      points
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input nnq_cdc_tag_t                            tag,
+    input nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][H-1:0] points
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -39,8 +39,8 @@ module nnq_cdc_inverse_cover
   function automatic twiddles_t twiddles();
     twiddles_t table_tw;
     for (int unsigned pair = 0; pair < Pairs; pair++) begin
-      table_tw[pair] = COMBINE ? cdc_twiddle(N, pair)
-          : cdc_twiddle(N, (pair % SPAN) * N / (2 * SPAN));
+      table_tw[pair] = COMBINE ? cdc_twiddle(N, pair) :
+          cdc_twiddle(N, (pair % SPAN) * N / (2 * SPAN));
     end
     return table_tw;
   endfunction
@@ -50,9 +50,9 @@ module nnq_cdc_inverse_cover
   function automatic logic clipped(nnq_cdc_spec_t a, nnq_cdc_spec_t b, nnq_cdc_tw_t tw);
     prod_t prod_re;
     prod_t prod_im;
-    sum_t  t_re;
-    sum_t  t_im;
-    sum_t  sums[4];
+    sum_t t_re;
+    sum_t t_im;
+    sum_t sums[4];
     prod_re = prod_t'(b.re) * prod_t'(tw.re) + prod_t'(b.im) * prod_t'(tw.im) + Round;
     prod_im = prod_t'(b.im) * prod_t'(tw.re) - prod_t'(b.re) * prod_t'(tw.im) + Round;
     t_re    = sum_t'(prod_re >>> NNQ_CDC_TW_FRAC);
@@ -73,7 +73,7 @@ module nnq_cdc_inverse_cover
 
   nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][H-1:0] even_q;
   logic                                    active;
-  logic          [   NNQ_CDC_POLS-1:0]     saturated;
+  logic          [NNQ_CDC_POLS-1:0]        saturated;
 
   always_ff @(posedge clk) begin
     if (tag.valid && !tag.odd) begin
@@ -90,9 +90,11 @@ module nnq_cdc_inverse_cover
         if (COMBINE) begin
           saturated[pol] |= clipped(even_q[pol][pair], points[pol][pair], Twiddles[pair]);
         end else begin
-          saturated[pol] |= clipped(points[pol][(pair/SPAN)*2*SPAN+pair%SPAN],
-                                    points[pol][(pair/SPAN)*2*SPAN+pair%SPAN+SPAN],
-                                    Twiddles[pair]);
+          saturated[pol] |= clipped(
+              points[pol][(pair/SPAN)*2*SPAN+pair%SPAN],
+              points[pol][(pair/SPAN)*2*SPAN+pair%SPAN+SPAN],
+              Twiddles[pair]
+          );
         end
       end
     end

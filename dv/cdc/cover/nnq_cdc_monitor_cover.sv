@@ -4,7 +4,9 @@
 
 module nnq_cdc_monitor_cover
   import nnq_cdc_pkg::*;
-(
+#(
+    parameter int unsigned TONE_W = 37
+) (
     input logic clk,
     input logic rst_n,
     input logic restart,
@@ -18,11 +20,15 @@ module nnq_cdc_monitor_cover
     input logic                       window_open,
     input logic [NNQ_CDC_STAMP_W-1:0] window_stamp,
 
+    // Block tone C, complete in the cycle after the odd half's groups
+    input logic                                     tone_last,
+    input logic [NNQ_CDC_POLS-1:0][1:0][TONE_W-1:0] tone,
+
     // Accumulator
-    input logic                                                  accumulate,
-    input logic                                                  keep,
-    input logic [NNQ_CDC_POLS-1:0][        NNQ_CDC_MON_ACC_W-1:0] acc,
-    input logic [NNQ_CDC_POLS-1:0][2*NNQ_CDC_MON_SUM_W-1:0]       energy
+    input logic                                             accumulate,
+    input logic                                             keep,
+    input logic [NNQ_CDC_POLS-1:0][  NNQ_CDC_MON_ACC_W-1:0] acc,
+    input logic [NNQ_CDC_POLS-1:0][2*NNQ_CDC_MON_SUM_W-1:0] energy
 );
 
   localparam int unsigned AccW = NNQ_CDC_MON_ACC_W;
@@ -53,6 +59,43 @@ module nnq_cdc_monitor_cover
   cover property (@(posedge clk) disable iff (!rst_n) done);
   c_result_after_settings :
   cover property (@(posedge clk) disable iff (!rst_n) done && restart_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Tone saturation
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SumW = NNQ_CDC_MON_SUM_W;
+  localparam int unsigned ShiftW = TONE_W - NNQ_CDC_MON_SUM_SHIFT;
+
+  localparam logic signed [ShiftW-1:0] SumMax = ShiftW'((1 << (SumW - 1)) - 1);
+  localparam logic signed [ShiftW-1:0] SumMin = -SumMax - ShiftW'(1);
+
+  logic                    tone_ready_q;
+  logic [NNQ_CDC_POLS-1:0] clipped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tone_ready_q <= 1'b0;
+    end else begin
+      tone_ready_q <= tone_last;
+    end
+  end
+
+  for (genvar pol = 0; pol < NNQ_CDC_POLS; pol++) begin : g_tone
+    logic signed [ShiftW-1:0] shifted[2];
+
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      assign shifted[part] = ShiftW'($signed(tone[pol][part]) >>> NNQ_CDC_MON_SUM_SHIFT);
+    end
+
+    assign clipped[pol] = tone_ready_q && (shifted[0] > SumMax || shifted[0] < SumMin
+        || shifted[1] > SumMax || shifted[1] < SumMin);
+  end
+
+  c_tone_sat_x :
+  cover property (@(posedge clk) disable iff (!rst_n) clipped[NNQ_CDC_POL_X]);
+  c_tone_sat_y :
+  cover property (@(posedge clk) disable iff (!rst_n) clipped[NNQ_CDC_POL_Y]);
 
   // ---------------------------------------------------------------------------
   // Accumulator limit

@@ -42,10 +42,16 @@ module nnq_cdc_mult_cover
       saturated[pol] = 1'b0;
       for (int i = 0; i < H; i++) begin
         saturated[pol] |= clipped(
-            SumW'($signed(partial[pol][i][PART_RE_RE])) - SumW'($signed(partial[pol][i][PART_IM_IM]))
+            SumW'($signed(
+                partial[pol][i][PART_RE_RE]
+            )) - SumW'($signed(
+                partial[pol][i][PART_IM_IM]))
         );
         saturated[pol] |= clipped(
-            SumW'($signed(partial[pol][i][PART_RE_IM])) + SumW'($signed(partial[pol][i][PART_IM_RE]))
+            SumW'($signed(
+                partial[pol][i][PART_RE_IM]
+            )) + SumW'($signed(
+                partial[pol][i][PART_IM_RE]))
         );
       end
     end

@@ -90,11 +90,9 @@ module nnq_cdc_top_cover
   assign in_flight  = blocks_q != '0 || out_valid;
 
   c_build_default :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      take_tag.valid && !take_tag.odd && N == 256);
+  cover property (@(posedge clk) disable iff (!rst_n) take_tag.valid && !take_tag.odd && N == 256);
   c_build_reduced :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      take_tag.valid && !take_tag.odd && N == 32);
+  cover property (@(posedge clk) disable iff (!rst_n) take_tag.valid && !take_tag.odd && N == 32);
 
   c_gap_between_halves :
   cover property (@(posedge clk) disable iff (!rst_n) in_valid && parity_q && !last_valid_q);
@@ -186,7 +184,7 @@ module nnq_cdc_top_cover
   assign stage_write = complete && pwrite && paddr == NNQ_CDC_REG_STG_DATA;
   assign swap_write  = complete && pwrite && paddr == NNQ_CDC_REG_CMD && pstrb[0]
       && pwdata[1:0] == CmdSwap;
-  assign why_busy    = pslverr && engine_busy;
+  assign why_busy = pslverr && engine_busy;
   assign why_pending = pslverr && swap_pending && !engine_busy;
 
   assign events = {sat_event, mon_done, swap_taken, engine_done};

@@ -1,0 +1,2 @@
+--no-coverage-line
+-f dv/cdc/cover/cover.f
