@@ -162,6 +162,7 @@ module nnq_cdc_top_cover
   logic swap_write;
   logic why_busy;
   logic why_pending;
+  logic monitor_write;
   logic [NNQ_CDC_IRQ_W-1:0] events;
 
   assign complete   = psel && penable && pready;
@@ -188,6 +189,8 @@ module nnq_cdc_top_cover
   assign why_pending = pslverr && swap_pending && !engine_busy;
 
   assign events = {sat_event, mon_done, swap_taken, engine_done};
+  assign monitor_write = complete && pwrite && !pslverr && (paddr == NNQ_CDC_REG_MON_CTRL
+      || (mapped && paddr >= NNQ_CDC_REG_MON_SEL));
 
   // Refusals of the staging set, by cause
   c_refused_stage_busy :
@@ -217,6 +220,9 @@ module nnq_cdc_top_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       complete && pwrite && paddr == NNQ_CDC_REG_CMD && !pstrb[0] && pwdata[1:0] != '0
       && !pslverr);
+
+  c_mon_restart_without_strobes :
+  cover property (@(posedge clk) disable iff (!rst_n) monitor_write && pstrb == '0);
 
   // Reads and clears that meet the block's own updates
   c_act_read_at_swap :
