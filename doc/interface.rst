@@ -165,9 +165,12 @@ uses the value active in cycle t_b + offset.
    AGC_EN, AGC_GAIN                     7       Gain update of beat b
    AGC_SHIFT                            6       Gain update of beat b
    AGC_TARGET                           5       Gain update of beat b
+   LOS_FLOOR                            2       Low test of beat b
+   LOS_COUNT                            4       Loss-of-signal run of beat b
    FREEZE, STEP_ACQ, STEP_TRK,          22      Tap accumulator write of beat b
    LEAK_EN, LEAK_SHIFT                          (made in cycle t_b + 23)
    R2_QPSK, R2_16QAM, RDE_*             14      Error of beat b
+   RDE_TH12, RDE_TH23                   14      Frequency term of beat b
    FREQ_EN                              23      Frequency accumulator update of beat b
    FREQ_SHIFT                           22      Frequency accumulator update of beat b
    FREQ_EN                              14      Frequency applied to beat b
@@ -175,8 +178,8 @@ uses the value active in cycle t_b + offset.
    QAM_SCALE                            14      Phase search of beat b
    QAM_SCALE                            50      Slicer of beat b
    WIN_LOG2                             20      Window length check at beat b
-   AUTO_EN, LOCK_COUNT, SUP_TH          64      Decision of the window that beat b
-                                                closes
+   AUTO_EN, LOCK_COUNT, SUP_TH,         64      Decision of the window that beat b
+   DISP_LIM                                     closes
    ACQ_TIMEOUT, LOCK_TH, UNLOCK_TH,     63      Threshold compares of the window that
    NORM_MAX, NORM_MIN, PWR_MIN                  beat b closes
    TED_EN, KP_SHIFT, KI_SHIFT           13      Loop filter of beat b
@@ -250,6 +253,47 @@ of the beat's S values bsamp, the update is::
 
 In a cycle in which AGC_EN is 0, no update is made and A is AGC_GAIN * 256
 from the next cycle.
+
+**Loss of signal.** For each lane, with s1 the sum and s2 the sum of the
+squares of the beat's S raw samples a[m], the beat's spread is
+``V = S * s2 - s1^2``, which is S^2 times the variance of the beat's samples
+and 0 for a constant input of any code. A valid beat is low in a lane when
+``V < LOS_FLOOR * S^2`` (LOS_FLOOR as active in cycle t_b + 2), and a beat is
+low when it is low in any lane. LOS_FLOOR = 0 makes no beat low.
+
+The detector holds the state LOS and a 16-bit run count R, both 0 after
+reset. Every valid beat b updates them in cycle t_b + 4, with LOS_COUNT as
+active in that cycle (0 acts as 1), and the result is in force from cycle
+t_b + 5. A beat that is low while LOS is 0, or not low while LOS is 1,
+increments R, and when R reaches LOS_COUNT, LOS is inverted and R is
+cleared. Every other valid beat clears R. So LOS is set by LOS_COUNT
+consecutive low beats and cleared by LOS_COUNT consecutive beats that are
+not low, and an input gap holds both.
+
+The loops hold during a loss as follows.
+
+* A DC update or gain update made in a cycle in which LOS is in force is not
+  made, in any lane.
+* A beat makes no DC update and no gain update in a lane in which it is low.
+* A beat is held when it is low or when LOS is 1 after its own update.
+  A held beat makes no tap update (section 6.4) and no update of the
+  frequency accumulator (section 6.5), and the supervisor does not count it
+  (section 6.8).
+* A beat carries the loss when LOS is 1 after its own update.
+
+A dead input therefore leaves D, A, the taps and F at their values from
+before it, and the returning signal meets the gain it left. LOS_FLOOR must
+lie well below the weakest input that the gain loop can bring to its
+target, a mean square of AGC_TARGET / 256 at the largest gain of 16, or
+such an input is taken for a loss and never acquired. The margin is needed
+because a lane's beat holds only 2P samples, and at P = 4 their spread falls
+well below the lane's mean square. At 3 LSB rms on the test channel, 12 % of
+the beats of the layout build are low in some lane at LOS_FLOOR 1, in runs
+of at most 3 beats, and 78 % at LOS_FLOOR 4, in runs of up to 28. The reset
+value is 1. The skew filter, the sample histories, the NCO phase and the
+timing loop run on as for any beat. STATUS.LOS shows the state, and the
+loss-of-signal event (interrupt bit 8) pulses in the cycle in which LOS is
+set.
 
 **Skew.** Each lane has a skew value with a 5-bit integer part I (0 to 31)
 and an 8-bit fraction u (0 to 255). The lane is delayed by I + 2 + u/256
@@ -356,8 +400,8 @@ is the loop delay of 16 clocks::
    leak  = (acc >>> LEAK_SHIFT) if LEAK_EN else 0
    acc  <= sat_20(acc - leak + delta)
 
-An update is applied only if beat b is valid, FREEZE is 0 and the update is
-not discarded. With LEAK_EN at 0 every accumulator changes by exactly the
+An update is applied only if beat b is valid and not held (section 6.1),
+FREEZE is 0 and the update is not discarded. With LEAK_EN at 0 every accumulator changes by exactly the
 rounded, scaled gradient of its beat.
 
 **Software load.** A TAP_LOAD command completed in cycle c sets every
@@ -420,15 +464,36 @@ within an iteration use the values from before the iteration.
 the previous valid beat (0 after reset)::
 
    z   = y[n] * conj(y[n-1])
-   z1  = sat_10(rnd(z, 6))
+   z1  = sat_10(rnd(z, h))
    z2  = sat_10(rnd(z1 * z1, 7))
    z4  = z2 * z2
-   F_b = sum over both polarizations and n = 0..P-1 of z4
+   F_b = sum over both polarizations and n = 0..P-1 of k_n * z4
+
+For a QPSK beat h = 6 and every k_n is 1. A 16QAM beat keeps only the pairs
+whose two symbols lie on the inner or the outer ring, because the fourth
+powers of those rings share one phase and those of the middle ring do not.
+With the ring thresholds of the error (section 6.3)::
+
+   ring(v) = (vr^2 + vi^2 < RDE_TH12) or (vr^2 + vi^2 >= RDE_TH23)
+   k_n     = 1 if ring(y[n]) and ring(y[n-1]), else 0
+   h       = 7
+
+The lower rounding keeps z2 of an outer-ring pair clear of saturation. The
+beat's tag gives its format, which applies to every pair of the beat,
+including the pair with y[-1], and ring(y[-1]) is taken with the thresholds
+of the beat that reads it. A 16QAM beat without a kept pair has F_b = 0, and
+its update is still made, so F decays by one step and keeps its angle.
 
 The accumulator F (complex, 32 bits signed per component, reset 0) is updated
-by every valid beat::
+by every valid beat that is not held (section 6.1)::
 
-   F <= F + ((16 * F_b - F) >>> FREQ_SHIFT)
+   F <= F + ((2^g * F_b - F) >>> FREQ_SHIFT)
+
+The gain g is the build's FREQ_SHIFT reset value less 4 (section 7.3), 4 in
+the default build and 8 in the layout build, so 2^g * F_b stays below 2^30
+in both builds. The shift rounds down, which biases each component of F by
+about -2^(FREQ_SHIFT - 1). The gain keeps that bias small against F at the
+reset value, also for the small terms of 16QAM.
 
 The update of beat b is made in cycle t_b + 23 (with FREQ_SHIFT as active in
 cycle t_b + 22) and is in force from cycle t_b + 24. In a cycle in which
@@ -669,7 +734,7 @@ It measures the block over evaluation windows of 2^W valid beats, where W is
 WIN_LOG2, and makes one decision per window.
 
 **Windows.** Beats are counted when their error power is formed, in cycle
-t_b + 20. A window closes with its 2^W-th valid beat, using W as active in
+t_b + 20. A held beat (section 6.1) is not counted. A window closes with its 2^W-th valid beat, using W as active in
 that cycle, and the next window starts with the next valid beat. A tap write
 other than a gradient update (restart, software load, rebuild, re-center)
 made in cycle a aborts the window in progress and any decision not yet made,
@@ -719,7 +784,10 @@ output, with the window means ``p = min(P >>> W, 2^32 - 1)`` and ``q = min(Q
 >> s``, ``lift = 6 + log2(G) + 10`` and ``num = min((q << lift) >> 2s, 2^40 -
 1)``, the dispersion count is the number of thresholds t from 0 to 255 with
 ``t * p'^2 < num``, or 256 when ``num >= 256 * p'^2`` and num is not 0. D is
-the larger count of the two outputs. The limits are fixed, in units of 1/64.
+the larger count of the two outputs. It is compared with the limits
+DISP_GOOD and DISP_KEEP of the window's format, fields of DISP_LIM in units
+of 1/64. The reset values and the dispersion measured on separated outputs
+are listed below.
 
 ==========  ============  ============  ==========================================
 Window      DISP_GOOD     DISP_KEEP     Separated state measured (12 dB, 22 dB)
@@ -729,8 +797,12 @@ Q16 set     94 (1.47)     100 (1.56)    1.31 to 1.39 (16QAM, 22 dB)
 ==========  ============  ============  ==========================================
 
 The measured ranges are those of every window decided in TRACK in the runs
-of ``top_target_lock`` and ``top_qam`` on the bit-exact model, seeds 1 to 4. Below about 8 dB a separated QPSK output reaches 1.20 and cannot gain
-lock. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power whose
+of ``top_target_lock`` and ``top_qam`` on the bit-exact model, seeds 1 to 4.
+Below about 8 dB, or with more residual ISI than the test channel leaves, a
+separated QPSK output reaches 1.20, so it cannot gain lock at the reset
+limits. Software can raise the limits for such a link, at the cost of a
+smaller margin to the mixed state at 1.5. A limit of 255 passes every count
+below 256. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power whose
 ``|y|^2`` stays below 32 has Q = 0 and counts as not mixed, which lies far
 below PWR_MIN at its reset value.
 
@@ -760,8 +832,8 @@ singular       for some l, ``256 * |C_l'|^2 > T_CORR * PX' * PY'`` on the
                (DET re, DET im, NRM)
 walked         ``16 * |S1| > T_WALK * S0``, toward the side of the sign of S1
 quiet          ``PX >>> W < PWR_MIN`` or ``PY >>> W < PWR_MIN``
-mixed          ``D > DISP_GOOD``
-mixed_keep     ``D > DISP_KEEP``
+mixed          ``D > DISP_GOOD`` of the window's format
+mixed_keep     ``D > DISP_KEEP`` of the window's format
 good           ``E < LOCK_TH``, not quiet, not singular, not mixed
 bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep
 =============  ================================================================
@@ -834,19 +906,29 @@ equalizer at STEP_ACQ, with the evaluation offset of 64 cycles added once.
 At the reset values (W = 7, LOCK_COUNT = 3, P = 48) the bound is 30,720
 symbols plus the settling time.
 
-**Dead input.** A constant input is removed by the DC estimate, so the
-outputs fall to zero and the first window that is quiet drops lock
-(LOCK_LOST). The taps are left as they are, so no other test fires, and the
-acquisition count runs from that window. The restart (RESTART_TMO) is made
-in the decision of the ACQ_TIMEOUT-th quiet window, at most ``(ACQ_TIMEOUT +
-1) * 2^W * P`` symbols plus 64 cycles after the input went dead. At the reset
-values this is 65 * 6,144 = 399,360 symbols (16.0 us at 25 GBd), which is the
-acquisition timeout of 64 windows plus the one window in which the input
-died. The restart repeats every ACQ_TIMEOUT windows while the input stays
-dead. The gain loop raises the gain while the input is dead (to about 5.4
-times unity after 1,536 beats at the reset AGC_SHIFT), so the returning
-signal is clipped until the gain settles, and the equalizer can pass through
-rebuilds and re-centers before it locks again.
+**Loss of signal.** When the supervisor sees a beat that carries the loss
+(section 6.1), in cycle t_b + 20, the window in progress is cleared and a
+decision not yet made is aborted, also one due in that cycle. Lock is
+cleared (LOCK_LOST if it was set) and the state is ACQUIRE from cycle
+t_b + 21, and the good count is cleared. No action is requested and the
+acquisition count keeps its value. An action of that cycle is still made,
+and leaves lock cleared. No window closes while the beats carry the loss, so
+no timeout restart falls in a loss of any length. The next window starts
+with the first beat that is not held. With the taps and the ingest loops
+held, the first windows after the return are good, so lock returns
+``LOCK_COUNT * 2^W * P`` symbols plus LOS_COUNT beats and 64 cycles after
+the signal (about 22,300 symbols at the reset values and P = 48).
+
+**Dead input.** A dead input (any constant code, or noise below LOS_FLOOR)
+sets LOS after LOS_COUNT beats and is handled as above. With LOS_FLOOR 0 the
+detector is off, and a constant input is then removed by the DC estimate, so
+the outputs fall to zero and the first quiet window drops lock. The restart
+(RESTART_TMO) is made in the decision of the ACQ_TIMEOUT-th quiet window, at
+most ``(ACQ_TIMEOUT + 1) * 2^W * P`` symbols plus 64 cycles after the input
+went dead (399,360 symbols at the reset values), and repeats every
+ACQ_TIMEOUT windows. The gain loop then raises the gain (to about 5.4 times
+unity after 1,536 beats), so the returning signal is clipped until the gain
+settles.
 
 **Recovery bound.** Every recovery state lasts exactly one cycle, so the
 supervisor is back in ACQUIRE (or TRACK after a re-center under lock) in the
@@ -1057,16 +1139,18 @@ write of any value clearing it.
                                    [17] EN_PRBS, [23:20] taps per filter (15)
    0x008       CMD           WO    [0] COMMIT, [1] SNAPSHOT, [2] TAP_LOAD,
                                    [3] RESTART
-   0x00C       STATUS        RO    [0] COMMIT_PENDING, [1] LOCK, [6:4] supervisor state
+   0x00C       STATUS        RO    [0] COMMIT_PENDING, [1] LOCK, [2] LOS, [6:4] supervisor state
                                    (0 ACQUIRE, 1 TRACK, 2 REBUILD, 3 RECENTER,
                                    4 RESTART)
-   0x010       IRQ_STATUS    W1C   [7:0] event status, masked by IRQ_ENABLE
-   0x014       IRQ_ENABLE    RW    [7:0] enables
-   0x018       IRQ_RAW       RO    [7:0] event status before the mask
+   0x010       IRQ_STATUS    W1C   [8:0] event status, masked by IRQ_ENABLE
+   0x014       IRQ_ENABLE    RW    [8:0] enables
+   0x018       IRQ_RAW       RO    [8:0] event status before the mask
    0x040       CTRL          RW    [0] FMT, [1] FREEZE, [2] CR_BYPASS, [3] LEAK_EN,
                                    [4] DC_EN, [5] AGC_EN, [6] FREQ_EN
    0x044       INGEST        RW    [4:0] DC_SHIFT, [12:8] AGC_SHIFT, [27:16] AGC_GAIN
    0x048       AGC_TARGET    RW    [15:0] AGC_TARGET
+   0x04C       LOS_CTRL      RW    [15:0] LOS_FLOOR (variance per sample),
+                                   [31:16] LOS_COUNT (valid beats, 0 acts as 1)
    0x050       SKEW_XI       RW    [12:8] integer, [7:0] fraction
    0x054       SKEW_XQ       RW    as SKEW_XI
    0x058       SKEW_YI       RW    as SKEW_XI
@@ -1091,6 +1175,8 @@ write of any value clearing it.
    0x0B0       NORM_MAX      RW    [27:0]
    0x0B4       NORM_MIN      RW    [27:0]
    0x0B8       PWR_MIN       RW    [31:0]
+   0x0BC       DISP_LIM      RW    [7:0] DISP_GOOD of QPSK, [15:8] DISP_KEEP of QPSK,
+                                   [23:16] DISP_GOOD of 16QAM, [31:24] DISP_KEEP of 16QAM
    0x0C0       CNT_LOCK      RC    [15:0] lock gained events, saturating
    0x0C4       CNT_UNLOCK    RC    [15:0] lock lost events
    0x0C8       CNT_REBUILD   RC    [15:0] rebuilds
@@ -1133,6 +1219,7 @@ Register        Reset value                      Meaning
 CTRL            0x70                             QPSK, DC, AGC and frequency on
 INGEST          (256 << 16) | (9 << 8) | 12      Gain 1.0, AGC shift 9, DC shift 12
 AGC_TARGET      1024                             Mean square per sample
+LOS_CTRL        (16 << 16) | 1                   LOS_COUNT 16, LOS_FLOOR 1
 SKEW_*          0
 STEP            (16 << 16) | (11 << 8) | 6       LEAK_SHIFT 16, STEP_TRK 11, STEP_ACQ 6
 R2_QPSK         8192
@@ -1144,7 +1231,7 @@ RDE_TH12        4915
 RDE_TH23        11469
 GRAD_POS0/1     pos_j = j * (P / G) for j < G,
                 0 for j >= G
-CR              (57 << 8) | 8                    QAM_SCALE 57, FREQ_SHIFT 8
+CR              (57 << 8) | FREQ_SHIFT (below)   QAM_SCALE 57
 SUP_CTRL        (64 << 16) | (3 << 8) | 0x17     Timeout 64, LOCK_COUNT 3, AUTO_EN,
                                                  WIN_LOG2 7
 LOCK_TH         1200000
@@ -1154,6 +1241,8 @@ SUP_TH          (12 << 16) | (16 << 8) | 128     T_WALK 0.75 tap, T_DET 1/16,
 NORM_MAX        524288
 NORM_MIN        32768
 PWR_MIN         16384
+DISP_LIM        (100 << 24) | (94 << 16)         DISP_KEEP 100 and DISP_GOOD 94
+                | (84 << 8) | 77                 (16QAM), 84 and 77 (QPSK)
 SNR_CTRL        10                               Windows of 1024 valid beats
 TED_CTRL        7 << 16                          Open loop, KP_SHIFT 0, KI_SHIFT 7
 PRBS_CTRL       3                                PRBS31, not inverted
@@ -1163,6 +1252,25 @@ LOAD_PHASE      0
 SNAP_TAP        0
 SNAP_PHASE      0
 ==============  ===============================  ===================================
+
+The FREQ_SHIFT reset value depends on the build. The frequency accumulator
+averages about 2^FREQ_SHIFT beats, that is 2^FREQ_SHIFT * P symbols, and the
+reset value is the whole number s for which 2^s * P lies nearest to 12,288
+symbols on a log scale, which is the largest s with
+``4^s * P^2 <= 2 * 12288^2``. The values of the builds are listed below.
+
+==========================  ======  ==========  ================
+Build                       P       FREQ_SHIFT  Symbols averaged
+==========================  ======  ==========  ================
+Default, no 16QAM, no PRBS  48      8           12,288
+Layout                      4       12          16,384
+==========================  ======  ==========  ================
+
+At FREQ_SHIFT 8 the layout build would average 12 times fewer symbols, and
+the estimate would wander about 3.5 times as far. The gain g of the
+frequency accumulator (section 6.5) follows the same reset value. The 16QAM phase search
+turns a residual frequency into a phase bias of (16 - B) / 2 times that
+frequency (section 6.5), 6 symbols' worth in the layout build.
 
 The loop, step and supervisor values above are tuned for the acquisition
 channel of the targets (DP-QPSK at 12 dB through 10 sections of 0.03-sample
@@ -1208,7 +1316,7 @@ time, lock included, of at most 58,368 symbols at 45-degree equal-power coupling
 7.4 Shadowed configuration
 --------------------------
 
-Writes to the RW registers from CTRL to PWR_MIN, and to SNR_CTRL, TED_CTRL
+Writes to the RW registers from CTRL to DISP_LIM, and to SNR_CTRL, TED_CTRL
 and PRBS_CTRL, land in shadow registers, and
 reads return the shadow values. A COMMIT copies every shadow into a staging
 set in the clock of the write and sets COMMIT_PENDING. The staging set becomes
@@ -1254,7 +1362,10 @@ Bit    Event
 5      Restart on acquisition timeout
 6      Restart by software
 7      PRBS error
+8      Loss of signal
 =====  ==================
+
+The PRBS and loss-of-signal events have no event counter.
 
 8 Build options
 ===============

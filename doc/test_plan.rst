@@ -121,6 +121,15 @@ The datapath rules are checked as follows.
    * - Gain normalization and its limits (6.1)
      - unit_ingest_p4, top_model, top_cover_misc_p4 (cover_limits)
      - c_agc_high, c_agc_low
+   * - Loss of signal: low beats by their spread, set and release after
+       LOS_COUNT beats, a gap inside a run, one dead lane, D, A, taps and F
+       held, no clipped ingest output of the returning signal, relock
+       within 50,000 symbols (6.1, 6.8)
+     - top_corner_dead, top_corner_dead_s2, top_corner_dead_stuck (lanes at
+       -128 and +100), top_corner_dead_p4, top_corner_dead_stuck_p4,
+       top_los_p4, top_los_weak_p4 (3 LSB rms, no loss), the model
+       self-test test_loss_of_signal_by_hand
+     -
    * - Skew set used from t_a + 128, one set for all lanes, a second commit
        abandons the first computation (6.1)
      - unit_ingest_p4, top_model (two commits in quick succession),
@@ -156,6 +165,23 @@ The datapath rules are checked as follows.
      - unit_carrier_p4, unit_carrier_p48, top_model, top_cma_p4,
        top_corner_switch
      - c_soft_high, c_soft_low
+   * - 16QAM frequency term over pairs of inner and outer ring symbols,
+       ring thresholds of cycle t_b + 14, QPSK terms unchanged (6.5)
+     - unit_carrier_p4, unit_carrier_p48, unit_carrier_no16qam (thresholds,
+       their ends and the format changing under traffic), model self-test,
+       assertion ``a_qpsk_keeps_pairs``
+     -
+   * - 16QAM frequency wander at most twice the QPSK wander, 22 dB, 0 and
+       1 GHz, the build's FREQ_SHIFT (6.5)
+     - unit_carrier_wander_p4, unit_carrier_wander_p48 (both known)
+     -
+   * - No step of the frequency estimate when 16QAM starts (6.5)
+     - top_corner_switch
+     -
+   * - Noiseless 16QAM in the layout build, four phases and a 1 GHz
+       offset, no bit error after settling (6.5, 7.3)
+     - top_qam_phase_p4
+     -
    * - Differential decoding and inner bits (6.6)
      - unit_decision_p4, top_model, top_cma
      -
@@ -186,8 +212,21 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
      - top_cover_sup_p4 (cover_restarts), unit_supervisor_p4
      - c_restart_div_acquire, c_restart_div_track
    * - Restart on acquisition time-out
-     - top_cover_sup_p4 (cover_restarts), top_corner_dead
+     - top_cover_sup_p4 (cover_restarts)
      - c_restart_tmo_acquire
+   * - A beat with loss of signal clears the window, aborts a due decision
+       and drops lock without an action, the acquisition count holds, and a
+       held beat is not counted
+     - unit_supervisor, unit_supervisor_p4 (test_loss_of_signal),
+       top_corner_dead (ACQ_TIMEOUT 8, no restart in 1,536 dead beats),
+       top_los_p4
+     -
+   * - Dispersion limits from DISP_LIM, per format, lock follows a change
+       of the limits in both directions
+     - top_corner_limits, top_corner_limits_p4, unit_supervisor,
+       unit_supervisor_p4 (limits placed on the count in test_boundaries),
+       the model self-test test_dispersion_limits_programmed
+     -
    * - Software restart and tap load from ACQUIRE and TRACK
      - top_cover_sup_p4 (cover_restarts)
      - c_restart_sw_acquire, c_restart_sw_track, c_load_acquire,
@@ -266,8 +305,9 @@ unit testbench.
    * - A build without 16QAM refuses a write that sets FMT (7.4)
      - unit_regs_no16qam (test_fmt_write), top_regs_no16qam
      - c_error_fmt_refused
-   * - Reset values (7.3)
-     - unit_regs_p4 (test_reset_values), top_regs (regs_reset_values)
+   * - Reset values, FREQ_SHIFT by build (7.3)
+     - unit_regs_p4 (test_reset_values, test_register_header), unit_regs,
+       top_regs (regs_reset_values), top_regs_p4
      -
    * - Shadow, staging and commit, last commit wins, commit in a gap (7.4)
      - unit_regs_p4, top_regs (regs_commit_pending, regs_commit_in_gap)
@@ -275,6 +315,12 @@ unit testbench.
    * - Command order, counters, interrupts (7.5, 7.6)
      - unit_regs_p4 (test_event_counters, test_counter_saturation,
        test_interrupts), top_model
+     -
+   * - LOS_CTRL and DISP_LIM fields through the commit, STATUS.LOS and
+       interrupt bit 8 in the second byte (7.2, 7.6)
+     - unit_regs_p4 (test_commit_activation, test_read_only_and_unmapped,
+       test_interrupts, test_register_header), top_regs_p4, top_corner_dead
+       (irq_o against the model with bit 8 enabled)
      -
 
 The event counters are checked at saturation by test_counter_saturation and
@@ -284,9 +330,9 @@ stored counts (``count_q`` of ``nnq_prbs_check``) a few flags below it from
 the testbench while no beat is in flight, after a clear, and then send bit
 errors. top_prbs_limit_p4 writes them to the limit in the top level and reads
 and clears them through PRBS_ERR_X and PRBS_ERR_Y. The frequency accumulator F of section 6.5 has no limit to cover,
-because it stays within the range of 16 F_b, which is below 2^30 in each
-component at P = 48 (96 terms of at most 2^19), so it cannot overflow its 32
-bits.
+because it stays within the range of 2^g F_b, which is below 2^30 in each
+component at P = 48 (96 terms of at most 2^19, g = 4) and at most 2^30 at
+P = 4 (8 terms, g = 8), so it cannot overflow its 32 bits.
 
 4 Cover points
 ==============

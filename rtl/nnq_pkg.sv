@@ -118,6 +118,27 @@ package nnq_pkg;
   localparam int unsigned NNQ_L_AGC = 6;
   localparam int unsigned NNQ_N_SKEW = 128;
   localparam int unsigned NNQ_L_FREQ = 32;
+
+  // FREQ_SHIFT reset of a build, the s for which 2^s P lies nearest 12,288
+  // symbols on a log scale (4^s P^2 <= 2 * 12288^2)
+  function automatic int unsigned nnq_freq_shift_reset(int unsigned p);
+    longint span;
+    int unsigned shift;
+    span  = 48 * 256;
+    shift = 0;
+    for (int unsigned s = 1; s < 16; s++) begin
+      if ((longint'(1) << (2 * s)) * p * p <= 2 * span * span) begin
+        shift = s;
+      end
+    end
+    return shift;
+  endfunction
+
+  // Gain of the frequency term, 16 at FREQ_SHIFT reset 8, so that the
+  // accumulator keeps the same headroom in every build
+  function automatic int unsigned nnq_freq_gain(int unsigned p);
+    return nnq_freq_shift_reset(p) - 4;
+  endfunction
   localparam int unsigned NNQ_CORDIC_IT = 14;
   localparam int unsigned NNQ_LAT_ERR = 4;
   localparam int unsigned NNQ_LAT_ERRPOW = 6;
@@ -142,12 +163,15 @@ package nnq_pkg;
 
   typedef logic [NNQ_GRAD_MAX-1:0][NNQ_POS_W-1:0] nnq_grad_pos_t;
 
+  // hold: the beat adapts no loop, los: loss of signal after the beat's own count
   typedef struct packed {
     logic          valid;
     logic          first;
     nnq_fmt_e      fmt;
     logic          phase;
     nnq_slip_e     slip;
+    logic          hold;
+    logic          los;
     nnq_grad_pos_t grad_pos;
   } nnq_tag_t;
 
@@ -253,6 +277,8 @@ package nnq_pkg;
     logic [NNQ_SHIFT_W-1:0]               agc_shift;
     logic [NNQ_GAIN_W-1:0]                agc_gain;
     logic [15:0]                          agc_target;
+    logic [15:0]                          los_floor;
+    logic [15:0]                          los_count;
     logic [NNQ_LANES-1:0][NNQ_SKEW_W-1:0] skew;
     // adaptation
     logic [NNQ_SHIFT_W-1:0]               step_acq;
@@ -282,6 +308,10 @@ package nnq_pkg;
     logic [27:0]                          norm_max;
     logic [27:0]                          norm_min;
     logic [31:0]                          pwr_min;
+    logic [7:0]                           disp_good_qpsk;
+    logic [7:0]                           disp_keep_qpsk;
+    logic [7:0]                           disp_good_16qam;
+    logic [7:0]                           disp_keep_16qam;
     // monitors and timing loop
     logic [3:0]                           snr_log2;
     logic                                 ted_en;
@@ -318,7 +348,7 @@ package nnq_pkg;
   // Interrupt and event bits
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned NNQ_EVT_W = 8;
+  localparam int unsigned NNQ_EVT_W = 9;
 
   typedef enum int unsigned {
     NNQ_EVT_LOCK_GAINED = 0,
@@ -328,7 +358,8 @@ package nnq_pkg;
     NNQ_EVT_RESTART_DIV = 4,
     NNQ_EVT_RESTART_TMO = 5,
     NNQ_EVT_RESTART_SW  = 6,
-    NNQ_EVT_PRBS_ERR    = 7
+    NNQ_EVT_PRBS_ERR    = 7,
+    NNQ_EVT_LOS         = 8
   } nnq_evt_e;
 
 endpackage

@@ -185,7 +185,7 @@ def draw(options):
 # Arrays are mapped to registers, since eqy proves no partition that holds a
 # memory. The read is prep without its checks, which took more than ten
 # minutes on the phase search before its arrays were mapped.
-READ_MODULE = """read_slang -DSYNTHESIS {files} --top {top} -G CFG=nnq_pkg::NNQ_CFG_LAYOUT {parameters} --unroll-limit=1000000
+READ_MODULE = """read_slang -DSYNTHESIS {files} --top {top} -G CFG={config} {parameters} --unroll-limit=1000000
 hierarchy -check -top {top}
 proc
 flatten
@@ -220,6 +220,12 @@ engine smtbmc bitwuzla
 """
 
 EQY_ENDS = ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
+
+# Configuration of a proof and the packages that the unit's file list leaves
+# out, by unit. The compensator is proved at its reduced build (N = 32), and
+# its one file list names its packages.
+PROOF_CONFIG = {"cdc": ("nnq_cdc_pkg::NNQ_CDC_CFG_REDUCED", [])}
+EQUALIZER_PROOF = ("nnq_pkg::NNQ_CFG_LAYOUT", ["rtl/nnq_pkg.sv"])
 
 
 def read_equivalent():
@@ -271,13 +277,13 @@ def matched_names(read, folder):
     return names
 
 
-def prove_once(files, work, top, parameters, folder, jobs):
+def prove_once(files, work, top, config, parameters, folder, jobs):
     gold_files = " ".join(os.path.join(ROOT, path) for path in files)
     gate_files = " ".join(os.path.join(work, path) for path in files)
     words = " ".join(f"-G {word}" for word in parameters)
-    gold = READ_MODULE.format(files=gold_files, top=top, parameters=words)
-    gate = READ_MODULE.format(files=gate_files, top=top, parameters=words)
-    names = matched_names(dict(files=gold_files, top=top, parameters=words), folder)
+    gold = READ_MODULE.format(files=gold_files, top=top, config=config, parameters=words)
+    gate = READ_MODULE.format(files=gate_files, top=top, config=config, parameters=words)
+    names = matched_names(dict(files=gold_files, top=top, config=config, parameters=words), folder)
     if not names:
         return "ERROR"
     config = os.path.join(folder, "proof.eqy")
@@ -307,14 +313,15 @@ def prove(row, claim, path, work, jobs):
     named, sets, _ = claim
     top = module_of(os.path.join(work, path))
     moved = f", the line is now in {top}" if top != named else ""
-    files = ["rtl/nnq_pkg.sv"] + unit_files(row["unit"], work)
+    config, packages = PROOF_CONFIG.get(row["unit"], EQUALIZER_PROOF)
+    files = packages + unit_files(row["unit"], work)
     folder = tempfile.mkdtemp(prefix=f"eqy_{row['id']}_")
     start = time.time()
     ends = []
     for index, parameters in enumerate(sets):
         part = os.path.join(folder, f"set{index}")
         os.makedirs(part)
-        ends.append(prove_once(files, work, top, parameters, part, jobs) if top else "ERROR")
+        ends.append(prove_once(files, work, top, config, parameters, part, jobs) if top else "ERROR")
         if ends[-1] != "PASS":
             break
     minutes = (time.time() - start) / 60
@@ -483,7 +490,12 @@ def run_one(row, options, claims):
         shutil.rmtree(work, ignore_errors=True)
 
 
-def read_waivers():
+def block_of(unit):
+    return "compensator" if unit == "cdc" else "equalizer"
+
+
+def read_waivers(rows):
+    """Each block has its own rows, so each may waive at most MAX_WAIVERS."""
     waivers = {}
     if os.path.exists(WAIVERS):
         with open(WAIVERS) as handle:
@@ -491,17 +503,23 @@ def read_waivers():
                 if line.strip() and not line.startswith("id\t"):
                     ident, reason = line.rstrip("\n").split("\t", 1)
                     waivers[ident] = reason
-    if len(waivers) > MAX_WAIVERS:
-        sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    units = {row["id"]: row["unit"] for row in rows}
+    unknown = sorted(ident for ident in waivers if ident not in units)
+    if unknown:
+        sys.exit(f"waivers name rows that are not in the table: {', '.join(unknown)}")
+    for block in sorted({block_of(units[ident]) for ident in waivers}):
+        count = sum(1 for ident in waivers if block_of(units[ident]) == block)
+        if count > MAX_WAIVERS:
+            sys.exit(f"{count} waivers in the {block}, at most {MAX_WAIVERS} are allowed")
     return waivers
 
 
 def run(options):
     # Sources are read before any copy is made, as make test read them
     sources = run_tests.source_digest(ROOT) if options.baseline else None
-    waivers = read_waivers()
-    claims = read_equivalent()
     rows = read_table()
+    waivers = read_waivers(rows)
+    claims = read_equivalent()
     if options.only:
         rows = [row for row in rows if row["id"] in options.only.split(",")]
     # Each block runs its own rows against its own test list

@@ -93,12 +93,17 @@ class FloatConfig:
     rde_th23: int = 11469
 
     grad_pos: tuple = None
-    freq_shift: int = 8
+    freq_shift: int = None
     qam_scale: int = 57
 
     track_from: int = None
     taps: np.ndarray = None
     phase: int = 0
+
+    def __post_init__(self):
+        # the reset value of the build, 2^FREQ_SHIFT * P nearest 12,288 symbols
+        if self.freq_shift is None:
+            self.freq_shift = int(np.floor(np.log2(48 * 256 / self.P) + 0.5))
 
     def positions(self):
         if self.grad_pos is not None:
@@ -328,6 +333,19 @@ def nearest_level(x, qs):
     return np.where(x >= 2 * qs, 3 * qs, np.where(x >= 0, qs, np.where(x >= -2 * qs, -qs, -3 * qs)))
 
 
+def freq_gain(P):
+    """Gain of the frequency term, 16 at P = 48, so F keeps its headroom at any P."""
+    return int(np.floor(np.log2(48 * 256 / P) + 0.5)) - 4
+
+
+def ring_pair(y, prev, cfg):
+    """Pairs of inner or outer ring symbols, which the 16QAM frequency term keeps."""
+    def ring(v):
+        m = np.abs(v) ** 2
+        return (m < cfg.rde_th12) | (m >= cfg.rde_th23)
+    return ring(y) & ring(prev)
+
+
 def search_costs(y1, B, qs):
     """16QAM cost of each test phase per sub-block, (phases, 2, P / B)."""
     u = rot(y1[None], SEARCH_PHASES[:, None, None])
@@ -368,11 +386,13 @@ def recover(y, cfg):
         # Frequency estimate
         prev = np.concatenate((last[:, None], y[:, b, :-1]), axis=1)
         z = y[:, b, :] * np.conj(prev)
+        if qam:
+            z = z / 2.0 * ring_pair(y[:, b, :], prev, cfg)
         z2 = (z / 2.0 ** 6) ** 2 / 2.0 ** 7
         total = np.sum(z2 ** 2)
         last = y[:, b, -1].copy()
         if cfg.freq_en:
-            freq = freq + (16.0 * total - freq) / 2.0 ** cfg.freq_shift
+            freq = freq + (2.0 ** freq_gain(P) * total - freq) / 2.0 ** cfg.freq_shift
         else:
             freq = 0j
         freq_after[b] = freq

@@ -25,11 +25,15 @@ ACC_CENTER      = 256 << ACC_FRAC
 CENTER_TAP      = 7
 SKEW_DELAY      = 128
 BLOCK_ID        = 0x4E4E5101
+IRQ_MASK        = 0x1FF
+EVT_LOS         = 8
 RING            = 64
 TAPS_HISTORY    = 4096
 
 # Stage offsets from the arrival cycle
 OFS_DC_READ     = 1
+OFS_LOS_FLOOR   = 2
+OFS_LOS_COUNT   = 4
 OFS_GAIN_READ   = 2
 OFS_DC_SHIFT    = 3
 OFS_DC_UPDATE   = 4
@@ -74,6 +78,13 @@ SEARCH_PHASES   = (np.arange(16, dtype=np.int64) - 8) * 1024
 # Symbols in the window of one 16QAM phase estimate
 SEARCH_SPAN     = 16
 
+# Rounding of the frequency term's conjugate product, by format
+FREQ_DIFF_SHIFT_QPSK  = 6
+FREQ_DIFF_SHIFT_16QAM = 7
+
+# FREQ_SHIFT reset keeps 2^FREQ_SHIFT * P near this many symbols in every build
+FREQ_SPAN_SYMBOLS = 48 << 8
+
 # NCO symbol offset of a beat by its slip (none, skip, repeat)
 SLIP_STEP       = (0, 1, -1)
 
@@ -94,6 +105,7 @@ REG_IRQ_RAW     = 0x018
 REG_CTRL        = 0x040
 REG_INGEST      = 0x044
 REG_AGC_TARGET  = 0x048
+REG_LOS_CTRL    = 0x04C
 REG_SKEW_XI     = 0x050
 REG_SKEW_XQ     = 0x054
 REG_SKEW_YI     = 0x058
@@ -116,6 +128,7 @@ REG_SUP_TH      = 0x0AC
 REG_NORM_MAX    = 0x0B0
 REG_NORM_MIN    = 0x0B4
 REG_PWR_MIN     = 0x0B8
+REG_DISP_LIM    = 0x0BC
 REG_CNT_LOCK    = 0x0C0
 REG_CNT_UNLOCK  = 0x0C4
 REG_CNT_REBUILD = 0x0C8
@@ -154,6 +167,7 @@ SHADOW_MASKS = {
     REG_CTRL:       0x0000007F,
     REG_INGEST:     0x0FFF1F1F,
     REG_AGC_TARGET: 0x0000FFFF,
+    REG_LOS_CTRL:   0xFFFFFFFF,
     REG_SKEW_XI:    0x00001FFF,
     REG_SKEW_XQ:    0x00001FFF,
     REG_SKEW_YI:    0x00001FFF,
@@ -176,6 +190,7 @@ SHADOW_MASKS = {
     REG_NORM_MAX:   0x0FFFFFFF,
     REG_NORM_MIN:   0x0FFFFFFF,
     REG_PWR_MIN:    0xFFFFFFFF,
+    REG_DISP_LIM:   0xFFFFFFFF,
     REG_SNR_CTRL:   0x0000000F,
     REG_TED_CTRL:   0x001F1F01,
     REG_PRBS_CTRL:  0x00000013,
@@ -189,6 +204,19 @@ PRBS_REGS = (REG_PRBS_CTRL, REG_PRBS_STATUS) + PRBS_ERR_REGS
 SKEW_REGS = (REG_SKEW_XI, REG_SKEW_XQ, REG_SKEW_YI, REG_SKEW_YQ)
 
 
+def freq_shift_reset(P):
+    """Nearest on a log scale: the largest s with 4^s P^2 <= 2 FREQ_SPAN_SYMBOLS^2."""
+    shift = 0
+    while shift < 15 and (4 ** (shift + 1)) * P * P <= 2 * FREQ_SPAN_SYMBOLS ** 2:
+        shift += 1
+    return shift
+
+
+def freq_gain(P):
+    """Gain of the frequency term, 16 where the FREQ_SHIFT reset is 8."""
+    return freq_shift_reset(P) - 4
+
+
 def shadow_reset_values(P, G):
     pos = [j * (P // G) if j < G else 0 for j in range(GRAD_MAX)]
     pos0 = pos[0] | (pos[1] << 8) | (pos[2] << 16) | (pos[3] << 24)
@@ -197,6 +225,7 @@ def shadow_reset_values(P, G):
         REG_CTRL:       0x70,
         REG_INGEST:     (256 << 16) | (9 << 8) | 12,
         REG_AGC_TARGET: 1024,
+        REG_LOS_CTRL:   (16 << 16) | 1,
         REG_SKEW_XI:    0,
         REG_SKEW_XQ:    0,
         REG_SKEW_YI:    0,
@@ -211,7 +240,7 @@ def shadow_reset_values(P, G):
         REG_RDE_TH23:   11469,
         REG_GRAD_POS0:  pos0,
         REG_GRAD_POS1:  pos1,
-        REG_CR:         (57 << 8) | 8,
+        REG_CR:         (57 << 8) | freq_shift_reset(P),
         REG_SUP_CTRL:   (64 << 16) | (3 << 8) | 0x17,
         REG_LOCK_TH:    1200000,
         REG_UNLOCK_TH:  2000000,
@@ -219,6 +248,7 @@ def shadow_reset_values(P, G):
         REG_NORM_MAX:   524288,
         REG_NORM_MIN:   32768,
         REG_PWR_MIN:    16384,
+        REG_DISP_LIM:   (100 << 24) | (94 << 16) | (84 << 8) | 77,
         REG_SNR_CTRL:   10,
         REG_TED_CTRL:   (7 << 16) | (0 << 8),
         REG_PRBS_CTRL:  3,
@@ -317,6 +347,15 @@ def rotate(yr, yi, phi):
     return re, im
 
 
+def outer_or_inner(yr, yi, th12, th23):
+    m = yr * yr + yi * yi
+    return (m < th12) | (m >= th23)
+
+
+def ring_pair(yr, yi, pr, pi, th12, th23):
+    return outer_or_inner(yr, yi, th12, th23) & outer_or_inner(pr, pi, th12, th23)
+
+
 def viterbi_phase(y1r, y1i, B):
     """QPSK sub-block phases from the negated fourth power."""
     pols, P = y1r.shape
@@ -391,12 +430,13 @@ def skew_set(values):
 
 class Config:
     __slots__ = ("fmt", "freeze", "cr_bypass", "leak_en", "dc_en", "agc_en", "freq_en",
-                 "dc_shift", "agc_shift", "agc_gain", "agc_target", "skew",
+                 "dc_shift", "agc_shift", "agc_gain", "agc_target", "los_floor", "los_count", "skew",
                  "step_acq", "step_trk", "leak_shift", "r2_qpsk", "r2_16qam",
                  "rde_r1", "rde_r2", "rde_r3", "rde_th12", "rde_th23",
                  "grad_pos", "freq_shift", "qam_scale", "win_log2", "auto_en",
                  "lock_count", "acq_timeout", "lock_th", "unlock_th", "t_corr", "t_det",
-                 "t_walk", "norm_max", "norm_min", "pwr_min", "snr_log2", "ted_en",
+                 "t_walk", "norm_max", "norm_min", "pwr_min", "disp_good", "disp_keep",
+                 "snr_log2", "ted_en",
                  "kp_shift", "ki_shift", "prbs_poly", "prbs_inv")
 
     def __init__(self, regs):
@@ -414,6 +454,8 @@ class Config:
         self.agc_shift = (ingest >> 8) & 0x1F
         self.agc_gain = (ingest >> 16) & 0xFFF
         self.agc_target = regs[REG_AGC_TARGET] & 0xFFFF
+        self.los_floor = regs[REG_LOS_CTRL] & 0xFFFF
+        self.los_count = max(1, regs[REG_LOS_CTRL] >> 16)
         self.skew = tuple(regs[r] & 0x1FFF for r in SKEW_REGS)
 
         step = regs[REG_STEP]
@@ -448,6 +490,11 @@ class Config:
         self.norm_min = regs[REG_NORM_MIN]
         self.pwr_min = regs[REG_PWR_MIN]
 
+        # dispersion limits by the window's format, QPSK first
+        limits = regs[REG_DISP_LIM]
+        self.disp_good = (limits & 0xFF, (limits >> 16) & 0xFF)
+        self.disp_keep = ((limits >> 8) & 0xFF, (limits >> 24) & 0xFF)
+
         self.snr_log2 = max(mon.SNR_LOG2_MIN, regs[REG_SNR_CTRL] & 0xF)
         ted_ctrl = regs[REG_TED_CTRL]
         self.ted_en = ted_ctrl & 1
@@ -466,7 +513,8 @@ class Beat:
                  "freq_source", "a_dc", "bsamp", "power", "c", "window", "taps", "d",
                  "y", "e", "errpow", "freq_term", "soft", "bits", "dphi", "theta", "psi",
                  "dc_shift", "agc_shift", "agc_target", "slip", "quad", "tap_cfg",
-                 "freq_shift", "cr_cfg", "y1", "cost", "ted_u", "ted_cfg", "ted_word")
+                 "freq_shift", "cr_cfg", "y1", "cost", "ted_u", "ted_cfg", "ted_word",
+                 "low", "hold", "los", "los_floor")
 
     def __init__(self, t, valid):
         self.t = t
@@ -475,6 +523,9 @@ class Beat:
         self.soft = None
         self.bits = None
         self.slip = sup.SLIP_NONE
+        self.low = None
+        self.hold = False
+        self.los = False
 
 # =============================================================================
 # Model
@@ -491,6 +542,7 @@ class NnqModel:
         self.G = G
         self.B = B
         self.en_16qam = bool(en_16qam)
+        self.freq_gain = freq_gain(P)
         self.en_prbs = bool(en_prbs)
         self.log_enabled = True
 
@@ -533,6 +585,9 @@ class NnqModel:
         self._commit_ops = []
         self._irq_raw = 0
         self._irq_enable = 0
+        self._los = False
+        self._los_run = 0
+        self._los_drop = False
         self._load_taps = np.zeros((NUM_FILTERS, NUM_TAPS, 2), dtype=np.int64)
         self._load_d = 0
         self._snap_taps = np.zeros((NUM_FILTERS, NUM_TAPS, 2), dtype=np.int64)
@@ -601,6 +656,7 @@ class NnqModel:
         self._slip_pending = None
         self._sw_request = None
         self.state_trace = bytearray()
+        self.dphi_trace = []
         self.decisions = []
         self.actions = []
 
@@ -640,6 +696,16 @@ class NnqModel:
     def dc_state(self):
         """D of the four lanes in force in the current cycle."""
         return self._dc.copy()
+
+    @property
+    def los_state(self):
+        """Loss of signal after the writes of earlier cycles."""
+        return self._los
+
+    def ingest_output(self, t):
+        """Butterfly input c of the valid beat that arrived in cycle t, while it is in flight."""
+        beat = self._beats.get(t)
+        return None if beat is None or not beat.valid else beat.c
 
     @property
     def gain_state(self):
@@ -781,10 +847,10 @@ class NnqModel:
             return False
 
         if reg == REG_IRQ_STATUS:
-            self._irq_raw &= ~(data & mask) & 0xFF
+            self._irq_raw &= ~(data & mask) & IRQ_MASK
             return False
         if reg == REG_IRQ_ENABLE:
-            self._irq_enable = ((self._irq_enable & ~mask) | (data & mask)) & 0xFF
+            self._irq_enable = ((self._irq_enable & ~mask) | (data & mask)) & IRQ_MASK
             return False
         if reg == REG_LOAD_TAP:
             f = (addr - REG_LOAD_TAP) >> 6
@@ -915,9 +981,15 @@ class NnqModel:
         if beat is not None:
             beat.freq_shift = cfg.freq_shift
 
-        # loop state writes
+        beat = beats.get(t - OFS_LOS_FLOOR)
+        if beat is not None:
+            beat.los_floor = cfg.los_floor
+
+        # loop state writes, with the loss of signal in force in this cycle
         self._update_dc(beats.get(t - OFS_DC_UPDATE), cfg)
         self._update_gain(beats.get(t - OFS_GAIN_UPDATE), cfg)
+        los_now = self._los
+        self._detect_loss(beats.get(t - OFS_LOS_COUNT), cfg)
         self._update_freq(tap_beat, cfg)
         if action is not None and action[0] == "restart":
             self._clear_carrier()
@@ -938,6 +1010,8 @@ class NnqModel:
         self._resolve(decision)
         if prbs_event:
             self._events_now |= 1 << sup.EVT_PRBS_ERR
+        if self._los and not los_now:
+            self._events_now |= 1 << EVT_LOS
 
         # arrival
         activate = self._arrive(t, valid, xi, xq, yi, yq)
@@ -978,7 +1052,7 @@ class NnqModel:
                 "ted_valid": ted_valid, "irq": irq}
 
     def _capture(self):
-        status = int(self._pending) | (self._lock << 1) | (self._state << 4)
+        status = int(self._pending) | (self._lock << 1) | (int(self._los) << 2) | (self._state << 4)
         sync = self._prbs_sync
         return {"status": status, "irq_raw": self._irq_raw,
                 "counters": tuple(self._counters), "sup_err": self._sup_err,
@@ -1002,6 +1076,15 @@ class NnqModel:
         self._window = {"count": 0, "first": None, "E": 0, "PX": 0, "PY": 0,
                         "QX": 0, "QY": 0, "qam": False, "C": [[0, 0] for _ in sup.LAGS]}
 
+    def _los_abort(self, t):
+        """A beat with loss of signal clears the window and any decision not yet made."""
+        self._window_clear()
+        for cycle in sorted(self._decisions_due):
+            record = self._decisions_due.pop(cycle)
+            record.update(cycle=cycle, aborted_in=t, action=None, made=False)
+            self.decisions.append(record)
+        self._los_drop = True
+
     def _abort(self, t):
         self._window_from = t - OFS_ACTION_W
         self._window_clear()
@@ -1011,7 +1094,12 @@ class NnqModel:
             self.decisions.append(record)
 
     def _count_beat(self, beat, cfg, t):
-        if beat is None or not beat.valid or beat.t < self._window_from:
+        if beat is None or not beat.valid:
+            return
+        if beat.los:
+            self._los_abort(t)
+            return
+        if beat.hold or beat.t < self._window_from:
             return
         window = self._window
         window["count"] += 1
@@ -1143,6 +1231,14 @@ class NnqModel:
 
         if lock and not self._lock:
             events |= 1 << sup.EVT_LOCK_GAINED
+        # a loss of signal leaves lock whatever else happens in this cycle
+        if self._los_drop:
+            self._los_drop = False
+            self._good_count = 0
+            lock = 0
+            if state == sup.TRACK:
+                state = sup.ACQUIRE
+
         if self._lock and not lock:
             events |= 1 << sup.EVT_LOCK_LOST
         self._state, self._lock = state, lock
@@ -1244,18 +1340,41 @@ class NnqModel:
         beat.window = window
         beat.ted_u, self._ted_hist = mon.ted_detector(c, self._ted_hist, self.P)
 
+    def _lane_low(self, beat):
+        """Lanes whose beat variance lies below LOS_FLOOR, from the raw samples."""
+        if beat.low is None:
+            spread = self.S * (beat.raw * beat.raw).sum(axis=1) - beat.sum * beat.sum
+            beat.low = spread < beat.los_floor * self.S * self.S
+        return beat.low
+
     def _update_dc(self, beat, cfg):
         if not cfg.dc_en:
             self._dc = np.zeros(NUM_LANES, dtype=np.int64)
-        elif beat is not None and beat.valid:
-            self._dc = sat(self._dc + ((beat.sum * 256 - self.S * self._dc) >> beat.dc_shift), 16)
+        elif beat is not None and beat.valid and not self._los:
+            step = sat(self._dc + ((beat.sum * 256 - self.S * self._dc) >> beat.dc_shift), 16)
+            self._dc = np.where(self._lane_low(beat), self._dc, step)
 
     def _update_gain(self, beat, cfg):
         if not cfg.agc_en:
             self._gain = np.full(NUM_LANES, cfg.agc_gain * 256, dtype=np.int64)
-        elif beat is not None and beat.valid:
+        elif beat is not None and beat.valid and not self._los:
             delta = (beat.agc_target * self.S - beat.power) >> beat.agc_shift
-            self._gain = usat(self._gain + delta, 20)
+            self._gain = np.where(self._lane_low(beat), self._gain, usat(self._gain + delta, 20))
+
+    def _detect_loss(self, beat, cfg):
+        """Run count and loss-of-signal state, and the beat's hold and loss tag."""
+        if beat is None or not beat.valid:
+            return
+        low = bool(self._lane_low(beat).any())
+        if low != self._los:
+            self._los_run += 1
+            if self._los_run >= cfg.los_count:
+                self._los = not self._los
+                self._los_run = 0
+        else:
+            self._los_run = 0
+        beat.los = self._los
+        beat.hold = low or self._los
 
     # -------------------------------------------------------------------------
     # Butterfly
@@ -1306,7 +1425,7 @@ class NnqModel:
         beat.errpow = int((ep * ep).sum())
 
     def _tap_update(self, beat, cfg, state):
-        if cfg.freeze:
+        if cfg.freeze or beat.hold:
             return
         if self._discard_before is not None and beat.t < self._discard_before:
             return
@@ -1340,6 +1459,7 @@ class NnqModel:
             beat.dphi = _angle_scalar(int(beat.freq_source[0]), int(beat.freq_source[1])) >> 2
         else:
             beat.dphi = 0
+        self.dphi_trace.append((beat.t, beat.dphi))
 
         # narrow copies keep long runs small, and later stages fill in their fields
         if self.log_enabled:
@@ -1360,12 +1480,21 @@ class NnqModel:
         pr = np.concatenate((self._y_last[:, 0:1], yr[:, :-1]), axis=1)
         pi = np.concatenate((self._y_last[:, 1:2], yi[:, :-1]), axis=1)
         self._y_last = y[:, -1, :].copy()
-        z1r = sat(rnd(yr * pr + yi * pi, 6), 10)
-        z1i = sat(rnd(yi * pr - yr * pi, 6), 10)
+        qam = beat.fmt == 1 and self.en_16qam
+        shift = FREQ_DIFF_SHIFT_16QAM if qam else FREQ_DIFF_SHIFT_QPSK
+        z1r = sat(rnd(yr * pr + yi * pi, shift), 10)
+        z1i = sat(rnd(yi * pr - yr * pi, shift), 10)
         s_r, s_i = cmul(z1r, z1i, z1r, z1i)
         z2r = sat(rnd(s_r, 7), 10)
         z2i = sat(rnd(s_i, 7), 10)
         z4r, z4i = cmul(z2r, z2i, z2r, z2i)
+
+        # 16QAM keeps the pairs of inner and outer ring symbols
+        if qam:
+            cfg = beat.cr_cfg
+            keep = ring_pair(yr, yi, pr, pi, cfg.rde_th12, cfg.rde_th23)
+            z4r = np.where(keep, z4r, 0)
+            z4i = np.where(keep, z4i, 0)
         beat.freq_term = np.array([z4r.sum(), z4i.sum()], dtype=np.int64)
         entry = self.log.get(beat.t) if self.log_enabled else None
         if entry is not None:
@@ -1475,8 +1604,9 @@ class NnqModel:
     def _update_freq(self, beat, cfg):
         if not cfg.freq_en:
             self._freq = np.zeros(2, dtype=np.int64)
-        elif beat is not None and beat.valid:
-            self._freq = wrap(self._freq + ((16 * beat.freq_term - self._freq) >> beat.freq_shift), 32)
+        elif beat is not None and beat.valid and not beat.hold:
+            target = beat.freq_term << self.freq_gain
+            self._freq = wrap(self._freq + ((target - self._freq) >> beat.freq_shift), 32)
 
     # -------------------------------------------------------------------------
     # SNR estimate and PRBS checker

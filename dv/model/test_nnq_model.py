@@ -39,6 +39,11 @@ def read(model, addr):
     return value
 
 
+# LOS_CTRL with the detector off, for the hand cases whose constant or
+# one-sample beats would otherwise be held as low
+LOS_OFF = (nm.REG_LOS_CTRL, 16 << 16)
+
+
 def commit(model, writes):
     for addr, data in writes:
         assert not write(model, addr, data)
@@ -203,13 +208,48 @@ def test_register_reset_values():
     layout = NnqModel(P=4, G=4, B=4)
     assert read(layout, nm.REG_GRAD_POS0) == (0 | (1 << 8) | (2 << 16) | (3 << 24), False)
     assert read(layout, nm.REG_GRAD_POS1) == (0, False)
+    assert read(layout, nm.REG_CR) == ((57 << 8) | 12, False)
+
+
+def freq_term_of(model, fmt, y, y_last):
+    beat = nm.Beat(0, True)
+    beat.fmt = fmt
+    beat.y = np.asarray(y, dtype=np.int64)
+    beat.cr_cfg = model._cfg
+    model._y_last = np.asarray(y_last, dtype=np.int64)
+    model._carrier_freq_term(beat)
+    return beat.freq_term
+
+
+def test_16qam_frequency_term_keeps_inner_and_outer_pairs():
+    model = NnqModel(P=4, G=4, B=4)
+    inner, middle, outer = (29, 29), (86, 29), (86, 86)
+
+    # a middle-ring symbol drops both pairs it belongs to
+    y = np.array([[outer, middle, outer, inner], [inner, inner, outer, outer]])
+    last = np.array([outer, inner])
+    kept = freq_term_of(model, 1, y, last)
+    pairs = [(y[0, 0], last[0]), (y[0, 3], y[0, 2]), (y[1, 0], last[1]), (y[1, 1], y[1, 0]), (y[1, 2], y[1, 1]),
+             (y[1, 3], y[1, 2])]
+    expect = np.zeros(2, dtype=np.int64)
+    for a, b in pairs:
+        z = complex(*a) * complex(*b).conjugate()
+        z1 = complex(*[max(-512, min(511, (int(v) + 64) >> 7)) for v in (z.real, z.imag)])
+        z2 = complex(*[max(-512, min(511, (int(v) + 64) >> 7)) for v in ((z1 * z1).real, (z1 * z1).imag)])
+        expect += np.array([int((z2 * z2).real), int((z2 * z2).imag)])
+    assert np.array_equal(kept, expect)
+
+    # only middle-ring symbols leave no pair, and a QPSK beat keeps them all
+    y = np.array([[middle] * 4, [middle] * 4])
+    assert np.array_equal(freq_term_of(model, 1, y, np.array([middle, middle])), [0, 0])
+    assert np.any(freq_term_of(model, 0, y, np.array([middle, middle])) != 0)
 
 
 def test_register_access_rules():
     model = NnqModel(P=4, G=4, B=4)
 
     # unmapped, unaligned and word 15 of the tap ranges
-    for addr in (0x01C, 0x03C, 0x04C, 0x08C, 0x3FC, 0x43C, 0x504, 0x83C, 0x8FC, 0x904, 0x041, 0xFFC):
+    for addr in (0x01C, 0x03C, 0x094, 0x08C, 0x3FC, 0x43C, 0x504, 0x83C, 0x8FC, 0x904, 0x041, 0xFFC):
         assert model.apb_read(addr) == (0, True), hex(addr)
         assert write(model, addr, 0xFFFFFFFF), hex(addr)
 
@@ -299,7 +339,9 @@ def test_commit_pending_and_activation():
 def test_dc_update_by_hand():
     model = NnqModel(P=4, G=4, B=4)
     zeros = np.zeros(8, dtype=int)
-    tens = np.full(8, 10)
+    # 9 and 11 in turn sum like a constant 10 but spread at the floor, so
+    # the beat is not low
+    tens = np.array([9, 11] * 4)
     t0 = model.cycle
     for _ in range(6):
         model.step(True, tens, zeros, zeros, zeros)
@@ -323,14 +365,14 @@ def test_dc_update_by_hand():
 
 def test_gain_update_by_hand():
     model = NnqModel(P=4, G=4, B=4)
-    zeros = np.zeros(8, dtype=int)
+    ones = np.array([1, -1] * 4)
     t0 = model.cycle
-    model.step(True, zeros, zeros, zeros, zeros)
+    model.step(True, ones, ones, ones, ones)
     while model.cycle < t0 + 8:
         assert list(model.gain_state) == [65536] * 4
         idle(model)
-    # (1024 * 8 - 0) >> 9 = 16, made in cycle t0 + 7
-    assert list(model.gain_state) == [65552] * 4
+    # (1024 * 8 - 8) >> 9 = 15, made in cycle t0 + 7
+    assert list(model.gain_state) == [65551] * 4
 
 
 def pure_delay_setup(model, extra=()):
@@ -523,7 +565,7 @@ def test_frozen_taps_equal_convolution(P, G, B, d):
 def test_single_tap_update_by_hand():
     P, S = 4, 8
     model = NnqModel(P=P, G=4, B=4)
-    commit(model, [(nm.REG_CTRL, 0)])
+    commit(model, [(nm.REG_CTRL, 0), LOS_OFF])
     zeros = np.zeros(S, dtype=int)
     xi = zeros.copy()
     xi[1] = 50
@@ -552,7 +594,7 @@ def test_single_tap_update_by_hand():
 def test_leak_and_freeze():
     P, S = 4, 8
     model = NnqModel(P=P, G=4, B=4)
-    commit(model, [(nm.REG_CTRL, CTRL_LEAK_EN), (nm.REG_STEP, (4 << 16) | (11 << 8) | 8)])
+    commit(model, [(nm.REG_CTRL, CTRL_LEAK_EN), (nm.REG_STEP, (4 << 16) | (11 << 8) | 8), LOS_OFF])
     zeros = np.zeros(S, dtype=int)
     t0 = model.cycle
     for _ in range(30):
@@ -649,6 +691,8 @@ def rot(yr, yi, phi):
 
 def carrier_reference(beats, P, B, freq_shift):
     """beats: list of (arrival cycle, y[2][P][2]) for valid beats, FREQ_EN always 1."""
+    # gain 16 at P = 48, scaled with 48 / P to the nearest power of two
+    gain = 2 ** (round(math.log2(48 / P)) + 4)
     F = (0, 0)
     F_after = []
     last = [(0, 0), (0, 0)]
@@ -679,7 +723,7 @@ def carrier_reference(beats, P, B, freq_shift):
                 Fb_i += 2 * z2r * z2i
                 pr, pi = yr, yi
             last[pol] = (pr, pi)
-        F = (F[0] + ((16 * Fb_r - F[0]) >> freq_shift), F[1] + ((16 * Fb_i - F[1]) >> freq_shift))
+        F = (F[0] + ((gain * Fb_r - F[0]) >> freq_shift), F[1] + ((gain * Fb_i - F[1]) >> freq_shift))
         F_after.append((t, F))
 
         soft = [[None] * P for _ in range(2)]
@@ -877,6 +921,8 @@ class SupConfig:
     pwr_min = 4096
     lock_th = 2000000
     unlock_th = 4000000
+    disp_good = (77, 94)
+    disp_keep = (84, 100)
 
 
 def window_of(px, py, corr=None, error=0, qx=0, qy=0, qam=False):
@@ -976,6 +1022,34 @@ def test_dispersion_test_by_hand():
     cond = sup.conditions(window_of(56000 * 128, 56000 * 128, qx=(q + 1) * 128, error=10),
                           taps, SupConfig, 7)
     assert cond["mixed"] and cond["mixed_keep"] and cond["bad"] and not cond["good"]
+
+
+def test_dispersion_limits_programmed():
+    # DISP_LIM reaches the test through the commit, one byte per limit
+    model = NnqModel(P=4, G=4, B=4)
+    assert model.config.disp_good == (77, 94) and model.config.disp_keep == (84, 100)
+    model.apb_write(nm.REG_DISP_LIM, (120 << 24) | (110 << 16) | (90 << 8) | 70)
+    assert model.apb_read(nm.REG_DISP_LIM) == ((120 << 24) | (110 << 16) | (90 << 8) | 70, False)
+    assert model.config.disp_good == (77, 94)
+    model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    model.step(False)
+    model.step(True, *[np.zeros(8, dtype=np.int64)] * 4)
+    assert model.config.disp_good == (70, 110) and model.config.disp_keep == (90, 120)
+
+    class Moved(SupConfig):
+        disp_good = (70, 110)
+        disp_keep = (90, 120)
+
+    # the same windows as above, on both sides of the moved limits
+    taps = {"NRM": 131072, "DET": (65536, 0), "S0": 131072, "S1": 0}
+    den = 28000 * 28000
+    for limit, qam, key in ((70, False, "mixed"), (90, False, "mixed_keep"),
+                            (110, True, "mixed"), (120, True, "mixed_keep")):
+        q = (limit * den) >> 17
+        below = window_of(56000 * 128, 56000 * 128, qx=q * 128, qam=qam)
+        above = window_of(56000 * 128, 56000 * 128, qx=(q + 1) * 128, qam=qam)
+        assert not sup.conditions(below, taps, Moved, 7)[key]
+        assert sup.conditions(above, taps, Moved, 7)[key]
 
 
 def test_reversal_point_for_centroids():
@@ -1222,7 +1296,7 @@ def supervisor_setup(model, ctrl=CTRL_FREEZE | CTRL_CR_BYPASS, sup_ctrl=0x16, ex
     """Window of 64 beats, no quiet windows, lock after one good window."""
     commit(model, [(nm.REG_CTRL, ctrl), (nm.REG_SUP_CTRL, (1 << 8) | sup_ctrl),
                    (nm.REG_PWR_MIN, 0), (nm.REG_LOCK_TH, 0xFFFFFFFF),
-                   (nm.REG_UNLOCK_TH, 0xFFFFFFFF)] + list(extra))
+                   (nm.REG_UNLOCK_TH, 0xFFFFFFFF), LOS_OFF] + list(extra))
 
 
 def run_beats(model, count, rng, spread=60, modulus=False):
@@ -1890,3 +1964,44 @@ def test_search_window_needs_whole_sub_blocks():
     for P, B in ((48, 8), (4, 4), (8, 2)):
         model = NnqModel(P=P, G=min(8, P), B=B)
         assert model._search_hist.shape == (16, 2, 16 // B - 1)
+
+
+def test_loss_of_signal_by_hand():
+    # constant beats set LOS with the 16th, in force 5 cycles after its
+    # arrival, across an input gap, and 16 live beats clear it. D and A
+    # never move on a low beat.
+    rng = np.random.default_rng(5)
+    model = NnqModel(P=4, G=4, B=4)
+    live = lambda: [rng.integers(-60, 60, 8) for _ in range(4)]
+    dead = [np.full(8, code, dtype=np.int64) for code in (100, -128, 3, 0)]
+    for _ in range(40):
+        model.step(True, *live())
+    trace = []
+    for _ in range(15):
+        model.step(True, *dead)
+        trace.append(model.los_state)
+    dc, gain = model.dc_state, model.gain_state
+    model.step(False, *dead)
+    model.step(True, *dead)
+    for _ in range(4):
+        model.step(True, *dead)
+        trace.append(model.los_state)
+    assert not any(trace[:18]) and trace[18]
+    for _ in range(40):
+        model.step(True, *dead)
+    assert np.array_equal(model.dc_state, dc) and np.array_equal(model.gain_state, gain)
+    back = []
+    for _ in range(24):
+        model.step(True, *live())
+        back.append(model.los_state)
+    assert all(back[:19]) and not back[19]
+    assert model.apb_read(nm.REG_IRQ_RAW)[0] & 0x100
+
+    # LOS_FLOOR 0 turns the detector off
+    assert model.apb_read(nm.REG_LOS_CTRL) == ((16 << 16) | 1, False)
+    model.apb_write(nm.REG_LOS_CTRL, 16 << 16)
+    model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    model.step(True, *live())
+    for _ in range(40):
+        model.step(True, *dead)
+    assert not model.los_state

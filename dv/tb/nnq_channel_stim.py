@@ -8,6 +8,8 @@ import numpy as np
 
 import bits
 import channel
+import nnq_model_sup as sup
+from nnq_expect import freq_shift_reset
 
 # -----------------------------------------------------------------------------
 # Register settings
@@ -15,6 +17,7 @@ import channel
 
 REG = {
     "CMD":          0x008,
+    "IRQ_ENABLE":   0x014,
     "STATUS":       0x00C,
     "CTRL":         0x040,
     "INGEST":       0x044,
@@ -27,6 +30,7 @@ REG = {
     "NORM_MAX":     0x0B0,
     "NORM_MIN":     0x0B4,
     "PWR_MIN":      0x0B8,
+    "DISP_LIM":     0x0BC,
     "CNT_LOCK":     0x0C0,
     "CNT_UNLOCK":   0x0C4,
     "CNT_REBUILD":  0x0C8,
@@ -51,7 +55,6 @@ CTRL_BASE = 0x70
 CTRL_16QAM = 1
 
 QAM_SCALE = 57
-FREQ_SHIFT = 8
 
 # STEP written with the format. The reset value (STEP_ACQ 6) is the QPSK one,
 # and 16QAM acquires at STEP_ACQ 8 because the CMA misadjustment at 6 passes
@@ -64,7 +67,6 @@ FORMAT_STEP = {
 # Loop and supervisor settings that converge on the test channel
 SETTINGS = dict(
     ingest=(256 << 16) | (9 << 8) | 12,
-    cr=(QAM_SCALE << 8) | FREQ_SHIFT,
     win_log2=7, lock_count=3, timeout=64, auto_en=1,
     lock_th=1_200_000, unlock_th=2_000_000,
     t_corr=128, t_det=16, t_walk=12,
@@ -76,9 +78,11 @@ def sup_ctrl(win_log2, lock_count, timeout, auto_en):
     return (timeout << 16) | (lock_count << 8) | (auto_en << 4) | win_log2
 
 
-def setup_writes(fmt=bits.QPSK, **changes):
-    """Register writes ending with a commit."""
-    s = dict(SETTINGS, **changes)
+def setup_writes(P, fmt=bits.QPSK, **changes):
+    """Register writes ending with a commit. FREQ_SHIFT is the build's reset
+    value, which keeps the frequency average near 12,288 symbols."""
+    s = dict(SETTINGS, cr=(QAM_SCALE << 8) | freq_shift_reset(P))
+    s.update(changes)
     ctrl = CTRL_BASE | (CTRL_16QAM if fmt == bits.QAM16 else 0)
     step = [(REG["STEP"], FORMAT_STEP[fmt])] if fmt == bits.QAM16 else []
     return [
@@ -446,12 +450,12 @@ def scenario_from(name, P, cfg, setup, beats=None, **info):
 
 def lock_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
-    return scenario_from("lock", P, cfg, setup_writes(), fmt=bits.QPSK)
+    return scenario_from("lock", P, cfg, setup_writes(P), fmt=bits.QPSK)
 
 
 def singular_scenario(P, seed, symbols=DISTINCT_TARGET + 4_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
-    return scenario_from("singular", P, cfg, singular_load_writes() + setup_writes(), fmt=bits.QPSK)
+    return scenario_from("singular", P, cfg, singular_load_writes() + setup_writes(P), fmt=bits.QPSK)
 
 
 def step_scenario(P, seed, step_deg, model_factory, after_lock_windows=2):
@@ -477,20 +481,20 @@ def step_scenario(P, seed, step_deg, model_factory, after_lock_windows=2):
     beats = step_beat + (RELOCK_TARGET + 12_000) // P
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, step_symbol=step_symbol,
                                 step_deg=step_deg, **PMD)
-    return scenario_from(f"step_{step_deg:g}", P, cfg, setup_writes(), beats=beats, fmt=bits.QPSK,
+    return scenario_from(f"step_{step_deg:g}", P, cfg, setup_writes(P), beats=beats, fmt=bits.QPSK,
                          step_beat=step_beat, step_symbol=step_symbol, step_deg=step_deg)
 
 
 def coupling_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, coupling_deg=45.0,
                                 angles=balanced_angles(seed, PMD["sections"]), **PMD)
-    return scenario_from("coupling45", P, cfg, setup_writes(), fmt=bits.QPSK)
+    return scenario_from("coupling45", P, cfg, setup_writes(P), fmt=bits.QPSK)
 
 
 def dgd_scenario(P, seed, symbols=LOCK_TARGET + 8_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=12.0, sections=1, dgd=0.5,
                                 angles=(np.deg2rad(35.0),))
-    return scenario_from("dgd05", P, cfg, setup_writes(), fmt=bits.QPSK)
+    return scenario_from("dgd05", P, cfg, setup_writes(P), fmt=bits.QPSK)
 
 
 def dropout_scenario(P, seed, model_factory, lost=150, symbols=LOCK_TARGET + 8_000):
@@ -508,27 +512,142 @@ def dropout_scenario(P, seed, model_factory, lost=150, symbols=LOCK_TARGET + 8_0
                               plain_lock=lock_cycle - capture.t0))
 
 
-# Acquisition timeout of the dead-input run, in windows
+# Acquisition timeout of the dead-input run, in windows. It is short enough
+# to fire several times inside the dead time unless the loss of signal holds it.
 DEAD_TIMEOUT = 8
+
+# Loss-of-signal run length at reset, in valid beats
+LOS_COUNT_RESET = 16
+IRQ_LOS = 1 << 8
 
 
 def dead_scenario(P, seed, model_factory, dead_beats=1536, codes=(3, -2, 1, 4)):
-    """Constant ADC codes after lock, then the signal returns.
-
-    A constant input leaves the taps where they are, so the tap norm stays
-    inside NORM_MIN and NORM_MAX and only the acquisition timeout can
-    restart. The timeout is shortened so that it fires inside the dead time.
-    """
-    cfg = channel.ChannelConfig(symbols=60_000 + LOCK_TARGET, seed=seed, **PMD)
-    link = channel.generate(cfg)
-    generated = beats_of(link, P)
+    """Constant ADC codes after lock, then the signal returns."""
     window = 1 << SETTINGS["win_log2"]
     dead_at = 1000 + (seed % 4) * 37
+
+    # A small build relocks in fewer symbols, so its run ends 2,000 beats after the return
+    symbols = 60_000 + LOCK_TARGET if P >= 48 else (dead_at + 2_000) * P
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, **PMD)
+    link = channel.generate(cfg)
+    generated = beats_of(link, P)
     constant = np.repeat(np.asarray(codes, dtype=np.int64)[:, None], 2 * P, axis=1)
     entries = generated[:dead_at] + [constant.copy() for _ in range(dead_beats)] + generated[dead_at:]
     source = list(range(dead_at)) + [-1] * dead_beats + list(range(dead_at, len(generated)))
-    return Scenario("dead", P, link, setup_writes(timeout=DEAD_TIMEOUT), entries, source,
+    setup = [(REG["IRQ_ENABLE"], IRQ_LOS)] + setup_writes(P, timeout=DEAD_TIMEOUT)
+    return Scenario("dead", P, link, setup, entries, source,
                     info=dict(fmt=bits.QPSK, dead_at=dead_at, dead_beats=dead_beats, window=window))
+
+
+def disp_limits(good_qpsk, keep_qpsk, good_16qam=94, keep_16qam=100):
+    return (keep_16qam << 24) | (good_16qam << 16) | (keep_qpsk << 8) | good_qpsk
+
+
+# Dispersion limits of the limits run: below the separated QPSK output (1.10
+# to 1.13), the reset values, and the widest
+LIMITS_LOW = disp_limits(64, 64)
+LIMITS_RESET = disp_limits(77, 84)
+LIMITS_WIDE = disp_limits(255, 255)
+
+
+def limits_scenario(P, seed, model_factory):
+    """Lock on the test channel under programmed dispersion limits.
+
+    The run starts with limits below the separated state and raises them to
+    the reset values three windows after the plain run locks. Once locked,
+    the limits drop below the separated state again, and later rise to the
+    widest values.
+    """
+    plain = lock_scenario(P, seed)
+    capture = run_model(plain, model_factory())
+    lock_cycle, _ = lock_symbol(plain, capture)
+    if lock_cycle is None:
+        raise ValueError(f"seed {seed}: no lock at the reset limits")
+    window = 1 << SETTINGS["win_log2"]
+    raised = lock_cycle - capture.t0 + 3 * window
+    lowered = raised + 8 * window
+    widened = lowered + 6 * window
+    beats = widened + 8 * window
+    cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, **PMD)
+    scenario = scenario_from("limits", P, cfg, setup_writes(P) + [
+        (REG["DISP_LIM"], LIMITS_LOW), (REG["CMD"], CMD_COMMIT)], beats=beats, fmt=bits.QPSK,
+        raised=raised, lowered=lowered, widened=widened, plain_lock=lock_cycle - capture.t0)
+    # the commit completes in the cycle of the entry, the shadow write four cycles before
+    for beat, limits in ((raised, LIMITS_RESET), (lowered, LIMITS_LOW), (widened, LIMITS_WIDE)):
+        scenario.ops[beat - 4] = [(REG["DISP_LIM"], limits)]
+        scenario.ops[beat] = [(REG["CMD"], CMD_COMMIT)]
+    return scenario
+
+
+def constant_beat(P, codes):
+    return np.repeat(np.asarray(codes, dtype=np.int64)[:, None], 2 * P, axis=1)
+
+
+def los_scenario(P, seed, model_factory):
+    """Inputs on both sides of the loss-of-signal floor after lock: a dead
+    run shorter than LOS_COUNT, a dead run with an input gap inside, one dead
+    lane, beats alternating between dead and live around a dead run, and the
+    signal back at the end."""
+    link = channel.generate(channel.ChannelConfig(symbols=5_200 * P, seed=seed, **PMD))
+    generated = beats_of(link, P)
+    dead = constant_beat(P, (5, -7, 2, 9))
+    entries, source, marks = [], [], {}
+    position = [0]
+
+    def live():
+        index = position[0]
+        position[0] += 1
+        return index, generated[index]
+
+    def put(name, items):
+        marks[name] = len(entries)
+        for index, beat in items:
+            entries.append(beat)
+            if beat is not None:
+                source.append(index)
+
+    def signal(count):
+        return [live() for _ in range(count)]
+
+    def dead_run(count):
+        return [(-1, dead.copy()) for _ in range(count)]
+
+    def alternate(count):
+        return [(-1, dead.copy()) if i % 2 else live() for i in range(count)]
+
+    def one_lane(count):
+        items = []
+        for _ in range(count):
+            _, beat = live()
+            beat = beat.copy()
+            beat[0] = dead[0]
+            items.append((-1, beat))
+        return items
+
+    put("start", signal(1200))
+    put("short", dead_run(LOS_COUNT_RESET - 6))
+    put("after_short", signal(400))
+    put("gap", dead_run(10) + [(-1, None)] * 6 + dead_run(10))
+    put("back1", signal(600))
+    put("one_lane", one_lane(40))
+    put("back2", signal(600))
+    put("alternate1", alternate(300))
+    put("dead", dead_run(40))
+    put("alternate2", alternate(300))
+    put("back3", signal(900))
+    setup = [(REG["IRQ_ENABLE"], IRQ_LOS)] + setup_writes(P)
+    return Scenario("los", P, link, setup, entries, source, info=dict(fmt=bits.QPSK, marks=marks))
+
+
+# The gain loop moves by about 14 / 65536 per beat at P = 4 on a 3 LSB input,
+# so 4,000 beats take it from 1.0 to about 1.85 on its way to 10.7
+WEAK_GAIN = 1.5
+
+
+def weak_scenario(P, seed, rms=3.0, symbols=4_000 * 4):
+    cfg = channel.ChannelConfig(symbols=symbols, seed=seed, rms_lsb=rms, **PMD)
+    scenario = scenario_from("weak", P, cfg, setup_writes(P), fmt=bits.QPSK, rms=rms)
+    return scenario
 
 
 SWITCH_SNR = 22.0
@@ -544,7 +663,7 @@ def switch_scenario(P, seed, first=700, second=1500, beats=2300):
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, snr_db=SWITCH_SNR,
                                 sections=10, dgd=0.03, fmt=bits.QPSK,
                                 format_switches=((first * P, bits.QAM16), (second * P, bits.QPSK)))
-    scenario = scenario_from("switch", P, cfg, setup_writes(), beats=beats,
+    scenario = scenario_from("switch", P, cfg, setup_writes(P), beats=beats,
                              fmt=None, first=first, second=second)
     for beat, fmt in ((first, bits.QAM16), (second, bits.QPSK)):
         writes = [(REG["STEP"], FORMAT_STEP[fmt])] + format_switch_writes(fmt)
@@ -567,7 +686,7 @@ def walk_scenario(P, seed, ppm=WALK_PPM, symbols=288_000):
     cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, clock_ppm=ppm,
                                 freq_offset_hz=200e6, snr_db=WALK_SNR, sections=PMD["sections"],
                                 dgd=PMD["dgd"])
-    setup = setup_writes()
+    setup = setup_writes(P)
     setup.insert(len(setup) - 1, (REG["STEP"], WALK_STEP))
     return scenario_from("walk", P, cfg, setup, beats=beats, fmt=bits.QPSK, ppm=ppm)
 
@@ -579,7 +698,7 @@ BER_QAM = 1e-3
 def qam_scenario(P, seed, symbols=120_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=QAM_SNR, sections=10, dgd=0.03,
                                 fmt=bits.QAM16)
-    return scenario_from("qam", P, cfg, setup_writes(fmt=bits.QAM16), fmt=bits.QAM16)
+    return scenario_from("qam", P, cfg, setup_writes(P, fmt=bits.QAM16), fmt=bits.QAM16)
 
 
 PHASES_RAD = (0.10, 0.30, -0.55, 0.75)
@@ -594,7 +713,7 @@ def phase_scenario(P, seed, fmt, phase_rad, symbols=None):
     symbols = symbols or PHASE_SYMBOLS[fmt]
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, fmt=fmt, sections=2, dgd=0.03,
                                 carrier_phase_rad=phase_rad)
-    return scenario_from(f"phase_{fmt}_{phase_rad:g}", P, cfg, setup_writes(fmt=fmt),
+    return scenario_from(f"phase_{fmt}_{phase_rad:g}", P, cfg, setup_writes(P, fmt=fmt),
                          fmt=fmt, phase=phase_rad)
 
 # -----------------------------------------------------------------------------
@@ -794,29 +913,122 @@ def evaluate_dead(v):
         v.fail("lock not lost while the input was dead")
     else:
         v.note(f"lock lost {(lost[0] - dead) * s.P} symbols after the input went dead")
-    restarts = actions_between(v.model, dead, back + 64, ("restart",))
-    if not restarts:
-        v.fail("no restart while the input was dead")
-    else:
-        events = [a.get("event") for a in restarts]
-        v.note(f"restarts at +{[(a['cycle'] - dead) * s.P for a in restarts]} symbols, events {events}")
-        if restarts[0]["cycle"] < (lost[0] if lost else dead):
-            v.fail("restart before the loss of lock")
     again = [r for r in rises if r > back]
+    actions = actions_between(v.model, dead, again[0] if again else v.model.cycle)
+    if actions:
+        v.fail(f"actions {[(a['kind'], (a['cycle'] - dead) * s.P) for a in actions]} (symbols "
+               f"after the input went dead) before lock returned")
     if not again:
         v.fail("lock did not return with the signal")
     else:
         v.note(f"lock back {(again[0] - back) * s.P} symbols after the signal returned")
-        if (again[0] - back) * s.P > LOCK_TARGET:
-            v.fail(f"lock back after {(again[0] - back) * s.P} symbols, target {LOCK_TARGET}")
+        if (again[0] - back) * s.P > RELOCK_TARGET:
+            v.fail(f"lock back after {(again[0] - back) * s.P} symbols, target {RELOCK_TARGET}")
+    if not v.model.lock:
+        v.fail("not locked at the end of the run")
     for w in v.windows:
         if w.first >= output_symbol_at_cycle(s, c, again[0] if again else back) and w.same:
             v.fail("outputs on one polarization after the signal returned")
             break
 
 
+def evaluate_limits(v):
+    s, c, model = v.scenario, v.capture, v.model
+    window = 1 << SETTINGS["win_log2"]
+    phases = [("low", 0, LIMITS_LOW), ("reset", s.info["raised"], LIMITS_RESET),
+              ("lowered", s.info["lowered"], LIMITS_LOW), ("wide", s.info["widened"], LIMITS_WIDE)]
+    rises, falls = lock_edges(model, c.t0, model.cycle - 1)
+    v.note(f"plain run locks at beat {s.info['plain_lock']}, lock rises at beats "
+           f"{[r - c.t0 for r in rises]}, falls at {[f - c.t0 for f in falls]}")
+
+    # every decided window against the limits in force at its decision
+    decided = [d for d in decided_windows(model) if d["cycle"] >= c.t0]
+    for d in decided:
+        entry = d["cycle"] - c.t0
+        limits = [p[2] for p in phases if p[1] <= entry][-1]
+        disp = max(sup.dispersion_count(d["QX"], d["PX"], d["win_log2"], model.G),
+                   sup.dispersion_count(d["QY"], d["PY"], d["win_log2"], model.G))
+        good, keep = limits & 0xFF, (limits >> 8) & 0xFF
+        # a commit is active from the next valid beat, so a decision next to it is left out
+        if min(abs(entry - p[1]) for p in phases[1:]) <= 3:
+            continue
+        if d["conditions"]["mixed"] != (disp > good) or d["conditions"]["mixed_keep"] != (disp > keep):
+            v.fail(f"window decided at beat {entry}: dispersion {disp}, limits {good} and {keep}, "
+                   f"mixed {d['conditions']['mixed']} and {d['conditions']['mixed_keep']}")
+            break
+    counts = [max(sup.dispersion_count(d["QX"], d["PX"], d["win_log2"], model.G),
+                  sup.dispersion_count(d["QY"], d["PY"], d["win_log2"], model.G))
+              for d in decided if d["cycle"] - c.t0 > s.info["plain_lock"]]
+    if counts:
+        v.note(f"dispersion counts after the plain lock {min(counts)} to {max(counts)}")
+
+    # lock follows the limits, LOCK_COUNT good windows after each change
+    bound = (SETTINGS["lock_count"] + 2) * window + 64
+    lock = [r - c.t0 for r in rises]
+    loss = [f - c.t0 for f in falls]
+    if any(r < s.info["raised"] for r in lock):
+        v.fail("lock under limits below the separated state")
+    gained = [r for r in lock if s.info["raised"] < r < s.info["lowered"]]
+    if not gained or gained[0] - s.info["raised"] > bound:
+        v.fail(f"no lock within {bound} beats of the reset limits (rises {lock})")
+    lost = [f for f in loss if s.info["lowered"] < f < s.info["widened"]]
+    if not lost or lost[0] - s.info["lowered"] > 2 * window + 64:
+        v.fail(f"lock not lost within two windows of the lowered limits (falls {loss})")
+    if any(s.info["lowered"] < r < s.info["widened"] for r in lock):
+        v.fail("lock regained under the lowered limits")
+    back = [r for r in lock if r > s.info["widened"]]
+    if not back or back[0] - s.info["widened"] > bound:
+        v.fail(f"no lock within {bound} beats of the widest limits (rises {lock})")
+    if not model.lock:
+        v.fail("not locked at the end of the run")
+    actions = actions_between(model, c.t0, model.cycle)
+    if actions:
+        v.fail(f"actions {[(a['kind'], a['cycle'] - c.t0) for a in actions]} in the run")
+
+
+def evaluate_los(v):
+    """Loss-of-signal changes against the input, from the probe's trace."""
+    marks = v.scenario.info["marks"]
+    changes = v.scenario.info.get("los_changes")
+    if changes is None:
+        v.fail("no loss-of-signal trace")
+        return
+    expected = [("set", "gap"), ("clear", "back1"), ("set", "one_lane"), ("clear", "back2"),
+                ("set", "dead"), ("clear", "back3")]
+    v.note(f"loss of signal changes at entries {changes}, marks {marks}")
+    if len(changes) != len(expected):
+        v.fail(f"{len(changes)} loss-of-signal changes, expected {len(expected)}")
+        return
+    names = sorted(marks, key=marks.get)
+    for (kind, entry), (want, segment) in zip(changes, expected):
+        start = marks[segment]
+        stop = marks[names[names.index(segment) + 1]] if names.index(segment) + 1 < len(names) else None
+        late = start + LOS_COUNT_RESET + 6 + (6 if segment == "gap" else 0)
+        if kind != want or entry < start + LOS_COUNT_RESET or entry > late:
+            v.fail(f"loss of signal {kind} at entry {entry}, expected {want} from entry "
+                   f"{start + LOS_COUNT_RESET} to {late} ({segment})")
+    if not v.model.lock:
+        v.fail("not locked at the end of the run")
+
+
+def evaluate_weak(v):
+    changes = v.scenario.info.get("los_changes")
+    if changes is None:
+        v.fail("no loss-of-signal trace")
+    elif changes:
+        v.fail(f"loss of signal on an input of {v.scenario.info['rms']} LSB rms: {changes}")
+    gain = v.model.gain_state / 65536.0
+    v.note(f"gain {gain.round(2).tolist()} at the end of the run")
+    if gain.min() < WEAK_GAIN:
+        v.fail(f"gain {gain.round(2).tolist()} has not risen to {WEAK_GAIN} toward the target")
+
+
 # Symbols after a format switch before the bits are checked
 SWITCH_SETTLE = 2_000
+
+
+# Beats on each side of a format switch over which the frequency estimate is compared
+SWITCH_FREQ_SPAN = 256
 
 
 def evaluate_switch(v):
@@ -849,6 +1061,24 @@ def evaluate_switch(v):
         v.fail(f"polarization or absolute quadrant changed across the switches: {sorted(seen)}")
     else:
         v.note(f"outputs (polarization, quadrant rotation) {seen.pop()} throughout")
+
+    # The frequency estimate must not step when 16QAM starts, whose terms are
+    # far smaller than the QPSK ones in F: no change from one beat to the next
+    # after the switch exceeds the largest one before it. On the way back the
+    # QPSK terms soon outweigh F, and the figures are only noted.
+    trace = np.array(v.model.dphi_trace, dtype=np.int64)
+    for entry in (first, second):
+        t = v.cycle_of_entry(entry)
+        before = trace[(trace[:, 0] >= t - SWITCH_FREQ_SPAN) & (trace[:, 0] < t), 1]
+        after = trace[(trace[:, 0] >= t - 1) & (trace[:, 0] < t + SWITCH_FREQ_SPAN), 1]
+        step_before = int(np.abs(np.diff(before)).max())
+        step_after = int(np.abs(np.diff(after)).max())
+        v.note(f"dphi at the switch of beat {entry}: {before.min()} to {before.max()} before, "
+               f"{after.min()} to {after.max()} after, largest change per beat {step_before} "
+               f"before and {step_after} after")
+        if entry == first and step_after > step_before:
+            v.fail(f"frequency estimate stepped by {step_after} when 16QAM started "
+                   f"(at most {step_before} per beat before)")
 
     # bits per segment after the settling time
     rx = c.bit_stream()
@@ -1046,7 +1276,8 @@ EVALUATORS = {
     "lock": evaluate_lock, "singular": evaluate_singular, "step": evaluate_step,
     "coupling45": evaluate_plain, "dgd05": evaluate_plain, "dropout": evaluate_dropout,
     "dead": evaluate_dead, "switch": evaluate_switch, "walk": evaluate_walk,
-    "qam": evaluate_qam, "phase": evaluate_phase,
+    "qam": evaluate_qam, "phase": evaluate_phase, "limits": evaluate_limits,
+    "los": evaluate_los, "weak": evaluate_weak,
 }
 
 

@@ -17,6 +17,7 @@ CENTER_TAP = 7
 TAP_ONE = 256
 ACC_FRAC = 10
 LATENCY = 53
+LAT_INGEST = 8
 D_UPD = 16
 LOAD_LEAD = 6
 SNAP_LAG = 8
@@ -78,6 +79,7 @@ ADDR = {
     "CTRL":         0x040,
     "INGEST":       0x044,
     "AGC_TARGET":   0x048,
+    "LOS_CTRL":     0x04C,
     "SKEW_XI":      0x050,
     "SKEW_XQ":      0x054,
     "SKEW_YI":      0x058,
@@ -100,6 +102,7 @@ ADDR = {
     "NORM_MAX":     0x0B0,
     "NORM_MIN":     0x0B4,
     "PWR_MIN":      0x0B8,
+    "DISP_LIM":     0x0BC,
     "CNT_LOCK":     0x0C0,
     "CNT_UNLOCK":   0x0C4,
     "CNT_REBUILD":  0x0C8,
@@ -147,6 +150,11 @@ def grad_pos_reset(P, G):
     return word0, word1
 
 
+def freq_shift_reset(P):
+    """Whole exponent nearest, on a log scale, to 2^8 * 48 / P."""
+    return int(np.floor(np.log2(48 * 256 / P) + 0.5))
+
+
 def reg_table(P, G, B, en_16qam=True, en_prbs=True):
     """Scalar registers with reset value and readable field mask."""
     gp0, gp1 = grad_pos_reset(P, G)
@@ -157,11 +165,12 @@ def reg_table(P, G, B, en_16qam=True, en_prbs=True):
         Reg("CMD",          0x008, "WO",  0, 0),
         Reg("STATUS",       0x00C, "RO",  0, 0),
         Reg("IRQ_STATUS",   0x010, "W1C", 0, 0),
-        Reg("IRQ_ENABLE",   0x014, "RW",  0, 0xFF),
+        Reg("IRQ_ENABLE",   0x014, "RW",  0, 0x1FF),
         Reg("IRQ_RAW",      0x018, "RO",  0, 0),
         Reg("CTRL",         0x040, "RW",  0x70, 0x7F),
         Reg("INGEST",       0x044, "RW",  (256 << 16) | (9 << 8) | 12, 0x0FFF1F1F),
         Reg("AGC_TARGET",   0x048, "RW",  1024, 0xFFFF),
+        Reg("LOS_CTRL",     0x04C, "RW",  (16 << 16) | 1, 0xFFFFFFFF),
         Reg("SKEW_XI",      0x050, "RW",  0, 0x1FFF),
         Reg("SKEW_XQ",      0x054, "RW",  0, 0x1FFF),
         Reg("SKEW_YI",      0x058, "RW",  0, 0x1FFF),
@@ -176,7 +185,7 @@ def reg_table(P, G, B, en_16qam=True, en_prbs=True):
         Reg("RDE_TH23",     0x07C, "RW",  11469, r2_mask),
         Reg("GRAD_POS0",    0x080, "RW",  gp0, 0x3F3F3F3F),
         Reg("GRAD_POS1",    0x084, "RW",  gp1, 0x3F3F3F3F),
-        Reg("CR",           0x088, "RW",  (57 << 8) | 8, 0xFF0F),
+        Reg("CR",           0x088, "RW",  (57 << 8) | freq_shift_reset(P), 0xFF0F),
         Reg("SUP_CTRL",     0x0A0, "RW",  (64 << 16) | (3 << 8) | 0x17, 0xFFFF0F1F),
         Reg("LOCK_TH",      0x0A4, "RW",  1200000, 0xFFFFFFFF),
         Reg("UNLOCK_TH",    0x0A8, "RW",  2000000, 0xFFFFFFFF),
@@ -184,6 +193,7 @@ def reg_table(P, G, B, en_16qam=True, en_prbs=True):
         Reg("NORM_MAX",     0x0B0, "RW",  524288, 0x0FFFFFFF),
         Reg("NORM_MIN",     0x0B4, "RW",  32768, 0x0FFFFFFF),
         Reg("PWR_MIN",      0x0B8, "RW",  16384, 0xFFFFFFFF),
+        Reg("DISP_LIM",     0x0BC, "RW",  (100 << 24) | (94 << 16) | (84 << 8) | 77, 0xFFFFFFFF),
         Reg("CNT_LOCK",     0x0C0, "RC",  0, 0xFFFF),
         Reg("CNT_UNLOCK",   0x0C4, "RC",  0, 0xFFFF),
         Reg("CNT_REBUILD",  0x0C8, "RC",  0, 0xFFFF),
@@ -222,7 +232,7 @@ def tap_read_word(re, im):
 
 
 def unmapped_addresses():
-    return [0x01C, 0x020, 0x03C, 0x04C, 0x08C, 0x090, 0x09C, 0x0BC, 0x0DC, 0x0E4,
+    return [0x01C, 0x020, 0x03C, 0x094, 0x08C, 0x090, 0x09C, 0x0E8, 0x0DC, 0x0E4,
             0x0FC, 0x10C, 0x11C, 0x130, 0x3FC,
             0x43C, 0x47C, 0x4BC, 0x4FC, 0x504, 0x5FC, 0x7FC, 0x83C, 0x87C,
             0x8BC, 0x8FC, 0x904, 0xA00, 0xC40, 0xFFC]

@@ -100,6 +100,7 @@ async def run_scenario(dut, build, env=None):
     env.monitors.append(collector)
     probe = scenario.info.get("probe")
     if probe is not None:
+        probe.capture = capture
         probe.attach(env)
 
     # watchdog over the whole scenario
@@ -266,7 +267,7 @@ def at_reset(scenario, taps=()):
 
 
 def programmed(scenario):
-    writes = cs.setup_writes(**PROGRAMMED)
+    writes = cs.setup_writes(scenario.P, **PROGRAMMED)
     scenario.setup = writes[:-1] + [(cs.REG["STEP"], PROGRAMMED_STEP)] + writes[-1:]
     return scenario
 

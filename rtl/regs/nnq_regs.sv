@@ -32,6 +32,7 @@ module nnq_regs
     output logic                                             sw_restart_o,
     input  nnq_sup_state_e                                   sup_state_i,
     input  logic                                             lock_i,
+    input  logic                                             los_i,
     input  logic           [NNQ_EVT_W-1:0]                   events_i,
     input  logic           [         31:0]                   sup_err_i,
     output logic                                             irq_o,
@@ -66,6 +67,9 @@ module nnq_regs
   localparam word_t GradPos0Reset = grad_pos_reset(0);
   localparam word_t GradPos1Reset = grad_pos_reset(1);
 
+  // FREQ_SHIFT reset keeps the frequency average near 12,288 symbols
+  localparam word_t CrReset = (word_t'(57) << 8) | word_t'(nnq_freq_shift_reset(P));
+
   // A build without the checker keeps its registers mapped but empty
   localparam word_t PrbsCtrlFields = CFG.EN_PRBS ? 32'h0000_0013 : '0;
   localparam word_t PrbsStatusFields = CFG.EN_PRBS ? 32'h0000_0003 : '0;
@@ -77,13 +81,14 @@ module nnq_regs
     REG_ID:           '{12'h000, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
     REG_BUILD:        '{12'h004, ACC_RO,  32'h00F3_FFFF, 32'h0000_0000},
     REG_CMD:          '{12'h008, ACC_WO,  32'h0000_000F, 32'h0000_0000},
-    REG_STATUS:       '{12'h00C, ACC_RO,  32'h0000_0073, 32'h0000_0000},
-    REG_IRQ_STATUS:   '{12'h010, ACC_W1C, 32'h0000_00FF, 32'h0000_0000},
-    REG_IRQ_ENABLE:   '{12'h014, ACC_RW,  32'h0000_00FF, 32'h0000_0000},
-    REG_IRQ_RAW:      '{12'h018, ACC_RO,  32'h0000_00FF, 32'h0000_0000},
+    REG_STATUS:       '{12'h00C, ACC_RO,  32'h0000_0077, 32'h0000_0000},
+    REG_IRQ_STATUS:   '{12'h010, ACC_W1C, 32'h0000_01FF, 32'h0000_0000},
+    REG_IRQ_ENABLE:   '{12'h014, ACC_RW,  32'h0000_01FF, 32'h0000_0000},
+    REG_IRQ_RAW:      '{12'h018, ACC_RO,  32'h0000_01FF, 32'h0000_0000},
     REG_CTRL:         '{12'h040, ACC_RW,  32'h0000_007F, 32'h0000_0070},
     REG_INGEST:       '{12'h044, ACC_RW,  32'h0FFF_1F1F, 32'h0100_090C},
     REG_AGC_TARGET:   '{12'h048, ACC_RW,  32'h0000_FFFF, 32'h0000_0400},
+    REG_LOS_CTRL:     '{12'h04C, ACC_RW,  32'hFFFF_FFFF, 32'h0010_0001},
     REG_SKEW_XI:      '{12'h050, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
     REG_SKEW_XQ:      '{12'h054, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
     REG_SKEW_YI:      '{12'h058, ACC_RW,  32'h0000_1FFF, 32'h0000_0000},
@@ -98,7 +103,7 @@ module nnq_regs
     REG_RDE_TH23:     '{12'h07C, ACC_RW,  32'h000F_FFFF, 32'h0000_2CCD},
     REG_GRAD_POS0:    '{12'h080, ACC_RW,  32'h3F3F_3F3F, GradPos0Reset},
     REG_GRAD_POS1:    '{12'h084, ACC_RW,  32'h3F3F_3F3F, GradPos1Reset},
-    REG_CR:           '{12'h088, ACC_RW,  32'h0000_FF0F, 32'h0000_3908},
+    REG_CR:           '{12'h088, ACC_RW,  32'h0000_FF0F, CrReset},
     REG_SUP_CTRL:     '{12'h0A0, ACC_RW,  32'hFFFF_0F1F, 32'h0040_0317},
     REG_LOCK_TH:      '{12'h0A4, ACC_RW,  32'hFFFF_FFFF, 32'h0012_4F80},
     REG_UNLOCK_TH:    '{12'h0A8, ACC_RW,  32'hFFFF_FFFF, 32'h001E_8480},
@@ -106,6 +111,7 @@ module nnq_regs
     REG_NORM_MAX:     '{12'h0B0, ACC_RW,  32'h0FFF_FFFF, 32'h0008_0000},
     REG_NORM_MIN:     '{12'h0B4, ACC_RW,  32'h0FFF_FFFF, 32'h0000_8000},
     REG_PWR_MIN:      '{12'h0B8, ACC_RW,  32'hFFFF_FFFF, 32'h0000_4000},
+    REG_DISP_LIM:     '{12'h0BC, ACC_RW,  32'hFFFF_FFFF, 32'h645E_544D},
     REG_CNT_LOCK:     '{12'h0C0, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_CNT_UNLOCK:   '{12'h0C4, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_CNT_REBUILD:  '{12'h0C8, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
@@ -492,6 +498,7 @@ module nnq_regs
     reg_value[REG_STATUS]                                       = '0;
     reg_value[REG_STATUS][StatusPendingBit]                     = pending_q;
     reg_value[REG_STATUS][StatusLockBit]                        = lock_i;
+    reg_value[REG_STATUS][StatusLosBit]                         = los_i;
     reg_value[REG_STATUS][StatusSupLsb+:$bits(nnq_sup_state_e)] = sup_state_i;
     reg_value[REG_IRQ_STATUS]                                   = word_t'(irq_status);
     reg_value[REG_IRQ_RAW]                                      = word_t'(irq_raw_q);
@@ -650,7 +657,7 @@ module nnq_regs
 
   a_event_sets_raw : assert property (
     @(posedge clk) disable iff (!rst_n)
-    events_i != '0 |=> (irq_raw_q & $past(events_i)) == $past(events_i)
+    rst_n && events_i != '0 |=> (irq_raw_q & $past(events_i)) == $past(events_i)
   );
 
   a_irq_level : assert property (

@@ -20,6 +20,7 @@ module nnq_sup_fsm
     input nnq_rcfg_t rcfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic      close_i,
+    input logic      los_i,
 
     // Window metrics
     input logic [         31:0] err_mean_i,
@@ -57,12 +58,6 @@ module nnq_sup_fsm
   localparam int unsigned GoodW = 4;
   localparam int unsigned AcqW = 16;
 
-  // Dispersion limits in units of 1/64. A window must pass the good limit to
-  // count toward lock, and lock is kept while the keep limit is met.
-  localparam logic [CountW-1:0] DispGoodQpsk = CountW'(77);
-  localparam logic [CountW-1:0] DispKeepQpsk = CountW'(84);
-  localparam logic [CountW-1:0] DispGood16qam = CountW'(94);
-  localparam logic [CountW-1:0] DispKeep16qam = CountW'(100);
   localparam int unsigned NormCmpW = $bits(rcfg_i.norm_max);
 
   // ---------------------------------------------------------------------------
@@ -77,7 +72,7 @@ module nnq_sup_fsm
     if (!rst_n) begin
       eval_busy_q <= 1'b0;
       eval_step_q <= '0;
-    end else if (act_any_o) begin
+    end else if (act_any_o || los_i) begin
       eval_busy_q <= 1'b0;
       eval_step_q <= '0;
     end else if (close_i) begin
@@ -89,8 +84,9 @@ module nnq_sup_fsm
     end
   end
 
-  // An action in the decision cycle itself also aborts the decision
-  assign decide = eval_busy_q && (eval_step_q == EvalW'(DecideStep)) && !act_any_o;
+  // An action or a loss of signal in the decision cycle itself also aborts
+  // the decision
+  assign decide = eval_busy_q && (eval_step_q == EvalW'(DecideStep)) && !act_any_o && !los_i;
 
   // ---------------------------------------------------------------------------
   // Conditions
@@ -137,8 +133,10 @@ module nnq_sup_fsm
   logic              mixed_keep;
 
   assign disp_count = (disp_x_count_i > disp_y_count_i) ? disp_x_count_i : disp_y_count_i;
-  assign disp_good  = qam_i ? DispGood16qam : DispGoodQpsk;
-  assign disp_keep  = qam_i ? DispKeep16qam : DispKeepQpsk;
+  // A window must pass the good limit to count toward lock, and lock is kept
+  // while the keep limit is met
+  assign disp_good  = CountW'(qam_i ? rcfg_i.disp_good_16qam : rcfg_i.disp_good_qpsk);
+  assign disp_keep  = CountW'(qam_i ? rcfg_i.disp_keep_16qam : rcfg_i.disp_keep_qpsk);
   assign mixed      = disp_good < disp_count;
   assign mixed_keep = disp_keep < disp_count;
 
@@ -213,10 +211,11 @@ module nnq_sup_fsm
       rebuild_r_q   <= '0;
       recenter_up_q <= 1'b0;
       sup_err_q     <= '0;
-    end else if (act_any_o) begin
-      // Only a re-center made under lock keeps it
-      state_q <= (act_o.recenter && lock_q) ? NNQ_SUP_TRACK : NNQ_SUP_ACQUIRE;
-      lock_q  <= act_o.recenter && lock_q;
+    end else if (act_any_o || los_i) begin
+      // Only a re-center made under lock keeps it, and a loss of signal
+      // leaves the acquisition count as it is
+      state_q <= (act_o.recenter && lock_q && !los_i) ? NNQ_SUP_TRACK : NNQ_SUP_ACQUIRE;
+      lock_q  <= act_o.recenter && lock_q && !los_i;
       good_q  <= '0;
       if (act_o.restart) begin
         acq_q <= '0;

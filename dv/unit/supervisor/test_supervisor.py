@@ -24,7 +24,15 @@ CFG_RESET = {
     "win_log2": 7, "auto_en": 1, "lock_count": 3, "acq_timeout": 64,
     "lock_th": 2000000, "unlock_th": 4000000, "t_corr": 128, "t_det": 16,
     "t_walk": 12, "norm_max": 1048576, "norm_min": 8192, "pwr_min": 4096,
+    "disp_lim": (100 << 24) | (94 << 16) | (84 << 8) | 77,
 }
+
+# DISP_LIM bytes of a window of either format, good limit then keep limit
+DISP_BYTES = {0: (0, 8), 1: (16, 24)}
+
+
+def disp_limits(good_qpsk, keep_qpsk, good_16qam, keep_16qam):
+    return (keep_16qam << 24) | (good_16qam << 16) | (keep_qpsk << 8) | good_qpsk
 
 
 # -----------------------------------------------------------------------------
@@ -137,6 +145,8 @@ class Stimulus:
         self.err_kind = "low"
         self.valid_rate = 0.9
         self.positions = [rng.randrange(64) for _ in range(GRAD_MAX)]
+        self.los_run = 0
+        self.hold_rate = 0.0
 
     def regime(self):
         rng = self.rng
@@ -165,6 +175,9 @@ class Stimulus:
         cfg["norm_max"] = rng.choice([1048576, 300000, (1 << 28) - 1])
         cfg["norm_min"] = rng.choice([8192, 50000, 0])
         cfg["pwr_min"] = rng.choice([4096, 100, 1 << 20])
+        cfg["disp_lim"] = rng.choice([CFG_RESET["disp_lim"]] * 4 + [
+            disp_limits(64, 72, 80, 90), disp_limits(255, 255, 255, 255), disp_limits(0, 0, 0, 0),
+            rng.getrandbits(32)])
 
     def beat(self):
         rng = self.rng
@@ -205,6 +218,8 @@ class Stimulus:
             "yy": yy,
             "pos": list(self.positions),
             "err_pow": rng.randint(*err),
+            "hold": valid and self.los_run > 0 or (valid and rng.random() < self.hold_rate),
+            "los": valid and self.los_run > 0,
         }
 
 
@@ -232,6 +247,8 @@ class Bench:
         dut.sw_restart_i.value = 0
         dut.y_valid_i.value = 0
         dut.e_valid_i.value = 0
+        dut.e_hold_i.value = 0
+        dut.e_los_i.value = 0
         dut.y_i.value = 0
         dut.y_grad_pos_i.value = 0
         dut.err_pow_i.value = 0
@@ -263,6 +280,9 @@ class Bench:
             choices.append(("t_corr", 256 * m["corr_mag"] // m["corr_pow"] + step))
         if m["s0"] and (16 * abs(m["s1"])) % m["s0"] == 0:
             choices.append(("t_walk", 16 * abs(m["s1"]) // m["s0"] + step))
+        for shift in DISP_BYTES[m["qam"]]:
+            limit = max(0, min(255, m["disp"] + step))
+            choices.append(("disp_lim", (cfg["disp_lim"] & ~(0xFF << shift)) | (limit << shift)))
         limits = {"t_det": 255, "t_corr": 255, "t_walk": 255, "norm_max": (1 << 28) - 1,
                   "norm_min": (1 << 28) - 1}
         name, value = rng.choice(choices)
@@ -312,6 +332,8 @@ class Bench:
 
         # New beat at the ports in cycle t, seen by the unit from t + 14
         self.beats[t] = stim.beat()
+        if stim.los_run > 0 and self.beats[t]["valid"]:
+            stim.los_run -= 1
         self.beats.pop(t - SEEN - 1, None)
 
         y_beat = self.beats.get(t - Y_AT)
@@ -325,6 +347,8 @@ class Bench:
         else:
             dut.y_valid_i.value = 0
         dut.e_valid_i.value = int(e_beat is not None and e_beat["valid"])
+        dut.e_hold_i.value = int(e_beat is not None and e_beat["hold"])
+        dut.e_los_i.value = int(e_beat is not None and e_beat["los"])
         dut.err_pow_i.value = seen["err_pow"] if seen is not None else rng.getrandbits(ERRPOW_W)
         tag_rest = rng.getrandbits(4)
         dut.tag_rest_i.value = tag_rest
@@ -363,6 +387,8 @@ class Bench:
             self.note("lock gained")
         if expect["events"] & 2:
             self.note("lock lost")
+            if seen is not None and seen["valid"] and seen["los"]:
+                self.note("lock lost to loss of signal")
 
         await FallingEdge(dut.clk)
         self.t += 1
@@ -472,6 +498,28 @@ async def test_random(dut):
     dut._log.info("counts %s decisions %d", bench.counts, decisions)
     for name in ("restart", "rebuild", "recenter", "lock gained", "lock lost"):
         assert bench.counts.get(name, 0) >= 1, bench.counts
+
+
+@cocotb.test()
+async def test_loss_of_signal(dut):
+    """Runs of beats with loss of signal under lock, in acquisition and across
+    decisions, held beats in between, and a short timeout that must not fire."""
+    bench = await start(dut, 7)
+    stim = bench.stim
+    stim.cfg.update(win_log2=6, lock_count=1, acq_timeout=1)
+    stim.y_kind, stim.err_kind, stim.valid_rate = "qpsk", "low", 1.0
+    for block in range(24):
+        stim.hold_rate = bench.rng.choice([0.0, 0.0, 0.02, 0.2])
+        stim.valid_rate = bench.rng.choice([1.0, 1.0, 0.7])
+        for _ in range(bench.rng.randrange(90, 400)):
+            await bench.cycle(pulse_rate=0)
+        stim.los_run = bench.rng.choice([1, 2, 5, 40, 300])
+        for _ in range(stim.los_run + SEEN + 2):
+            await bench.cycle(pulse_rate=0)
+    dut._log.info("counts %s", bench.counts)
+    assert bench.counts.get("lock lost to loss of signal", 0) >= 4, bench.counts
+    assert bench.counts.get("lock gained", 0) >= 8, bench.counts
+    assert bench.counts.get("restart", 0) == 0, bench.counts
 
 
 # -----------------------------------------------------------------------------
