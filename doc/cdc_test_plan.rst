@@ -296,8 +296,9 @@ without its long window, the directed runs of section 4.4, and one
 default-build stream run on a second model. The default-build model is built
 without line coverage and gives only its cover points. Its line and branch
 points are the same source positions as those of the reduced build, and
-building them would take several times the CPU time of the whole
-reduced-build part.
+they double the compile time of that model (610 s of CPU against 295 s).
+On two CPUs of a shared machine ``make cdc-coverage JOBS=2`` took 280 s, with
+390 s of CPU.
 
 cdc_top_random_init_n32 runs on the simulator only. With Verilator's random
 start state the synchronized reset can start low and never fall, so the flops
