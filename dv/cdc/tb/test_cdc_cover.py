@@ -59,9 +59,9 @@ async def cover_monitor_limit(dut):
     await env.finish()
 
     for name in ("MON_X_LO", "MON_Y_LO"):
-        await env.read(name, expect=0xFFFFFFFF, expect_err=0)
+        await env.read(name, expect=ACC_MAX & 0xFFFFFFFF, expect_err=0)
     for name in ("MON_X_HI", "MON_Y_HI"):
-        await env.read(name, expect=0xFFFF, expect_err=0)
+        await env.read(name, expect=ACC_MAX >> 32, expect_err=0)
     env.cover("monitor_result")
     env.check()
 
