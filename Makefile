@@ -35,7 +35,7 @@ all: ci
 # The steps of make ci, in order. A block adds its own targets with
 # CI_STEPS += and a time-out for each.
 CI_STEPS := lint-elab test coverage formal mutants
-CI_STEPS += cdc-lint-elab cdc-test cdc-formal cdc-mutants
+CI_STEPS += cdc-lint-elab cdc-test cdc-coverage cdc-formal cdc-mutants
 
 # Time-outs in seconds, sized for a 2-core machine
 TIMEOUT_lint-elab := 1200
@@ -46,6 +46,7 @@ TIMEOUT_mutants   := 2400
 
 TIMEOUT_cdc-lint-elab := 600
 TIMEOUT_cdc-test      := 1200
+TIMEOUT_cdc-coverage  := 1200
 TIMEOUT_cdc-formal    := 900
 TIMEOUT_cdc-mutants   := 1200
 
@@ -231,7 +232,7 @@ CDC_CFG_reduced := NNQ_CDC_CFG_REDUCED
 CDC_TESTLIST    ?= dv/cdc/testlist
 CDC_TEST_DIR    ?= $(BUILD_DIR)/cdc-test
 
-.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test cdc-formal cdc-mutants
+.PHONY: cdc-lint-elab cdc-lint cdc-elab cdc-test cdc-formal cdc-coverage cdc-mutants
 
 cdc-lint-elab:
 	@$(PARALLEL) $(addprefix cdc-verilator-lint-,$(CDC_BUILDS)) \
@@ -305,6 +306,21 @@ cdc-formal:
 	done; \
 	echo "cdc-formal: $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -ne 0 ]; then echo "cdc-formal: FAILED"; fi; exit $$rc
+
+# Coverage of rtl/cdc by dv/cdc/coverlist under Verilator, with the block's own
+# exclusions, cover checkers and list of unhit points. COVERAGE_MIN and
+# COVERAGE_REPORT act as in make coverage.
+CDC_COVERAGE_DIR ?= $(BUILD_DIR)/cdc-coverage
+
+cdc-coverage:
+	@start=$$(date +%s); \
+	python3 scripts/run_tests.py --sim scripts/cocotb_verilator.sh --build $(CDC_COVERAGE_DIR) \
+	  --jobs $(JOBS) --timeout 900 dv/cdc/coverlist; rc=$$?; \
+	python3 scripts/coverage_report.py --testlist dv/cdc/coverlist --build $(CDC_COVERAGE_DIR) \
+	  --min $(COVERAGE_MIN) --merged $(CDC_COVERAGE_DIR)/merged.dat --rtl rtl/cdc/ \
+	  --exclusions dv/cdc/coverage_exclusions.txt --covers dv/cdc/cover/,rtl/cdc/ \
+	  --cover-dir dv/cdc/cover --unhit dv/cdc/cover/unhit.txt $(COVERAGE_REPORT) || rc=1; \
+	echo "cdc-coverage: $$(( $$(date +%s) - start )) s"; exit $$rc
 
 # The compensator's rows of the mutant table, against its own test list
 CDC_MUTANT_BASELINE ?=
