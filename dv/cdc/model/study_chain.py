@@ -81,7 +81,7 @@ def chain_scenario(d_ps_nm, seed, exact, link=None):
     link = channel_link(d_ps_nm, seed) if link is None else link
     link = dataclasses.replace(link, lanes=compensate(link.lanes, d_ps_nm, exact))
     entries, source = cs.plain_entries(cs.beats_of(link, P))
-    setup = [(SNR_CTRL, SNR_LOG2)] + cs.setup_writes()
+    setup = [(SNR_CTRL, SNR_LOG2)] + cs.setup_writes(P)
     return cs.Scenario("lock", P, link, setup, entries, source, info=dict(fmt="qpsk"))
 
 
