@@ -20,6 +20,13 @@ cover point coverage (``make coverage``). A test name below is a row of one of
 these lists, and a name followed by a function (``top_cover_sup_p4:
 cover_recenters``) is one cocotb test of that row.
 
+A test that is a row of both lists runs in both steps of CI, because the two
+runs check different things. The simulator holds four states and starts every
+register unknown, and the testbenches fail when an output bit they read is not
+0 or 1, so its run shows that no output depends on a register that reset leaves
+unset. Verilator holds two states and starts every register at zero, or at
+random values in the random-start tests, so it cannot show that.
+
 Cover points are cover properties of checker modules in ``dv/cover``, which are
 bound into the design by module name (``dv/cover/nnq_cover_bind.sv``). They
 read ports, nets of the top level and a few internal signals, and change
