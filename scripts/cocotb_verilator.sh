@@ -140,10 +140,10 @@ echo "model $model_dir" >> "$build_dir/sim.log"
 # wait on the lock. Verilator skips regeneration and make skips objects when
 # nothing changed, so a built model costs about a second.
 #
-# Verilator's run-time library does not depend on the design, only on the
-# compiler and its flags, so it is compiled once for every model with the same
-# commands and copied into each. The copy is made after Verilator has rewritten
-# Vtop.mk, because the library's objects depend on it.
+# Verilator's run-time library depends only on the compiler and its flags, so
+# it is built once for every model with the same commands and copied into each.
+# The copy comes after Verilator has rewritten Vtop.mk, on which its objects
+# depend, or make would build them again.
 make_args=(-s -j "$jobs" -C "$model_dir/obj" -f Vtop.mk --no-print-directory
            OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1)
 

@@ -496,7 +496,7 @@ def read_waivers():
 
 
 def run(options):
-    # Sources are read before any copy is made, as make test read them
+    # Digest of the sources, to compare with that of make test
     sources = run_tests.source_digest(ROOT) if options.baseline else None
     waivers = read_waivers()
     claims = read_equivalent()
