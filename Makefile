@@ -36,7 +36,7 @@ all: ci
 # CI_STEPS += and a time-out for each.
 CI_STEPS := lint-elab test coverage formal mutants
 
-# Time-outs in seconds, sized for a 2-core machine
+# Time-outs in seconds, at least three times a step's time on two CPUs
 TIMEOUT_lint-elab := 1200
 TIMEOUT_test      := 3600
 TIMEOUT_coverage  := 2400
@@ -49,7 +49,8 @@ TIMEOUT_mutants   := 2400
 # steps run in turn and the run fails at the end if any of them failed. Each
 # step has a session of its own, so a time-out also ends the processes that a
 # step's own time-outs had put in groups of their own.
-# The mutant runner takes its baselines from the make test of the same run
+#
+# The mutant runner takes its runs without a fault from make test
 ci: export MUTANT_BASELINE = $(TEST_DIR)
 ci:
 	@mkdir -p $(BUILD_DIR); rm -f $(BUILD_DIR)/ci_failed $(BUILD_DIR)/ci_times
