@@ -81,24 +81,45 @@ test of the CI tier of `dv/testlist` on the simulator, line and branch
 coverage of `dv/coverlist` under Verilator, the formal proofs of `formal/`,
 and the mutants of `dv/mutants/table.tsv`. `.ci/run` installs the system
 and Python packages it uses, checks that every tool is present and calls
-`make ci`. Every step runs under a time-out that fails the run with the
-step's name. Lint and elaboration of the four builds run side by side, and
-the simulator compiles each test on its own, because it keeps no compiled
-image when the cocotb interface is loaded (`tools/README.rst`).
+`make ci`.
 
-The times below were measured by running `.ci/run` on a clean clone of
-this revision's code with an empty HOME and `CI=true` on an 8-core machine.
-A netlist simulation ran beside it for its first four minutes, and nothing
-else. The whole run took 21.4 minutes.
+The steps of `make ci` are the targets listed in `CI_STEPS` in the Makefile,
+run in turn. Each runs under its own time-out (`TIMEOUT_` and the step's
+name), which fails the run with the step's name, and a step without a
+time-out fails. A new block adds its targets to `CI_STEPS` with a time-out
+for each. Parallel jobs are sized from the CPUs the run may use
+(`scripts/cpus.sh`, which reads the CPU affinity and any CPU quota of the
+cgroup), and `JOBS` overrides that.
 
-| Step | Time |
-|---|---|
-| System and Python packages, tool check | 16 s |
-| `make lint-elab` (lint and elaboration of the four builds) | 62 s |
-| `make test` (67 tests of the CI tier and the 112 model self-tests) | 416 s |
-| `make coverage` (33 tests under Verilator) | 405 s |
-| `make formal` | 140 s |
-| `make mutants` (13 runs without a fault, then 46 rows) | 246 s |
+Lint and elaboration of the four builds run side by side, and the simulator
+compiles each test on its own, because it keeps no compiled image when the
+cocotb interface is loaded (`tools/README.rst`). Under Verilator the tests
+of one build share its model, and every model shares one build of
+Verilator's run-time library. The mutant runner takes the run of each of its
+tests without a fault from the `make test` of the same `make ci`. That run
+counts only when the same row of `dv/testlist` ran there on the same sources
+and simulator and passed.
+
+The times below were measured by running `.ci/run` on a clean clone with an
+empty HOME and `CI=true`. The 2-CPU runs were pinned to two CPUs of an 8-core
+machine (`taskset -c 0,1`) on revision 0e0b8ac, twice, while other work kept
+the remaining six CPUs busy. The two runs differ only in that other work, so
+their spread shows how much it slows the two CPUs. The 8-CPU run had the whole machine but for a
+netlist simulation in its first four minutes, on revision dd16aac. That
+revision built Verilator's run-time library for every model and ran the
+mutant runner's own runs without a fault. On two CPUs, revision 5d615a7, the
+last one before those changes, took 35.7 minutes, with 853 s for `make
+test`, 747 s for `make coverage` and 358 s for `make mutants`.
+
+| Step | 2 CPUs, first run | 2 CPUs, second run | 8 CPUs (dd16aac) |
+|---|---|---|---|
+| System and Python packages, tool check | 11 s | 17 s | 16 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 91 s | 125 s | 62 s |
+| `make test` (67 tests of the CI tier and the 112 model self-tests) | 987 s | 1172 s | 416 s |
+| `make coverage` (33 tests under Verilator) | 562 s | 590 s | 405 s |
+| `make formal` | 115 s | 206 s | 140 s |
+| `make mutants` (46 rows, and at dd16aac 13 runs without a fault) | 395 s | 391 s | 246 s |
+| Whole run | 36.0 min | 41.7 min | 21.4 min |
 
 | Target | What it runs |
 |---|---|
@@ -107,7 +128,7 @@ else. The whole run took 21.4 minutes.
 | `make elab` | Elaboration check of the four builds |
 | `make test` | Model self-tests, unit tests and top-level tests (CI tier) |
 | `make test TIER=long` | The same plus the full-length top-level runs |
-| `make mutants` | Each test of the mutant table run once without a fault, then each planted test bug applied to a copy and run against its test or proved equivalent |
+| `make mutants` | Each test of the mutant table run once without a fault (taken from `make test` within `make ci`), then each planted test bug applied to a copy and run against its test or proved equivalent |
 | `make coverage` | The coverage list under Verilator, failing below 90% of lines or branches or on a cover point of the test plan not hit |
 | `make formal` | The supervisor and tap update proofs (see `formal/README.rst`) |
 | `make synth-layout` | Synthesis of the layout build |
@@ -327,7 +348,6 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Recovery from a dead input | The gain loop runs the gain up while the input is constant (about 5.4 times unity after 1,536 beats), so the returning signal is clipped and the equalizer passes through rebuilds and re-centers before it relocks, close to the 100,000-symbol target (see the table). |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
-| CI time on 2 cores | Not measured. Scaled from the 8-core run, `.ci/run` would take about 90 to 110 minutes on a 2-core machine, close to the 120-minute limit of CI. |
 | Long tier | Not run in full on this revision (see Measured results). |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
