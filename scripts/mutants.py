@@ -515,7 +515,7 @@ def read_waivers(rows):
 
 
 def run(options):
-    # Sources are read before any copy is made, as make test read them
+    # Digest of the sources, to compare with that of make test
     sources = run_tests.source_digest(ROOT) if options.baseline else None
     rows = read_table()
     waivers = read_waivers(rows)
