@@ -7,10 +7,19 @@ per clock, and delivers 48 symbols per polarization per clock with soft values
 and differentially decoded hard bits, at a fixed latency of 53 clocks and with
 no backpressure.
 
-This revision is release 1.0. The features below are built and tested at
-the top level, every target of the requirements stands beside its measured
-figure and the make target that measured it, the layout build is laid out
-piece by piece, and the known issues are listed at the end.
+The equalizer reached release 1.0 on an earlier revision. This revision
+adds a loss-of-signal detector in the ingest, programmable limits of the lock
+test, a 16QAM frequency estimate on the inner and outer rings, and frequency
+loop settings that follow the build. The features below are built and tested
+at the top level, every target of the requirements stands beside its
+measured figure and the make target that measured it, and the known issues
+are listed at the end of the equalizer's part. The layout and netlist figures
+were measured on the RTL of release 1.0, and the known issues name the units
+changed since.
+
+The repository also holds the first companion block, the chromatic-dispersion
+compensator `nnq_cdc_top` ([CD compensator](#cd-compensator)), which can run
+alone or in front of the equalizer.
 
 ## Block diagram
 
@@ -42,12 +51,12 @@ there.
 
 | Unit | Function |
 |---|---|
-| Ingest | Per-lane DC removal and feedback AGC, integer skew of 0 to 31 samples and a 5-tap Lagrange fractional delay, coefficients from a sequential engine, the whole skew set swapped at one beat |
+| Ingest | Per-lane DC removal and feedback AGC, integer skew of 0 to 31 samples and a 5-tap Lagrange fractional delay, coefficients from a sequential engine, the whole skew set swapped at one beat, loss-of-signal detector on the spread of each lane's beat that holds the DC and gain loops, the tap and frequency updates and the supervisor's windows while the input is dead |
 | Butterfly | Four complex 15-tap T/2-spaced FIRs with decimation by two, 10-bit taps, 14-sample history, carry-save trees, built from slices |
 | Error | CMA error with R2 per format, radius-directed error for 16QAM, gradient positions carried in the beat tag, error power per beat |
 | Tap update | Block gradient over the gradient positions, 20-bit accumulators, power-of-two step from acquisition to tracking, leakage, freeze, software tap load, restart, rebuild and re-center with stale updates discarded, loop delay of 16 clocks |
-| Supervisor | Lock from the error power with hysteresis and from the dispersion ratio of each output, singularity from the X-Y correlation and the tap determinant, divergence from the tap norm, walk from the energy centroid of the in-band taps, recovery actions, event counters and interrupts, reset values that meet the QPSK targets |
-| Carrier recovery | Fourth-power frequency estimate and NCO with slip compensation, Viterbi-Viterbi (QPSK) per sub-block and 16-phase blind phase search (16QAM) over a 16-symbol window, unwrap across beats, second rotation |
+| Supervisor | Lock from the error power with hysteresis and from the dispersion ratio of each output, singularity from the X-Y correlation and the tap determinant, divergence from the tap norm, walk from the energy centroid of the in-band taps, recovery actions, event counters and interrupts, lock limits in a register, reset values that meet the QPSK targets |
+| Carrier recovery | Fourth-power frequency estimate (for 16QAM on pairs of inner and outer ring symbols) and NCO with slip compensation, Viterbi-Viterbi (QPSK) per sub-block and 16-phase blind phase search (16QAM) over a 16-symbol window, unwrap across beats, second rotation |
 | Decision | QPSK and 16QAM slicers, differential quadrant decoding across beats, rotation-invariant inner bits |
 | Monitors | EVM-based SNR estimate per polarization in 1/256 dB, PRBS checker (PRBS7 to PRBS31) with sync and error counters |
 | Timing | Gardner detector on the ingest output with a PI loop filter and the 16-bit timing-error word, reset gains that settle a 200 ppm offset through the synthesizer |
@@ -153,7 +162,7 @@ load), so they measure the register reset values.
 | Lock, DP-QPSK at 12 dB, 10 sections of 0.03-sample DGD | within 100,000 symbols | 27,648 symbols on seed 1 | `make test` (top_target_lock) |
 | The same, seeds 2 to 4 | within 100,000 symbols | 27,648 symbols on each seed, bit error ratio 1.9e-4 to 2.3e-4 after convergence, SNR estimate within 0.009 dB of the floating-point estimate | `make test TIER=long` (top_target_lock_s2 to _s4) |
 | SNR estimate after lock against the floating-point estimate on the same symbols, P = 48 | within 0.3 dB | at most 0.009 dB over 22 windows of 3,072 symbols, both polarizations (seed 1) | `make test` (top_target_lock) |
-| The same at P = 4 | within 0.3 dB | 10.453 against 10.450 dB (X), 10.785 against 10.779 dB (Y) | `make test` (top_monitor_p4) |
+| The same at P = 4 | within 0.3 dB | at most 0.006 dB over the 4 windows of the test, both polarizations | `make test` (top_monitor_p4) |
 | Singular start, two distinct polarizations | within 200,000 symbols | distinct from symbol 8,832, lock at 27,840, the same on seeds 1 to 4 | `make test` (top_target_singular), `make test TIER=long` (_s2 to _s4) |
 | Rotation step of 35 degrees under lock | back in lock within 50,000 symbols, no restart | lock lost 9,216 symbols after the step, back after 33,792, no restart, the same on seeds 1 to 4; lock held through steps of 1, 10 and 20 degrees | `make test` (top_target_step35), `make test TIER=long` (_s2 to _s4, top_target_step1, 10, 20) |
 | Lock on programmed supervisor values (window 2^6, LOCK_COUNT 4, STEP_ACQ 7) | within 100,000 symbols | 18,432 symbols | `make test` (top_target_programmed) |
@@ -161,10 +170,15 @@ load), so they measure the register reset values.
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
 | 16QAM without noise, four fixed phases and a 1 GHz carrier offset | no bit error (test) | no bit error after 30,000 symbols | `make test` (top_qam_phase) |
 | 16QAM without noise, 26-degree carrier step during an input gap | no bit error after the fill of the gap (the sub-blocks whose search window holds outputs formed before the gap, 16 symbols here), but bits 1 and 0 of the next symbol (specification section 6.5) | 5 symbols in error in the fill, none elsewhere (seed 1); 7 in the fill and bits 1 and 0 of the next symbol (seed 4) | `make test` (top_qam_gap), `make test TIER=long` (top_qam_gap_s4) |
-| 16QAM at 22 dB with STEP_ACQ 8, bit error ratio from symbol 60,000 | test bound 1e-3 | 4.2e-6, 1.0e-5, 2.1e-6 and 1.9e-5 on seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
+| 16QAM at 22 dB with STEP_ACQ 8, bit error ratio from symbol 60,000 | test bound 1e-3 | 1.0e-5, 2.1e-6, 2.1e-6 and 2.9e-5 on seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
+| 16QAM without noise in the layout build (P = 4), 0.30 rad and a 1 GHz carrier offset | no bit error (test) | no bit error in 144,000 bits after 30,000 symbols, in each case | `make test` (top_qam_phase_p4) |
+| The same at four fixed phases and the 1 GHz offset, and QPSK at the four phases (P = 4) | no bit error (test) | no bit error after settling in any case | `make test TIER=long` (top_qam_phase_all_p4) |
+| Wander of the frequency estimate, 16QAM against QPSK at 22 dB, 0 and 1 GHz, the build's FREQ_SHIFT, peak after settling in 2^-16 turn per symbol | 16QAM at most twice QPSK (test bound) | P = 48: 21.0 against 2.0 (0 Hz), 21.4 against 1.6 (1 GHz). P = 4: 14.0 against 2.0, 25.4 against 1.4. Missed, listed in the known issues | `make test` (unit_carrier_wander_p48, unit_carrier_wander_p4, both known) |
 | Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.2 samples of drift after lock, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
 | Closed timing loop at +200 and -200 ppm, reset gains | settles within the stated time and residual (specification section 6.7.4) | P = 4: settled at beats 341 and 335, 0.035 samples rms (limits 1,000 beats, 0.08). P = 48: beats 1,145 and 1,186, 0.012 and 0.013 samples rms (limits 2,000 beats, 0.02) | `make test` (top_timing_loop_p4), `make test TIER=long` (top_timing_loop) |
-| Relock after a dead input | within the acquisition target of 100,000 symbols | 89,856 symbols (seed 1) and 72,384 (seed 2) after the signal returns | `make test` (top_corner_dead), `make test TIER=long` (_s2) |
+| Relock after a dead input (1,536 beats of constant codes after lock, ACQ_TIMEOUT 8) | within 50,000 symbols after the signal returns, no clipped ingest output sample | 22,224 symbols on seeds 1 and 2 and with lanes stuck at -128 and +100 (seed 3); loss of signal set 19 beats after the input went dead and released 19 beats after it returned; gain, DC, taps and frequency estimate unchanged across the loss; no restart; no clipped sample; P = 4: 1,852 symbols | `make test` (top_corner_dead, top_corner_dead_p4, top_corner_dead_stuck_p4), `make test TIER=long` (top_corner_dead_s2, top_corner_dead_stuck) |
+| Lock under programmed dispersion limits | lock follows DISP_LIM | limits of 64 (below the 72 to 73 of separated outputs): no lock; reset limits: lock 384 beats after the commit; 64 under lock: lock lost 128 beats later with no action; 255: lock 384 beats later; the same at P = 4 | `make test` (top_corner_limits, top_corner_limits_p4) |
+| 3 LSB rms input at P = 4, reset LOS_FLOOR | no loss of signal | none in 4,000 beats, gain from 1.0 to 1.89 | `make test` (top_los_weak_p4) |
 | Line and branch coverage | 90% | 99.6% of lines and 99.3% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 85 of 85 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
@@ -188,12 +202,9 @@ output drives one flop. The remaining misses of the P = 48 builds are listed
 in the known issues.
 
 The whole long tier (`make test TIER=long`) last ran on revision bad2e51.
-The RTL changes since then keep every CI test bit-exact (the energy pipeline
-of the supervisor, the phase search slices, the registered gradient select,
-the rebuild inside the receiving tap filter, the moved slice registers and
-the PRBS checker's copy of the decision register). Of the long tier,
-top_target_singular_s2, top_qam_s2 and top_qam_gap_s4 ran again on the RTL
-of this revision and passed.
+The loss-of-signal detector, the 16QAM frequency term and the frequency loop
+settings by build have changed the RTL and the model since, so the long-tier
+figures of other rows are those of earlier revisions (see the known issues).
 
 The simulator runs the default build (P = 48) at about 60 to 250 clocks per
 second under cocotb, with the model in lockstep, and the layout build at
@@ -342,13 +353,14 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Slice borders at P = 48 | In the ingest and the tap update built alone, the border paths meet their share of the period, but the rebuild path between two tap filters misses by 6 ps, and the units as a whole miss by 91 ps (skew engine) and 33 ps (gradient slice sum) by the estimate of those builds. |
 | Proof of the top level's glue | The equivalence checker finds no partner for the reset synchronizer's second flop and gives no answer under its rule against pulses on clears, so that one proof runs without the rule and does not check pulses on the reset net. |
 | top_qam_gap_still_s22 (long tier) | The noiseless 16QAM gap channel (2 sections, random angles) has not converged after the 30,000 settling symbols on seeds 17, 22, 24, 29, 31 and 35 of 1 to 40, with or without the phase step. These six channels couple 0.43 to 0.59 of the power across, near equal-power coupling. At STEP_ACQ 8 the model locks at 46,080 to 58,368 symbols, and on seed 35 at 110,256 after a rebuild at 89,088. No requirement sets a 16QAM acquisition time. |
-| 16QAM in the layout build | With the test channel's loop settings, the P = 4 equalizer leaves noiseless 16QAM with an rms error of 10 to 17 LSB after 48,000 symbols, and the model counts about 1,500 bit errors in the last 18,000 symbols at 0.30 rad. The 16QAM top-level tests run at P = 48 only. |
-| 16QAM frequency estimate | On 16QAM with no carrier offset, the fourth-power estimate wanders by up to 130 units of 2^-16 turn per symbol (FREQ_SHIFT 8), because the middle-ring symbols add self-noise. The phase search follows the residual, and the 16QAM tests pass with it. |
-| Dispersion limits of the lock test | The limits are fixed constants (specification section 6.8). Below about 8 dB, or with more residual ISI than the test channel leaves, a separated QPSK output cannot gain lock, and software cannot move the limits. |
-| Recovery from a dead input | The gain loop runs the gain up while the input is constant (about 5.4 times unity after 1,536 beats), so the returning signal is clipped and the equalizer passes through rebuilds and re-centers before it relocks, close to the 100,000-symbol target (see the table). |
+| 16QAM frequency estimate (unit_carrier_wander_p4, unit_carrier_wander_p48, known) | The 16QAM term keeps only the pairs of inner and outer ring symbols, which removes the middle ring's self-noise, but at 22 dB the 16QAM estimate still wanders 7 to 18 times as far as the QPSK one (peak 14 to 25.4 units against 1.4 to 2.0), against a test bound of twice. The kept pairs are about a quarter of all, and they break the runs over which the noise of consecutive differences cancels. The 16QAM tests pass with the estimate. |
+| 16QAM without noise, seed 2 | On the model at P = 48, noiseless 16QAM of the seed-2 channel ends with 4 to 19 bit errors, with the former and with the present frequency estimate. The CI runs seed 1. Its cause is not yet known. |
+| 16QAM with noise at P = 4 | Not tested. The layout build's 16QAM tests run without noise. |
+| Loss-of-signal detector at unit level | unit_ingest runs with the detector off, so the detector is checked at the top level and in a model self-test only, and unit_tap_update does not drive the hold bit. |
+| Layout and netlist of the changed units | `make pnr` and the netlist tests ran on the RTL of release 1.0. Since then the ingest lane and its glue (detector), nnq_sup_accum and nnq_sup_fsm (loss of signal, lock limits), nnq_regs, the tap update's glue, nnq_freq_est and the carrier's and top level's glue have changed, and `make synth-layout` was not run again. nnq_freq_est alone was laid out again on its new RTL: 25,951 cells, setup 108.8 ps at WC, hold 12.9 ps at BC, equivalent. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
-| Long tier | Not run in full on this revision (see Measured results). |
+| Long tier | Not run in full on this revision. Of the long tier, top_qam, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_corner_dead_s2 and top_corner_dead_stuck ran on the RTL of this revision and passed; the other rows of the results table that name the long tier were measured on earlier revisions. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## Repository
