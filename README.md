@@ -363,20 +363,130 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Long tier | Not run in full on this revision. Of the long tier, top_qam, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_corner_dead_s2 and top_corner_dead_stuck ran on the RTL of this revision and passed; the other rows of the results table that name the long tier were measured on earlier revisions. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
+## CD compensator
+
+The CD compensator (`nnq_cdc_top`) is the first companion block of the
+equalizer. It removes the chromatic dispersion of the line in the frequency
+domain, by overlap-save with an FFT of N = 256 points and an overlap of 64,
+and takes and gives beats in the format of the equalizer's ADC port (four
+lanes of 96 samples of 8 bits per clock, with a valid). It can run alone or
+directly in front of `nnq_top`. It has its own APB4 register file, interrupt
+and reset, and a fixed latency of 36 clocks from the beat that completes a
+block to that block's first output beat.
+
+### Block diagram
+
+```
+ lanes      +--------+   +-----------------+   +----------+   +------------------+   +--------+
+ XI XQ YI ->| framer |-->| split, N/2 FFT  |-->| spectral |-->| N/2 inverse FFT, |-->| output |--> lanes
+ YQ (S x 8) +--------+   | (per pol.)      |   | multiply |   | combine          |   +--------+   (S x 8)
+                         +-----------------+   +----------+   +------------------+       |
+                                                 ^     |                                   +--> saturation counts
+                               active set, swap  |     +--> dispersion monitor
+                                           +-----------+            |
+                         staging set <-----| coef bank |<-- engine  |
+                                           +-----------+     ^      |
+ APB4 <--> registers (beta, gain, commit, staging and active access, monitor, counters, interrupts)
+```
+
+### Features
+
+The units below are built, wired into `nnq_cdc_top` and tested there.
+
+| Unit | Function |
+|---|---|
+| Framer | Input register, half-blocks A and B of N/2 points per polarization, the overlap of M = N/4 samples and the S/3 carried samples, one half-block per valid beat |
+| Forward transform | Split stage that holds half-block A across input gaps, then a fully parallel N/2-point decimation-in-frequency FFT per polarization with constant twiddles, every stage halving, bit-reversed output |
+| Spectral multiply | One complex multiply per lane by the coefficient of its even or odd bin, the swap count stamped into each half-block's tag |
+| Coefficient bank | Active and staging sets of N coefficients in flops, one-clock swap at a block boundary, refusal of software access while the engine runs or a swap is pending |
+| Coefficient engine | H(k) = G exp(j 2 pi (beta k^2 - k/8)) for every signed bin from a quarter-wave table, one coefficient per clock, N + 8 clocks per commit, restart on a new commit |
+| Inverse transform | N/2-point decimation-in-time inverse FFT per half and the combine stage, saturating |
+| Output | Overlap drop, two beats of S per block, rounding and saturation to 8 bits, saturation counters per polarization |
+| Dispersion monitor | Up to 8 programmed bin pairs per half-block, the block's coherent tone per polarization, its power summed over 2^T blocks in windows that a swap or a settings write ends |
+| Registers | APB4 slave with beta, gain and commit, staging writes and active readback, monitor settings and results, counters, status and interrupts |
+
+The specification, with every port, register, number format, timing rule
+and the outcome of every pair of requests that meet on one resource, is
+[doc/cdc_interface.rst](doc/cdc_interface.rst). Its test plan is
+[doc/cdc_test_plan.rst](doc/cdc_test_plan.rst), its review findings are
+section 2 of [doc/design_review.rst](doc/design_review.rst), and its
+register header is [sw/include/nnq_cdc_regs.h](sw/include/nnq_cdc_regs.h).
+
+### Builds
+
+The build is one parameter of the top level, selected by the macro
+`NNQ_CDC_BUILD`.
+
+| Build | Macro value | N | S | Latency |
+|---|---|---|---|---|
+| Default | `NNQ_CDC_CFG_DEFAULT` | 256 | 96 | 36 clocks |
+| Reduced | `NNQ_CDC_CFG_REDUCED` | 32 | 12 | 24 clocks |
+
+### Checks
+
+`make ci` runs the block's own steps after the equalizer's. The targets are
+listed below.
+
+| Target | What it runs |
+|---|---|
+| `make cdc-lint-elab` | Verilator `-Wall`, slang and the elaboration check of both builds |
+| `make cdc-test` | Model self-tests, unit benches of the transforms, engine and monitor, and the top-level tests of `dv/cdc/testlist` (CI tier) |
+| `make cdc-test TIER=long` | The same plus the long runs, the dispersion search and the chained system test |
+| `make cdc-coverage` | Line and branch coverage of `rtl/cdc` under Verilator and the block's cover points, failing below 90% or on a point not hit |
+| `make cdc-formal` | The block's proofs at the reduced build (see `formal/README.rst`) |
+| `make cdc-mutants` | The block's rows of the mutant table (deliberate test bugs) |
+| `make synth-cdc` | Synthesis of the default build (a long run outside CI) |
+| `make synth-cdc-reduced` | Synthesis of the reduced build |
+
+### Measured results
+
+The figures below were measured with the make target named in each row.
+Every top-level test compares every output beat and register read
+bit-exact with the cycle model of `dv/cdc/model`. Target figures are those
+of the plan.
+
+| Figure | Target | Measured | Target name or test |
+|---|---|---|---|
+| Samples per lane per clock | 96 every clock at N = 256 | 96, a valid output beat in every clock of a continuous input | `make cdc-test` (cdc_top_stream) |
+| Latency from the beat that completes a block to its first output beat | constant, at most 40 clocks | 36 clocks for all 1,040 blocks at N = 256, 24 at N = 32, across gaps, swaps and register traffic | `make cdc-test` (cdc_top_targets, cdc_top_targets_n32) |
+| Output error against the floating-point overlap-save twin, noiseless DP-QPSK, 11 dispersions from -2,500 to +2,500 ps/nm, N = 256 | at least 30 dB below the signal | at least 40.3 dB below the signal at every dispersion, both polarizations | `make cdc-test TIER=long` (cdc_top_targets_long); `make cdc-test` checks -2,500, 0 and +2,500 ps/nm (cdc_top_targets) |
+| Engine time from a commit to a complete staging set | within N + 64 clocks | N + 8 (264 clocks at N = 256) | `make cdc-test` (cdc_top_targets, unit_cdc_engine_n32, unit_cdc_engine_n256) |
+| Compensator in front of the equalizer, both default builds, DP-QPSK at 12 dB, the equalizer's lock channel with +2,000 and -2,000 ps/nm | lock within 100,000 symbols, bit error ratio at most 1e-3 after convergence, SNR estimate within 0.3 dB of the chain with the floating-point compensator | lock after 27,648 symbols at both, bit error ratio 2.5e-4 and 2.6e-4, SNR estimate within 0.043 and 0.039 dB of the twin chain, every equalizer output beat equal to the bit-exact model chain | `make cdc-test TIER=long` (system_cdc_eq_p2000, system_cdc_eq_m2000) |
+| Monitor sweep in steps of 100 ps/nm, 12 dB, 20 ppm sampling-clock offset, T = 11 | largest result within 300 ps/nm of the channel's dispersion, across the range | largest result at -2,200, -1,200, -100, +1,100 and +2,400 ps/nm for channels of -2,500, -1,300, 0, +1,200 and +2,500 ps/nm, so within 300 ps/nm at each, the -2,500 ps/nm channel exactly at the limit; 51 minutes on the model | `make cdc-test TIER=long` (dv/cdc/model/test_search_target.py on the bit-exact model); the RTL equals the model on three sweep points (top_cdc_search_m2500, _p1200, _p2500) and on a short point in CI (top_cdc_search_short) |
+| Line and branch coverage of `rtl/cdc` | 90% | 100% of lines (717) and branches (168) with the 15 reasoned exclusions of `dv/cdc/coverage_exclusions.txt`, 92.3% and 95.2% without them | `make cdc-coverage` |
+| Cover points of the test plan | every one hit | 59 of 59 | `make cdc-coverage` |
+| Formal properties at N = 32 | proved | staging owner, swap only with an even half and one stamp per block, two output beats per block at the fixed latency, blocks in flight bounded, engine done within N + 8 clocks; all unbounded | `make cdc-formal` |
+| Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
+| Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, RTL of the first complete build, before the later changes of the bank, engine, framer and output) | `make synth-cdc` |
+| Synthesis of the reduced build | synthesizes | 220,501 cells, met with 3 ps to spare by the estimate (medium effort) | `make synth-cdc-reduced SYN_EFFORT=medium` |
+
+### Known issues
+
+| Item | State |
+|---|---|
+| Layout | `make pnr` does not lay out the compensator yet. The reduced build has 220,501 cells, so it must be laid out unit by unit, and the multiply, the monitor and both transforms need slices. |
+| Timing on the final RTL | The default build was synthesized once, on the RTL of its first complete revision. It has not been synthesized again since the later changes of the bank, the engine, the framer and the output. |
+| Netlist tests | Not run. |
+| Margin of the dispersion search | The monitor's result falls by only 1 to 2% within 300 ps/nm of its peak, about the noise between windows at T = 11, and the sweep ran on one seed. The channel at -2,500 ps/nm came out exactly at the 300 ps/nm limit, and the peaks of the other channels sit 100 ps/nm off. |
+| cdc_top_random_long (long tier) | The long random run at N = 256 compares every output and register read with the model without a difference, but its stimulus never lets a swap become pending in the cycle just before an even half, which the test requires, so it is marked known. The place is hit by cdc_top_bank_n32 and the CI random run at N = 32. |
+| Random initial state under coverage | cdc_top_random_init_n32 runs on the simulator only. Under Verilator's random start the synchronized reset can start low and its flops keep random values until the first clock edge. |
+
 ## Repository
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, one folder per unit, file list `rtl/nnq.f` |
+| `rtl/` | RTL of the equalizer, one folder per unit, file list `rtl/nnq.f` |
+| `rtl/cdc/` | RTL of the CD compensator, file list `rtl/cdc/cdc.f` |
+| `dv/cdc/` | The compensator's models, testbench, unit benches, system test, cover points and test lists |
 | `dv/model/` | Bit-exact reference model, floating-point twin, channel generator |
 | `dv/tb/` | Top-level cocotb testbench and tests |
 | `dv/unit/` | Unit testbenches of the units |
 | `dv/mutants/` | Table of deliberate test bugs |
 | `dv/cover/` | Cover points of the test plan, bound into the units |
 | `dv/gate/` | Netlist tests of the layout build |
-| `doc/` | Specification and review record |
+| `doc/` | Specifications, test plans and review record of both blocks |
 | `syn/` | Timing constraints |
 | `pnr/` | Layout settings and the units and slices laid out |
-| `sw/include/` | Register header |
+| `sw/include/` | Register headers of both blocks |
 | `tools/` | Tool-specific make include and scripts |
 | `scripts/` | Test runner, mutant runner, coverage report, table generators |
