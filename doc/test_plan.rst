@@ -27,6 +27,25 @@ register unknown, and the testbenches fail when an output bit they read is not
 unset. Verilator holds two states and starts every register at zero, or at
 random values in the random-start tests, so it cannot show that.
 
+Some tests run in the long tier only (``make test TIER=long``), because a
+shorter CI test checks the same rule. They are listed below with that test.
+
+========================  ==============================================================
+Long-tier test            CI test that checks the same rule
+========================  ==============================================================
+top_corner_limits         top_corner_limits_p4 (lock follows DISP_LIM, at P = 4)
+top_qam_phase             top_qam_phase_p4 (16QAM and QPSK phases without noise, and the
+                          1 GHz offset, at P = 4), top_qam_gap (16QAM at P = 48)
+top_regs_no16qam          unit_regs_no16qam, top_model_no16qam (register map and data
+                          path of the build without 16QAM)
+top_regs_noprbs           unit_regs_noprbs, top_model_noprbs (the same for the build
+                          without the PRBS checker)
+unit_carrier_wander_p4,   none: both are known failures (the wander bound of the 16QAM
+unit_carrier_wander_p48   frequency estimate), so a CI run of them gates nothing; the
+                          estimator's values are checked bit-exact by unit_carrier_p4
+                          and unit_carrier_p48
+========================  ==============================================================
+
 Cover points are cover properties of checker modules in ``dv/cover``, which are
 bound into the design by module name (``dv/cover/nnq_cover_bind.sv``). They
 read ports, nets of the top level and a few internal signals, and change
