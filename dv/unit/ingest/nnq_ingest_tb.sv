@@ -32,7 +32,9 @@ module nnq_ingest_tb
     output logic                              tag_fmt_o,
     output logic                              tag_phase_o,
     output logic [                       1:0] tag_slip_o,
-    output logic [NNQ_GRAD_MAX*NNQ_POS_W-1:0] tag_grad_pos_o
+    output logic [NNQ_GRAD_MAX*NNQ_POS_W-1:0] tag_grad_pos_o,
+    output logic                              los_o,
+    output logic                              los_event_o
 );
 
   localparam nnq_cfg_t CFG = '{
@@ -79,7 +81,9 @@ module nnq_ingest_tb
       .rcfg_i         (rcfg),
       .cfg_activated_i(cfg_activated_i),
       .samples_o      (samples_o),
-      .tag_o          (tag)
+      .tag_o          (tag),
+      .los_o          (los_o),
+      .los_event_o    (los_event_o)
   );
 
   assign tag_valid_o    = tag.valid;
