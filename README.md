@@ -113,12 +113,12 @@ The times below were measured by running `.ci/run` on a clean clone with an
 empty HOME and `CI=true`. The 2-CPU runs were pinned to two CPUs of an 8-core
 machine (`taskset -c 0,1`) on revision 0e0b8ac, twice, while other work kept
 the remaining six CPUs busy. The two runs differ only in that other work, so
-their spread shows how much it slows the two CPUs. The 8-CPU run had the whole machine but for a
-netlist simulation in its first four minutes, on revision dd16aac. That
-revision built Verilator's run-time library for every model and ran the
-mutant runner's own runs without a fault. On two CPUs, revision 5d615a7, the
-last one before those changes, took 35.7 minutes, with 853 s for `make
-test`, 747 s for `make coverage` and 358 s for `make mutants`.
+their spread shows how much it slows the two CPUs. The 8-CPU run had the whole
+machine but for a netlist simulation in its first four minutes, on revision
+dd16aac. These three revisions hold the equalizer's steps only. On two CPUs,
+revision 5d615a7, the last one before the changes of the CI scripts, took
+35.7 minutes, with 853 s for `make test`, 747 s for `make coverage` and 358 s
+for `make mutants`.
 
 | Step | 2 CPUs, first run | 2 CPUs, second run | 8 CPUs (dd16aac) |
 |---|---|---|---|
@@ -129,6 +129,28 @@ test`, 747 s for `make coverage` and 358 s for `make mutants`.
 | `make formal` | 115 s | 206 s | 140 s |
 | `make mutants` (46 rows, and at dd16aac 13 runs without a fault) | 395 s | 391 s | 246 s |
 | Whole run | 36.0 min | 41.7 min | 21.4 min |
+
+On this revision the CI tier of the equalizer holds 70 tests and 119 model
+self-tests, and the compensator's steps follow. `make ci` ran on revision
+ce07cf2 with six CPUs (`taskset -c 2-7`, JOBS=6) while synthesis and layout
+runs of other work shared the same CPUs, so its times are slow and are given
+only as an upper bound. On that revision `make coverage` failed on the ingest
+unit testbench, which the next revision mends, and the six long-tier moves of
+the test plan (section 1) had not yet been made. A run of this revision on two
+CPUs alone has not been measured.
+
+| Step | 6 CPUs, shared (ce07cf2) |
+|---|---|
+| `make lint-elab` | 69 s |
+| `make test` | 1,412 s |
+| `make coverage` | 796 s |
+| `make formal` | 89 s |
+| `make mutants` (47 rows) | 370 s |
+| `make cdc-lint-elab` | 25 s |
+| `make cdc-test` (19 tests and 66 model self-tests) | 80 s |
+| `make cdc-coverage` (8 runs under Verilator) | 181 s |
+| `make cdc-formal` | 26 s |
+| `make cdc-mutants` (30 rows) | 66 s |
 
 | Target | What it runs |
 |---|---|
@@ -182,7 +204,7 @@ load), so they measure the register reset values.
 | Line and branch coverage | 90% | 99.6% of lines and 99.3% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 85 of 85 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
-| Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 46 rows, 23 of them in control logic: 37 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
+| Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 47 rows, 24 of them in control logic: 38 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
 | Layout build (P = 4), slow corner, 1875 ps | met | 950,122 cells, met with 10 ps to spare by the synthesizer's estimate of the layout | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,963,450 cells, missed by 17 ps by the synthesizer's estimate (high effort) | `make synth` |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,627,120 cells, missed by 15 ps by the estimate (medium effort) | `make synth-no16qam SYN_EFFORT=medium` |
@@ -361,6 +383,8 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run in full on this revision. Of the long tier, top_qam, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_corner_dead_s2 and top_corner_dead_stuck ran on the RTL of this revision and passed; the other rows of the results table that name the long tier were measured on earlier revisions. |
+| CI time on two CPUs | Not measured on this revision. The equalizer's steps took 36.0 and 41.7 minutes on two CPUs at revision 0e0b8ac. Since then the CI tier gained the loss-of-signal, lock-limit and 16QAM tests and lost six runs to the long tier (test plan, section 1), and the compensator's steps were added (about 6 minutes of steps on six shared CPUs). |
+| Supervisor cover runs and the loss-of-signal detector | The directed supervisor cover runs (top_cover_sup_p4, top_cover_misc_p4) turn the detector off. With it on at its reset values, the commands and gaps timed on the window period missed the re-center they aim at, and c_commit_at_recenter and c_gap_at_skip were not hit. Why the detector changes the supervisor's timing on that stimulus is not yet known. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## CD compensator
