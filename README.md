@@ -131,26 +131,25 @@ for `make mutants`.
 | Whole run | 36.0 min | 41.7 min | 21.4 min |
 
 On this revision the CI tier of the equalizer holds 70 tests and 119 model
-self-tests, and the compensator's steps follow. `make ci` ran on revision
-ce07cf2 with six CPUs (`taskset -c 2-7`, JOBS=6) while synthesis and layout
-runs of other work shared the same CPUs, so its times are slow and are given
-only as an upper bound. On that revision `make coverage` failed on the ingest
-unit testbench, which the next revision mends, and the six long-tier moves of
-the test plan (section 1) had not yet been made. A run of this revision on two
-CPUs alone has not been measured.
+self-tests, and the compensator's steps follow. `.ci/run` ran on a clean
+clone of revision add0fef with an empty HOME and `CI=true` on the whole
+8-core machine, with nothing else running, and passed in 17.4 minutes of
+`make ci` (18 minutes in all). A run of this revision on two CPUs alone has
+not been measured.
 
-| Step | 6 CPUs, shared (ce07cf2) |
+| Step | 8 CPUs (add0fef) |
 |---|---|
-| `make lint-elab` | 69 s |
-| `make test` | 1,412 s |
-| `make coverage` | 796 s |
-| `make formal` | 89 s |
-| `make mutants` (47 rows) | 370 s |
+| System and Python packages, tool check | 11 s |
+| `make lint-elab` | 50 s |
+| `make test` (70 tests and 119 model self-tests) | 359 s |
+| `make coverage` (33 tests under Verilator) | 204 s |
+| `make formal` | 51 s |
+| `make mutants` (47 rows) | 159 s |
 | `make cdc-lint-elab` | 25 s |
-| `make cdc-test` (19 tests and 66 model self-tests) | 80 s |
-| `make cdc-coverage` (8 runs under Verilator) | 181 s |
-| `make cdc-formal` | 26 s |
-| `make cdc-mutants` (30 rows) | 66 s |
+| `make cdc-test` (19 tests and 66 model self-tests) | 49 s |
+| `make cdc-coverage` (8 runs under Verilator) | 64 s |
+| `make cdc-formal` | 22 s |
+| `make cdc-mutants` (30 rows) | 40 s |
 
 | Target | What it runs |
 |---|---|
@@ -383,7 +382,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run in full on this revision. Of the long tier, top_qam, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_corner_dead_s2 and top_corner_dead_stuck ran on the RTL of this revision and passed; the other rows of the results table that name the long tier were measured on earlier revisions. |
-| CI time on two CPUs | Not measured on this revision. The equalizer's steps took 36.0 and 41.7 minutes on two CPUs at revision 0e0b8ac. Since then the CI tier gained the loss-of-signal, lock-limit and 16QAM tests and lost six runs to the long tier (test plan, section 1), and the compensator's steps were added (about 6 minutes of steps on six shared CPUs). |
+| CI time on two CPUs | Not measured on this revision. The equalizer's steps took 36.0 and 41.7 minutes on two CPUs at revision 0e0b8ac. Since then the CI tier gained the loss-of-signal, lock-limit and 16QAM tests and lost six runs to the long tier (test plan, section 1), and the compensator's steps were added (3.3 minutes on eight CPUs). |
 | Supervisor cover runs and the loss-of-signal detector | The directed supervisor cover runs (top_cover_sup_p4, top_cover_misc_p4) turn the detector off. With it on at its reset values, the commands and gaps timed on the window period missed the re-center they aim at, and c_commit_at_recenter and c_gap_at_skip were not hit. Why the detector changes the supervisor's timing on that stimulus is not yet known. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
