@@ -277,13 +277,14 @@ def matched_names(read, folder):
     return names
 
 
-def prove_once(files, work, top, config, parameters, folder, jobs):
+def prove_once(files, work, top, build_config, parameters, folder, jobs):
     gold_files = " ".join(os.path.join(ROOT, path) for path in files)
     gate_files = " ".join(os.path.join(work, path) for path in files)
     words = " ".join(f"-G {word}" for word in parameters)
-    gold = READ_MODULE.format(files=gold_files, top=top, config=config, parameters=words)
-    gate = READ_MODULE.format(files=gate_files, top=top, config=config, parameters=words)
-    names = matched_names(dict(files=gold_files, top=top, config=config, parameters=words), folder)
+    gold = READ_MODULE.format(files=gold_files, top=top, config=build_config, parameters=words)
+    gate = READ_MODULE.format(files=gate_files, top=top, config=build_config, parameters=words)
+    names = matched_names(dict(files=gold_files, top=top, config=build_config, parameters=words),
+                          folder)
     if not names:
         return "ERROR"
     config = os.path.join(folder, "proof.eqy")
@@ -313,7 +314,7 @@ def prove(row, claim, path, work, jobs):
     named, sets, _ = claim
     top = module_of(os.path.join(work, path))
     moved = f", the line is now in {top}" if top != named else ""
-    config, packages = PROOF_CONFIG.get(row["unit"], EQUALIZER_PROOF)
+    build_config, packages = PROOF_CONFIG.get(row["unit"], EQUALIZER_PROOF)
     files = packages + unit_files(row["unit"], work)
     folder = tempfile.mkdtemp(prefix=f"eqy_{row['id']}_")
     start = time.time()
@@ -321,7 +322,7 @@ def prove(row, claim, path, work, jobs):
     for index, parameters in enumerate(sets):
         part = os.path.join(folder, f"set{index}")
         os.makedirs(part)
-        ends.append(prove_once(files, work, top, config, parameters, part, jobs) if top else "ERROR")
+        ends.append(prove_once(files, work, top, build_config, parameters, part, jobs) if top else "ERROR")
         if ends[-1] != "PASS":
             break
     minutes = (time.time() - start) / 60
