@@ -1,5 +1,6 @@
 rtl/nnq_pkg.sv
 rtl/common/nnq_reset_sync.sv
+rtl/common/nnq_apb_slave.sv
 rtl/cdc/nnq_cdc_sin_pkg.sv
 rtl/cdc/nnq_cdc_pkg.sv
 rtl/cdc/nnq_cdc_regs.sv

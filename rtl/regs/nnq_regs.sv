@@ -195,97 +195,45 @@ module nnq_regs
   end
 
   // ---------------------------------------------------------------------------
-  // Request registers
+  // APB4 port
   // ---------------------------------------------------------------------------
 
-  logic setup_phase;
-  logic access_phase;
-
-  assign setup_phase  = apb_i.psel && !apb_i.penable;
-  assign access_phase = apb_i.psel && apb_i.penable;
-
-  // The request is taken in the setup phase and has no reset, because a setup
-  // phase presented while the block is in reset is completed after the release.
   // verilator lint_off UNUSEDSIGNAL
-  // Reads of the snapshot window take the live decode
+  // Reads of the snapshot window take the live decode, and a write is known
+  // by write_ok alone
   decode_t             decode_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic                write_q;
+  logic                complete;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                ready_q;
   logic    [StrbW-1:0] strb_q;
-  word_t               wdata_q;
+  word_t               read_data;
+  logic                write_ok;
+  word_t               byte_mask;
+  word_t               write_data;
 
-  always_ff @(posedge clk) begin
-    if (setup_phase) begin
-      decode_q <= decode;
-      write_q  <= apb_i.pwrite;
-      strb_q   <= apb_i.pstrb;
-    end
-    if (setup_phase && apb_i.pwrite) begin
-      wdata_q <= apb_i.pwdata;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Response
-  // ---------------------------------------------------------------------------
-
-  logic  ready_q;
-  logic  wait_q;
-  logic  pslverr_q;
-  word_t rdata_q;
-  word_t read_data;
-  logic  pready;
-  logic  complete;
-  logic  write_ok;
-  word_t byte_mask;
-  word_t write_data;
-
-  // The ports accept transfers from the cycle after the reset release. This
-  // flop is a copy of the one that gates the beats at the top, kept here so
-  // that no net runs from one flop to both the beat path and the register file.
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  // A read holds pready low for one access cycle while the read mux works
-  assign pready     = ready_q && !wait_q;
-  assign complete   = access_phase && pready;
-  assign write_ok   = complete && write_q && !decode_q.error;
-  assign write_data = wdata_q;
-
-  always_comb begin
-    for (int unsigned b = 0; b < StrbW; b++) begin
-      byte_mask[8*b+:8] = {8{strb_q[b]}};
-    end
-  end
-
-  // A read set up before the ports are ready waits in the first ready cycle.
-  // The error flag is taken again in every selected cycle, so a transfer set
-  // up in reset still reports it after the release.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_q    <= 1'b0;
-      pslverr_q <= 1'b0;
-      rdata_q   <= '0;
-    end else begin
-      wait_q <= apb_i.psel && !apb_i.pwrite && (!apb_i.penable || !ready_q);
-      if (apb_i.psel) begin
-        pslverr_q <= decode.error;
-      end
-      if (access_phase && !pready) begin
-        rdata_q <= read_data;
-      end
-    end
-  end
-
-  assign apb_o.pready  = pready;
-  assign apb_o.pslverr = pslverr_q;
-  assign apb_o.prdata  = rdata_q;
+  nnq_apb_slave #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .decode_t (decode_t),
+      .DATA_W   (DataW)
+  ) u_apb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_i      (apb_i),
+      .apb_o      (apb_o),
+      .decode_i   (decode),
+      .error_i    (decode.error),
+      .read_data_i(read_data),
+      .ready_o    (ready_q),
+      .decode_o   (decode_q),
+      .write_o    (write_q),
+      .strb_o     (strb_q),
+      .wdata_o    (write_data),
+      .byte_mask_o(byte_mask),
+      .complete_o (complete),
+      .write_ok_o (write_ok)
+  );
 
   // ---------------------------------------------------------------------------
   // Read-write storage
@@ -565,59 +513,14 @@ module nnq_regs
   // iff sees the current reset, which is already released at the release edge.
 
   // verilog_format: off
-  // From the second edge in reset, so a start state that saw no reset edge passes
-  a_no_transfer_in_reset : assert property (
-    @(posedge clk) !rst_n ##1 !rst_n |-> !apb_o.pready && !apb_o.pslverr
-  );
-
-  a_ready_from_flops : assert property (
-    @(posedge clk) apb_o.pready == (ready_q && !wait_q)
-  );
-
-  a_write_without_wait : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    ready_q && setup_phase && apb_i.pwrite |=> apb_o.pready
-  );
-
-  a_read_not_in_first_access : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    rst_n && access_phase && !apb_i.pwrite && $past(setup_phase) |-> !apb_o.pready
-  );
-
-  a_read_in_second_access : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    ready_q && setup_phase && !apb_i.pwrite |=> !apb_o.pready ##1 apb_o.pready
-  );
-
   a_stored_read_current : assert property (
     @(posedge clk) disable iff (!rst_n)
-    rst_n && access_phase && !apb_i.pwrite |-> stored_read_q == stored_read
-  );
-
-  a_read_error_gives_zero : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    complete && !write_q && apb_o.pslverr |-> apb_o.prdata == '0
+    rst_n && apb_i.psel && apb_i.penable && !apb_i.pwrite |-> stored_read_q == stored_read
   );
 
   a_decode_onehot : assert property (
     @(posedge clk) disable iff (!rst_n)
     apb_i.psel |-> $onehot0({decode.hit, decode.snap_tap, decode.load_tap})
-  );
-
-  a_setup_then_access : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    setup_phase |=> access_phase && $stable(apb_i.paddr) && $stable(apb_i.pwrite)
-  );
-
-  a_access_held : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    rst_n && access_phase && !apb_o.pready
-    |=> access_phase && $stable(apb_i.paddr) && $stable(apb_i.pwrite)
-  );
-
-  a_write_data_held : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    rst_n && setup_phase && apb_i.pwrite |=> $stable(apb_i.pwdata) && $stable(apb_i.pstrb)
   );
 
   a_pending_clears_on_activation : assert property (
