@@ -308,9 +308,9 @@ cdc-formal:
 	echo "cdc-formal: $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -ne 0 ]; then echo "cdc-formal: FAILED"; fi; exit $$rc
 
-# Coverage of rtl/cdc by dv/cdc/coverlist under Verilator, with the block's own
-# exclusions, cover checkers and list of unhit points. COVERAGE_MIN and
-# COVERAGE_REPORT act as in make coverage.
+# Coverage of rtl/cdc and rtl/common by dv/cdc/coverlist under Verilator, with
+# the block's own exclusions, cover checkers and list of unhit points.
+# COVERAGE_MIN and COVERAGE_REPORT act as in make coverage.
 CDC_COVERAGE_DIR ?= $(BUILD_DIR)/cdc-coverage
 
 cdc-coverage:
@@ -318,7 +318,7 @@ cdc-coverage:
 	python3 scripts/run_tests.py --sim scripts/cocotb_verilator.sh --build $(CDC_COVERAGE_DIR) \
 	  --jobs $(JOBS) --timeout 900 dv/cdc/coverlist; rc=$$?; \
 	python3 scripts/coverage_report.py --testlist dv/cdc/coverlist --build $(CDC_COVERAGE_DIR) \
-	  --min $(COVERAGE_MIN) --merged $(CDC_COVERAGE_DIR)/merged.dat --rtl rtl/cdc/ \
+	  --min $(COVERAGE_MIN) --merged $(CDC_COVERAGE_DIR)/merged.dat --rtl rtl/cdc/,rtl/common/ \
 	  --exclusions dv/cdc/coverage_exclusions.txt --covers dv/cdc/cover/,rtl/cdc/ \
 	  --cover-dir dv/cdc/cover --unhit dv/cdc/cover/unhit.txt $(COVERAGE_REPORT) || rc=1; \
 	echo "cdc-coverage: $$(( $$(date +%s) - start )) s"; exit $$rc

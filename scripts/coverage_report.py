@@ -359,7 +359,7 @@ def main():
     parser.add_argument("--build", help="build folder of the test run")
     parser.add_argument("--tier", default="ci")
     parser.add_argument("--exclusions", default=str(ROOT / "dv" / "coverage_exclusions.txt"))
-    parser.add_argument("--rtl", default="rtl/", help="path prefix of the RTL files")
+    parser.add_argument("--rtl", default="rtl/", help="path prefixes of the RTL files, comma-separated")
     parser.add_argument("--min", type=float, default=90.0,
                         help="fail below this percentage of lines or branches in total")
     parser.add_argument("--report-only", action="store_true",
@@ -400,7 +400,7 @@ def main():
         with tempfile.TemporaryDirectory() as scratch:
             merged = Path(options.merged or Path(scratch) / "merged.dat")
             points = merge(paths, merged)
-        figures = tally(points, options.rtl, entries)
+        figures = tally(points, tuple(options.rtl.split(",")), entries)
         covers = cover_points(points, tuple(options.covers.split(",")))
         declared = declared_covers(options.cover_dir)
         known = read_unhit(options.unhit)
@@ -432,7 +432,7 @@ def main():
               f"builds, longest {slowest} at {sum(times[slowest]):.0f} s")
 
     if options.missed:
-        for file, line, what in sorted(missed_items(points, options.rtl, entries)):
+        for file, line, what in sorted(missed_items(points, tuple(options.rtl.split(",")), entries)):
             print(f"missed {file}:{line} {what}")
 
     ok = not stale
