@@ -4,44 +4,22 @@
 
 import collections
 import os
-import random
 
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, Timer
+from cocotb.triggers import ReadOnly
 
+import nnq_env_base as base
 import nnq_expect as ex
+from nnq_env_base import ApbTxn, TbError, length, read_uint, seed, setting, unpack_lane
 
-CLK_PERIOD_PS = 1875
 TED_LATENCY = 17
-# two synchronizer edges, then the ready flop of the ports
-RESET_SYNC_EDGES = 3
-MAX_REPORTED = 12
 
 
 # -----------------------------------------------------------------------------
-# Run settings
+# Build
 # -----------------------------------------------------------------------------
-
-def setting(name, default):
-    """A run setting from a plusarg (+NAME=value) or else the environment."""
-    value = cocotb.plusargs.get(name)
-    if value is None:
-        value = os.environ.get(name, default)
-    return value
-
-
-def seed():
-    return int(setting("NNQ_SEED", "1"))
-
-
-def length(nominal, minimum=1):
-    """Scale a nominal test length by NNQ_SCALE, for short CI runs."""
-    scale = float(setting("NNQ_SCALE", "1.0"))
-    return max(minimum, int(round(nominal * scale)))
-
 
 BUILDS = {
     "NNQ_CFG_DEFAULT": (True, True),
@@ -60,21 +38,9 @@ def build_options():
     return BUILDS[build_name()]
 
 
-class TbError(AssertionError):
-    pass
-
-
 # -----------------------------------------------------------------------------
 # Value conversion
 # -----------------------------------------------------------------------------
-
-def pack_lane(samples):
-    return int.from_bytes(np.asarray(samples, dtype=np.int64).astype(np.int8).tobytes(), "little")
-
-
-def unpack_bytes(value, count):
-    return np.frombuffer(value.to_bytes(count, "little"), dtype=np.int8).astype(np.int64)
-
 
 def unpack_nibbles(value, count):
     raw = np.frombuffer(value.to_bytes((count + 1) // 2, "little"), dtype=np.uint8).astype(np.int64)
@@ -84,82 +50,22 @@ def unpack_nibbles(value, count):
     return out[:count]
 
 
-def read_uint(handle, what, errors):
-    value = handle.value
-    try:
-        return value.to_unsigned()
-    except (ValueError, AttributeError):
-        try:
-            return int(value)
-        except ValueError:
-            errors(f"{what} is not 0/1: {value}")
-            return 0
-
-
 # -----------------------------------------------------------------------------
 # APB4 driver
 # -----------------------------------------------------------------------------
 
-class ApbTxn:
-    def __init__(self, addr, write, data=0, strb=0xF, prot=0):
-        self.addr = addr
-        self.write = write
-        self.data = data
-        self.strb = strb
-        self.prot = prot
-        self.rdata = None
-        self.slverr = None
-        self.cycle = None
-        self.setup_cycle = None
-        self.start_at = None
-        self.done = Event()
-
-    def __repr__(self):
-        kind = f"write 0x{self.data:08x} strb {self.strb:x}" if self.write else "read"
-        return f"APB {kind} @0x{self.addr:03x}"
-
-
-class ApbDriver:
-    def __init__(self, env):
-        self.env = env
-        self.dut = env.dut
-        self.queue = collections.deque()
-        self.current = None
-        self.phase = "idle"
-        self.rng = random.Random(env.seed + 17)
-
-    def start(self, txn, at_cycle=None):
-        """Queue a transfer; with at_cycle its setup phase is in that cycle."""
-        txn.start_at = at_cycle
-        self.queue.append(txn)
-        return txn
-
+class ApbDriver(base.ApbDriver):
     async def write(self, addr, data, strb=0xF, at_cycle=None):
-        txn = self.start(ApbTxn(addr, True, data, strb, self.rng.randrange(8)), at_cycle)
-        await self.env.wait_event(txn.done, f"{txn}")
+        txn = await super().write(addr, data, strb, at_cycle)
         return txn.slverr
 
     async def read(self, addr, at_cycle=None):
-        txn = self.start(ApbTxn(addr, False, prot=self.rng.randrange(8)), at_cycle)
-        await self.env.wait_event(txn.done, f"{txn}")
+        txn = await super().read(addr, at_cycle)
         return txn.rdata, txn.slverr
-
-    async def wait(self, txn):
-        await self.env.wait_event(txn.done, f"{txn}")
-        return txn
 
     def drive(self, cycle):
         dut = self.dut
-        if self.phase == "idle" and self.queue:
-            head = self.queue[0]
-            if head.start_at is None or head.start_at <= cycle:
-                if head.start_at is not None and head.start_at < cycle:
-                    self.env.error(f"{head} could not start in cycle {head.start_at}")
-                self.current = self.queue.popleft()
-                self.current.setup_cycle = cycle
-                self.phase = "setup"
-        elif self.phase == "setup":
-            self.phase = "access"
+        self.advance(cycle)
 
         if self.phase == "idle":
             dut.psel_i.value = 0
@@ -179,81 +85,15 @@ class ApbDriver:
         dut.pstrb_i.value = txn.strb if txn.write else 0
         dut.pprot_i.value = txn.prot
 
-    def abandon(self):
-        """Drops the transfer in flight, as a master reset with the block would."""
-        txn = self.current
-        self.current = None
-        self.phase = "idle"
-        return txn
-
-    def sample(self, cycle, pready):
-        """Complete the access phase of this cycle if pready is high."""
-        if self.phase != "access" or not pready:
-            return None
-        txn = self.current
-        txn.cycle = cycle
-        txn.slverr = read_uint(self.dut.pslverr_o, "pslverr_o", self.env.error)
-        txn.rdata = 0 if txn.write else read_uint(self.dut.prdata_o, "prdata_o", self.env.error)
-        self.current = None
-        self.phase = "idle"
-        return txn
-
 
 # -----------------------------------------------------------------------------
 # ADC beat driver
 # -----------------------------------------------------------------------------
 
-class AdcDriver:
-    """Plays per-cycle entries: None is an idle cycle, an array (4, S) a beat."""
-
+class AdcDriver(base.AdcDriver):
     def __init__(self, env):
-        self.env = env
-        self.dut = env.dut
-        self.items = collections.deque()
-        self.start_at = None
-        self.idle_event = Event()
-        self.idle_event.set()
+        super().__init__(env)
         self.stop_on_release = False
-        self.rng = np.random.default_rng(env.seed + 29)
-
-    def stop(self):
-        self.items.clear()
-        self.start_at = None
-        self.idle_event.set()
-
-    def play(self, entries, at_cycle=None):
-        self.items.extend(entries)
-        if at_cycle is not None:
-            self.start_at = at_cycle
-        self.idle_event.clear()
-
-    async def wait_idle(self):
-        if self.items:
-            await self.env.wait_event(self.idle_event, "ADC playback")
-
-    def drive(self, cycle):
-        lanes = None
-        if self.items and (self.start_at is None or cycle >= self.start_at):
-            lanes = self.items.popleft()
-            if not self.items:
-                self.idle_event.set()
-                self.start_at = None
-        dut = self.dut
-        if lanes is None:
-            junk = self.rng.integers(-128, 128, size=(4, self.env.S))
-            dut.adc_valid_i.value = 0
-            dut.adc_xi_i.value = pack_lane(junk[0])
-            dut.adc_xq_i.value = pack_lane(junk[1])
-            dut.adc_yi_i.value = pack_lane(junk[2])
-            dut.adc_yq_i.value = pack_lane(junk[3])
-            return None
-        lanes = np.asarray(lanes, dtype=np.int64)
-        dut.adc_valid_i.value = 1
-        dut.adc_xi_i.value = pack_lane(lanes[0])
-        dut.adc_xq_i.value = pack_lane(lanes[1])
-        dut.adc_yi_i.value = pack_lane(lanes[2])
-        dut.adc_yq_i.value = pack_lane(lanes[3])
-        return lanes
 
 
 # -----------------------------------------------------------------------------
@@ -284,10 +124,10 @@ class OutputMonitor:
         if out.valid:
             P = self.P
             soft = np.empty((2, P, 2), dtype=np.int64)
-            soft[0, :, 0] = unpack_bytes(read_uint(dut.out_x_soft_i_o, "out_x_soft_i_o", err), P)
-            soft[0, :, 1] = unpack_bytes(read_uint(dut.out_x_soft_q_o, "out_x_soft_q_o", err), P)
-            soft[1, :, 0] = unpack_bytes(read_uint(dut.out_y_soft_i_o, "out_y_soft_i_o", err), P)
-            soft[1, :, 1] = unpack_bytes(read_uint(dut.out_y_soft_q_o, "out_y_soft_q_o", err), P)
+            soft[0, :, 0] = unpack_lane(read_uint(dut.out_x_soft_i_o, "out_x_soft_i_o", err), P)
+            soft[0, :, 1] = unpack_lane(read_uint(dut.out_x_soft_q_o, "out_x_soft_q_o", err), P)
+            soft[1, :, 0] = unpack_lane(read_uint(dut.out_y_soft_i_o, "out_y_soft_i_o", err), P)
+            soft[1, :, 1] = unpack_lane(read_uint(dut.out_y_soft_q_o, "out_y_soft_q_o", err), P)
             bits = np.empty((2, P), dtype=np.int64)
             bits[0] = unpack_nibbles(read_uint(dut.out_x_bits_o, "out_x_bits_o", err), P)
             bits[1] = unpack_nibbles(read_uint(dut.out_y_bits_o, "out_y_bits_o", err), P)
@@ -486,24 +326,15 @@ class RefScoreboard:
 # Environment
 # -----------------------------------------------------------------------------
 
-class NnqEnv:
+class NnqEnv(base.EnvBase):
+    ID_ADDR = ex.ADDR["ID"]
+    ID_VALUE = ex.ID_VALUE
+
     def __init__(self, dut, max_cycles=200000, seed_value=None):
-        self.dut = dut
-        self.seed = seed() if seed_value is None else seed_value
-        self.log = dut._log
-        self.S = len(dut.adc_xi_i) // 8
+        super().__init__(dut, max_cycles, seed_value)
         self.P = self.S // 2
         self.G = min(8, self.P)
         self.B = min(8, self.P)
-        self.cycle = 0
-        self.max_cycles = max_cycles
-        self.errors = []
-        self.error_count = 0
-        self.rst_n = 0
-        self.rst_driven = 0
-        self.in_reset = True
-        self.release_cycle = None
-        self.first_cycle = 1 << 62
         self.valid_history = collections.deque([0] * ex.LATENCY, maxlen=ex.LATENCY)
         self.ted_history = collections.deque([0] * TED_LATENCY, maxlen=TED_LATENCY)
         self.scoreboards = []
@@ -511,61 +342,8 @@ class NnqEnv:
         self.apb = ApbDriver(self)
         self.adc = AdcDriver(self)
         self.out = OutputMonitor(self)
-        self.tick = Event()
-        self.check_quiet_reset = True
         self.model = None
         self.model_sb = None
-
-    # -------------------------------------------------------------------------
-    # Errors and waiting
-    # -------------------------------------------------------------------------
-
-    def error(self, message):
-        self.error_count += 1
-        if len(self.errors) < MAX_REPORTED:
-            self.errors.append(message)
-            self.log.error(message)
-
-    def check(self):
-        if self.error_count:
-            summary = "\n".join(self.errors)
-            raise TbError(f"{self.error_count} check failures, first ones:\n{summary}")
-
-    async def wait_event(self, event, what, limit=20000):
-        deadline = self.cycle + limit
-        while not event.is_set():
-            await self.tick.wait()
-            self.check()
-            if self.cycle > deadline and not self.in_reset:
-                raise TbError(f"cycle {self.cycle}: {what} did not complete within {limit} cycles")
-
-    async def wait_cycles(self, count):
-        target = self.cycle + count
-        while self.cycle < target:
-            await self.tick.wait()
-            self.check()
-
-    async def wait_until(self, cycle):
-        while self.cycle < cycle:
-            await self.tick.wait()
-            self.check()
-
-    # -------------------------------------------------------------------------
-    # Start and reset
-    # -------------------------------------------------------------------------
-
-    async def start(self):
-        # An explicit falling edge on rst_n, so a random start state is reset
-        # before the first clock edge.
-        self.dut.rst_n.value = 1
-        self.dut.psel_i.value = 0
-        self.dut.penable_i.value = 0
-        self.dut.adc_valid_i.value = 0
-        await Timer(CLK_PERIOD_PS // 8, unit="ps")
-        self.dut.rst_n.value = 0
-        Clock(self.dut.clk, CLK_PERIOD_PS, unit="ps", period_high=CLK_PERIOD_PS // 2 + 1).start(start_high=False)
-        cocotb.start_soon(self._run())
-        await self.reset()
 
     def attach_model(self, model):
         self.model = model
@@ -584,55 +362,6 @@ class NnqEnv:
             sb.on_reset(self.first_cycle)
         return sb
 
-    async def reset(self, hold=4, first=None):
-        """Assert rst_n for hold cycles, with a transfer pending across the release.
-
-        The pending transfer (an ID read unless given) must complete in the
-        first cycle out of reset. Returns that transfer.
-        """
-        await self._at_next_cycle()
-        self.rst_n = 0
-        await self.wait_cycles(hold)
-        txn = first if first is not None else ApbTxn(ex.ADDR["ID"], False)
-        self.apb.start(txn)
-        await self.wait_cycles(2)
-        self.rst_n = 1
-        await self.wait_event(txn.done, "first transfer after reset", limit=64)
-        # a read has one wait state, a write none
-        expect = self.first_cycle + (0 if txn.write else 1)
-        if txn.cycle != expect:
-            self.error(f"first transfer after reset completed in cycle {txn.cycle}, "
-                       f"expected {expect} (release in {self.release_cycle} + "
-                       f"{RESET_SYNC_EDGES} edges)")
-        if first is None and (txn.rdata != ex.ID_VALUE or txn.slverr):
-            self.error(f"ID read in the first cycle out of reset gave 0x{txn.rdata:08x} "
-                       f"pslverr {txn.slverr}")
-        self.check()
-        return txn
-
-    async def reset_in(self, cycle, hold=4, during=None):
-        """Assert rst_n in the given cycle and release it hold cycles later.
-
-        Transfers and beats in flight run on into the reset, so a test can
-        place the assertion against them. during, if given, is called in the
-        first cycle of the reset. Returns the first cycle out of reset, which
-        lies three cycles ahead of the return.
-        """
-        if cycle <= self.cycle:
-            raise TbError(f"reset wanted in cycle {cycle}, already in cycle {self.cycle}")
-        await self.wait_until(cycle - 1)
-        self.rst_n = 0
-        await self.wait_cycles(1)
-        if during is not None:
-            during()
-        await self.wait_cycles(hold - 1)
-        self.rst_n = 1
-        await self.wait_cycles(1)
-        return self.first_cycle
-
-    async def _at_next_cycle(self):
-        await self.tick.wait()
-
     # -------------------------------------------------------------------------
     # Clocked loop
     # -------------------------------------------------------------------------
@@ -640,20 +369,10 @@ class NnqEnv:
     async def _run(self):
         dut = self.dut
         while True:
-            await FallingEdge(dut.clk)
-            self.cycle += 1
-            cycle = self.cycle
+            cycle = await self._next_cycle()
 
             # reset pin
-            if self.rst_driven != self.rst_n:
-                self.rst_driven = self.rst_n
-                dut.rst_n.value = self.rst_n
-                if self.rst_n:
-                    self.release_cycle = cycle
-                    self.first_cycle = cycle + RESET_SYNC_EDGES
-                else:
-                    self._reset_asserted()
-            in_reset = self.rst_n == 0 or cycle < self.first_cycle
+            in_reset = self._reset_pin(cycle)
             if self.in_reset and not in_reset:
                 if self.adc.stop_on_release:
                     self.adc.stop()
@@ -696,15 +415,9 @@ class NnqEnv:
             if txn is not None:
                 txn.done.set()
 
-            if cycle > self.max_cycles:
-                self.error(f"watchdog: cycle {cycle} passed the limit of {self.max_cycles}")
-
-            tick = self.tick
-            self.tick = Event()
-            tick.set()
+            self._end_cycle(cycle)
 
     def _reset_asserted(self):
-        self.first_cycle = 1 << 62
         self.valid_history.extend([0] * ex.LATENCY)
         self.ted_history.extend([0] * TED_LATENCY)
         for sb in self.scoreboards:
