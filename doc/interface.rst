@@ -277,9 +277,13 @@ The loops hold during a loss as follows.
 * A beat makes no DC update and no gain update in a lane in which it is low.
 * A beat is held when it is low or when LOS is 1 after its own update.
   A held beat makes no tap update (section 6.4) and no update of the
-  frequency accumulator (section 6.5), and the supervisor does not count it
-  (section 6.8).
-* A beat carries the loss when LOS is 1 after its own update.
+  frequency accumulator (section 6.5).
+* A beat carries the loss when LOS is 1 after its own update. The
+  supervisor does not count a beat that carries the loss (section 6.8).
+
+A low beat that does not carry the loss is still counted by the supervisor.
+A beat of a live signal can be low by chance, and leaving it out would move
+every later window boundary by one beat.
 
 A dead input therefore leaves D, A, the taps and F at their values from
 before it, and the returning signal meets the gain it left. LOS_FLOOR must
@@ -734,8 +738,9 @@ It measures the block over evaluation windows of 2^W valid beats, where W is
 WIN_LOG2, and makes one decision per window.
 
 **Windows.** Beats are counted when their error power is formed, in cycle
-t_b + 20. A held beat (section 6.1) is not counted. A window closes with its 2^W-th valid beat, using W as active in
-that cycle, and the next window starts with the next valid beat. A tap write
+t_b + 20. A beat that carries the loss (section 6.1) is not counted, and a
+beat that is only low is counted. A window closes with its 2^W-th valid
+beat, using W as active in that cycle, and the next window starts with the next valid beat. A tap write
 other than a gradient update (restart, software load, rebuild, re-center)
 made in cycle a aborts the window in progress and any decision not yet made,
 and the next window starts with the first valid beat that arrived in a cycle
@@ -914,7 +919,10 @@ t_b + 21, and the good count is cleared. No action is requested and the
 acquisition count keeps its value. An action of that cycle is still made,
 and leaves lock cleared. No window closes while the beats carry the loss, so
 no timeout restart falls in a loss of any length. The next window starts
-with the first beat that is not held. With the taps and the ingest loops
+with the first beat that does not carry the loss. The first LOS_COUNT - 1
+beats of a dead input are counted, and a window that one of them closes is
+decided in cycle t_b + 64, so with LOS_COUNT 16 and no input gap its
+decision is aborted by the beat that sets LOS. With the taps and the ingest loops
 held, the first windows after the return are good, so lock returns
 ``LOCK_COUNT * 2^W * P`` symbols plus LOS_COUNT beats and 64 cycles after
 the signal (about 22,300 symbols at the reset values and P = 48).

@@ -1099,7 +1099,7 @@ class NnqModel:
         if beat.los:
             self._los_abort(t)
             return
-        if beat.hold or beat.t < self._window_from:
+        if beat.t < self._window_from:
             return
         window = self._window
         window["count"] += 1

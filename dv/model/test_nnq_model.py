@@ -1966,6 +1966,30 @@ def test_search_window_needs_whole_sub_blocks():
         assert model._search_hist.shape == (16, 2, 16 // B - 1)
 
 
+def test_low_beat_keeps_the_windows():
+    # a constant beat on a live signal is held from the loops but carries no
+    # loss, so the supervisor counts it and every window closes where it
+    # would have closed without it
+    def window_ends(low_at):
+        rng = np.random.default_rng(6)
+        model = NnqModel(P=4, G=4, B=4)
+        flags = None
+        for t in range(500):
+            beat = [rng.integers(-60, 60, 8) for _ in range(4)]
+            if t == low_at:
+                beat = [np.full(8, 3, dtype=np.int64) for _ in range(4)]
+            model.step(True, *beat)
+            if t == low_at + 8:
+                record = model._beats[low_at]
+                flags = (bool(record.low.all()), record.hold, record.los)
+        return [d["window_end"] for d in model.decisions], flags
+
+    plain, _ = window_ends(-100)
+    ends, flags = window_ends(100)
+    assert flags == (True, True, False)
+    assert len(plain) >= 3 and ends == plain
+
+
 def test_loss_of_signal_by_hand():
     # constant beats set LOS with the 16th, in force 5 cycles after its
     # arrival, across an input gap, and 16 live beats clear it. D and A

@@ -117,7 +117,9 @@ module nnq_supervisor
       .clk          (clk),
       .rst_n        (rst_n),
       .e_valid_i    (e_tag_i.valid),
-      .e_hold_i     (e_tag_i.hold),
+      // A beat that is low without a loss of signal is still counted, so the
+      // window boundaries do not move with chance lows of a live signal
+      .e_hold_i     (e_tag_i.los),
       .e_los_i      (e_tag_i.los),
       .err_pow_i    (err_pow_i),
       .px_i         (beat_px),

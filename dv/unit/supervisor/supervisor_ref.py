@@ -236,12 +236,10 @@ class Supervisor:
         compare = self.cfg_last if self.cfg_last is not None else cfg
         self.cfg_last = dict(cfg)
 
-        # A beat with loss of signal drops lock and clears the window, and one
-        # held by the ingest is not counted
+        # A beat with loss of signal drops lock and clears the window. One that
+        # is held without the loss is counted like any other.
         los = seen is not None and seen.get("los", False)
         if los:
-            seen = None
-        elif seen is not None and seen.get("hold", False):
             seen = None
 
         if action:

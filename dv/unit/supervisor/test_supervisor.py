@@ -503,7 +503,8 @@ async def test_random(dut):
 @cocotb.test()
 async def test_loss_of_signal(dut):
     """Runs of beats with loss of signal under lock, in acquisition and across
-    decisions, held beats in between, and a short timeout that must not fire."""
+    decisions, held beats without the loss in between, which are counted, and
+    a short timeout that must not fire."""
     bench = await start(dut, 7)
     stim = bench.stim
     stim.cfg.update(win_log2=6, lock_count=1, acq_timeout=1)
