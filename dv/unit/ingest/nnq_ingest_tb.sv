@@ -22,6 +22,8 @@ module nnq_ingest_tb
     input logic [           NNQ_SHIFT_W-1:0] agc_shift_i,
     input logic [            NNQ_GAIN_W-1:0] agc_gain_i,
     input logic [                      15:0] agc_target_i,
+    input logic [                      15:0] los_floor_i,
+    input logic [                      15:0] los_count_i,
     input logic [  NNQ_LANES*NNQ_SKEW_W-1:0] skew_i,
     input logic [NNQ_GRAD_MAX*NNQ_POS_W-1:0] grad_pos_i,
     input logic                              cfg_activated_i,
@@ -33,6 +35,8 @@ module nnq_ingest_tb
     output logic                              tag_phase_o,
     output logic [                       1:0] tag_slip_o,
     output logic [NNQ_GRAD_MAX*NNQ_POS_W-1:0] tag_grad_pos_o,
+    output logic                              tag_hold_o,
+    output logic                              tag_los_o,
     output logic                              los_o,
     output logic                              los_event_o
 );
@@ -67,6 +71,8 @@ module nnq_ingest_tb
     rcfg.agc_shift  = agc_shift_i;
     rcfg.agc_gain   = agc_gain_i;
     rcfg.agc_target = agc_target_i;
+    rcfg.los_floor  = los_floor_i;
+    rcfg.los_count  = los_count_i;
     rcfg.skew       = skew_i;
     rcfg.grad_pos   = grad_pos_i;
   end
@@ -92,5 +98,7 @@ module nnq_ingest_tb
   assign tag_phase_o    = tag.phase;
   assign tag_slip_o     = tag.slip;
   assign tag_grad_pos_o = tag.grad_pos;
+  assign tag_hold_o     = tag.hold;
+  assign tag_los_o      = tag.los;
 
 endmodule

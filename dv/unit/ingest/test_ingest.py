@@ -35,6 +35,8 @@ BASE_CFG = {
     "agc_shift": 12,
     "agc_gain": 256,
     "agc_target": 1024,
+    "los_floor": 1,
+    "los_count": 16,
     "skew": (0, 0, 0, 0),
     "grad_pos": (0, 1, 2, 3, 0, 0, 0, 0),
 }
@@ -136,6 +138,8 @@ def drive(dut, seg, c):
     dut.agc_shift_i.value = conf["agc_shift"]
     dut.agc_gain_i.value = conf["agc_gain"]
     dut.agc_target_i.value = conf["agc_target"]
+    dut.los_floor_i.value = conf["los_floor"]
+    dut.los_count_i.value = conf["los_count"]
     dut.skew_i.value = pack_fields(conf["skew"], SKEW_W)
     dut.grad_pos_i.value = pack_fields(conf["grad_pos"], POS_W)
     dut.cfg_activated_i.value = int(seg.activated[c])
@@ -152,6 +156,8 @@ def drive_idle(dut):
     dut.agc_shift_i.value = 0
     dut.agc_gain_i.value = 0
     dut.agc_target_i.value = 0
+    dut.los_floor_i.value = 0
+    dut.los_count_i.value = 0
     dut.skew_i.value = 0
     dut.grad_pos_i.value = 0
 
@@ -171,6 +177,10 @@ def sample_outputs(dut, s_len):
         "phase": int(dut.tag_phase_o.value),
         "slip": dut.tag_slip_o.value.to_unsigned(),
         "grad_pos": unpack_fields(dut.tag_grad_pos_o.value.to_unsigned(), POS_W, GRAD_MAX),
+        "hold": bool(int(dut.tag_hold_o.value)),
+        "los": bool(int(dut.tag_los_o.value)),
+        "los_state": bool(int(dut.los_o.value)),
+        "los_event": bool(int(dut.los_event_o.value)),
         "samples": samples,
     }
 
@@ -191,11 +201,17 @@ async def run_segment(dut, seg, s_len, stop=None):
 
 
 def check_segment(dut, seg, seen, label):
-    expected, tags = ref.run(seg.valid, seg.data.tolist(), seg.cfg, seg.activated)
+    expected, tags, in_force = ref.run(seg.valid, seg.data.tolist(), seg.cfg, seg.activated)
     errors = []
     checked = 0
     for out_cycle in sorted(seen):
         got = seen[out_cycle]
+        if out_cycle < len(in_force):
+            want_los = in_force[out_cycle]
+            want_event = want_los and not in_force[out_cycle - 1]
+            if (got["los_state"], got["los_event"]) != (want_los, want_event):
+                errors.append(f"cycle {out_cycle}: LOS {got['los_state']} event {got['los_event']}, "
+                              f"expected {want_los} and {want_event}")
         t = out_cycle - ref.LATENCY
         if got["phase"] != 0 or got["slip"] != 0:
             errors.append(f"cycle {out_cycle}: phase {got['phase']} slip {got['slip']}")
@@ -212,10 +228,10 @@ def check_segment(dut, seg, seen, label):
             errors.append(f"beat {t}: valid {got['valid']} expected {tag['valid']}")
             continue
         if not tag["valid"]:
-            if got["first"]:
-                errors.append(f"beat {t}: first set on an invalid beat")
+            if got["first"] or got["hold"] or got["los"]:
+                errors.append(f"beat {t}: first, hold or loss set on an invalid beat")
             continue
-        for field in ("first", "fmt", "grad_pos"):
+        for field in ("first", "fmt", "grad_pos", "hold", "los"):
             if got[field] != tag[field]:
                 errors.append(f"beat {t}: {field} {got[field]} expected {tag[field]}")
         want = np.array(expected[t])
@@ -343,3 +359,139 @@ async def test_reset_mid_traffic(dut):
                           offsets=(-5, 0, 12, 60), sigma=25)
     seen = await run_segment(dut, second, s_len)
     check_segment(dut, second, seen, "after reset")
+
+
+# -----------------------------------------------------------------------------
+# Loss of signal
+# -----------------------------------------------------------------------------
+
+DEAD_CODES = (5, -7, 2, 9)
+LOS_COUNT_RESET = 16
+
+
+class BeatPlan:
+    """Beats and gaps in arrival order, with named marks and config changes."""
+
+    def __init__(self, rng, s_len):
+        self.rng = rng
+        self.s_len = s_len
+        self.valid = []
+        self.data = []
+        self.marks = {}
+        self.changes = []
+
+    def mark(self, name):
+        self.marks[name] = len(self.valid)
+
+    def change(self, fields):
+        self.changes.append((len(self.valid), fields))
+
+    def put(self, beat, valid=True):
+        self.valid.append(valid)
+        self.data.append(beat)
+
+    def live(self, count):
+        for _ in range(count):
+            self.put(np.rint(self.rng.normal(0, 30, size=(ref.LANES, self.s_len))))
+
+    def dead(self, count, lanes=range(ref.LANES)):
+        for _ in range(count):
+            beat = np.rint(self.rng.normal(0, 30, size=(ref.LANES, self.s_len)))
+            for lane in lanes:
+                beat[lane] = DEAD_CODES[lane]
+            self.put(beat)
+
+    def gap(self, count):
+        for _ in range(count):
+            self.put(np.zeros((ref.LANES, self.s_len)), valid=False)
+
+    def segment(self):
+        n = len(self.valid)
+        data = np.clip(np.array(self.data), -128, 127).astype(np.int64)
+        cfg, activated = build_cfg(n + ref.LATENCY + 2, self.changes)
+        return Segment(np.array(self.valid), data, cfg, activated)
+
+
+def los_plan(rng, s_len):
+    plan = BeatPlan(rng, s_len)
+    plan.live(60)
+
+    # one constant beat and a run one short of LOS_COUNT, neither sets
+    plan.mark("single")
+    plan.dead(1)
+    plan.live(30)
+    plan.dead(LOS_COUNT_RESET - 1)
+    plan.live(30)
+
+    plan.mark("dead")
+    plan.dead(40)
+    plan.mark("back")
+    plan.live(40)
+
+    # a run in one lane alone sets, and holds the live lanes too
+    plan.mark("one_lane")
+    plan.dead(30, lanes=(2,))
+    plan.live(40)
+
+    # a gap inside the run holds its count
+    plan.mark("gap_run")
+    plan.dead(10)
+    plan.gap(6)
+    plan.dead(10)
+    plan.gap(3)
+    plan.live(40)
+
+    # LOS_COUNT 0 acts as 1, then a count of 3 with a broken run first
+    plan.change({"los_count": 0})
+    plan.live(6)
+    plan.mark("count_1")
+    plan.dead(3)
+    plan.live(3)
+    plan.change({"los_count": 3})
+    plan.live(6)
+    plan.mark("count_3")
+    plan.dead(2)
+    plan.live(1)
+    plan.dead(4)
+    plan.live(5)
+
+    # LOS_FLOOR 0 turns the detector off
+    plan.change({"los_floor": 0, "los_count": LOS_COUNT_RESET})
+    plan.live(6)
+    plan.mark("off")
+    plan.dead(30)
+    plan.change({"los_floor": 1})
+    plan.live(30)
+    return plan
+
+
+def los_edges(in_force, rising):
+    return [c for c in range(1, len(in_force)) if in_force[c] != in_force[c - 1]
+            and in_force[c] == rising]
+
+
+@cocotb.test()
+async def test_loss_of_signal(dut):
+    """Detector on at its reset values: dead and live stretches, one dead
+    lane, a gap inside a run, LOS_COUNT 0 and 3, LOS_FLOOR 0."""
+    s_len = sample_count(dut)
+    plan = los_plan(np.random.default_rng(SEED + 2), s_len)
+    seg = plan.segment()
+    _, tags, in_force = ref.run(seg.valid, seg.data.tolist(), seg.cfg, seg.activated)
+
+    # The stimulus must set and release where the runs say, by the reference
+    sets = los_edges(in_force, True)
+    releases = los_edges(in_force, False)
+    marks = plan.marks
+    dead_set = marks["dead"] + LOS_COUNT_RESET - 1 + ref.LOS_UPDATE + 1
+    back_clear = marks["back"] + LOS_COUNT_RESET - 1 + ref.LOS_UPDATE + 1
+    assert len(sets) == 5 and len(releases) == 5, (sets, releases)
+    assert dead_set in sets and back_clear in releases, (sets, releases, dead_set, back_clear)
+    single = tags[marks["single"]]
+    assert single["hold"] and not single["los"], "a single low beat must be held without the loss"
+    held = [t for t, tag in enumerate(tags) if tag["hold"]]
+
+    await start(dut)
+    seen = await run_segment(dut, seg, s_len)
+    check_segment(dut, seg, seen, "loss of signal")
+    dut._log.info("LOS set in cycles %s, released in %s, %d beats held", sets, releases, len(held))
