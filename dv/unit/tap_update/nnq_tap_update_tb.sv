@@ -19,10 +19,12 @@ module nnq_tap_update_tb
 
     input logic [NNQ_LANES*(S+NNQ_HIST_BF)*NNQ_BFI_W-1:0] window_i,
     input logic                                           wtag_valid_i,
+    input logic                                           wtag_hold_i,
     input logic                                           wtag_phase_i,
     input logic [              $bits(nnq_grad_pos_t)-1:0] wtag_grad_pos_i,
     input logic [          NNQ_POLS*G*$bits(nnq_e_t)-1:0] e_i,
     input logic                                           etag_valid_i,
+    input logic                                           etag_hold_i,
     input logic                                           etag_phase_i,
     input logic [              $bits(nnq_grad_pos_t)-1:0] etag_grad_pos_i,
     input logic [                                    3:0] tag_rest_i,
@@ -64,6 +66,8 @@ module nnq_tap_update_tb
   always_comb begin
     window_tag          = '0;
     window_tag.valid    = wtag_valid_i;
+    window_tag.hold     = wtag_hold_i;
+    window_tag.los      = wtag_hold_i;
     window_tag.first    = tag_rest_i[0];
     window_tag.fmt      = nnq_fmt_e'(tag_rest_i[1]);
     window_tag.slip     = nnq_slip_e'(tag_rest_i[3:2]);
@@ -72,6 +76,8 @@ module nnq_tap_update_tb
 
     e_tag               = '0;
     e_tag.valid         = etag_valid_i;
+    e_tag.hold          = etag_hold_i;
+    e_tag.los           = etag_hold_i;
     e_tag.first         = tag_rest_i[1];
     e_tag.fmt           = nnq_fmt_e'(tag_rest_i[0]);
     e_tag.slip          = nnq_slip_e'(tag_rest_i[3:2]);

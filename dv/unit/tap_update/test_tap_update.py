@@ -168,6 +168,8 @@ class Model:
         self.resets = set()
         self.landed = 0
         self.discarded = 0
+        self.held = 0
+        self.after_hold = False
         self.counts = {}
 
     def count(self, name):
@@ -220,6 +222,10 @@ class Model:
             return
         if self.reset_between(window_cycle, cycle):
             return
+        if beat["hold"]:
+            self.held += 1
+            self.after_hold = True
+            return
         # A beat filtered before an action ended is stale: the action's taps
         # reach the butterfly from the cycle after the action.
         filtered = window_cycle + FILTERED_AFTER_WINDOW
@@ -233,6 +239,9 @@ class Model:
         self.state = apply_gradient(self.state, gradient(beat, self.p, self.g), cfg,
                                     self.cfg[cycle]["sup_state"])
         self.landed += 1
+        if self.after_hold:
+            self.count("resume")
+            self.after_hold = False
 
 
 # -----------------------------------------------------------------------------
@@ -307,7 +316,7 @@ BASE = dict(
     steps=list(range(6, 17)), cfg_change=0.2, state_change=0.2,
     leak_rate=0.0, leak_shifts=list(range(0, 32)), freeze_rate=0.0,
     load_rate=0.0, restart_rate=0.0, both_rate=0.0, rebuild_rate=0.0, recenter_rate=0.0,
-    meet_rate=0.0, load_styles=["random"],
+    meet_rate=0.0, load_styles=["random"], hold_run=0.0, hold_rate=0.0,
 )
 
 
@@ -320,6 +329,7 @@ class Stimulus:
         self.mode = mode
         self.cfg = dict(freeze=0, leak_en=0, leak_shift=16, step_acq=8, step_trk=11, sup_state=0)
         self.in_gap = False
+        self.in_hold = False
         self.last_load = -10
 
     def sample(self, style):
@@ -337,11 +347,15 @@ class Stimulus:
         if mode["gap_run"] > 0 and rng.random() < mode["gap_run"]:
             self.in_gap = not self.in_gap
         valid = 0 if self.in_gap else int(rng.random() < mode["valid_rate"])
+        if mode["hold_run"] > 0 and rng.random() < mode["hold_run"]:
+            self.in_hold = not self.in_hold
+        hold = valid and (self.in_hold or (mode["hold_rate"] > 0 and rng.random() < mode["hold_rate"]))
         sample_style = rng.choice(mode["sample_styles"])
         error_style = rng.choice(mode["error_styles"])
         window = [[self.sample(sample_style) for _ in range(2 * p + HIST)] for _ in range(4)]
         return dict(
             valid=valid,
+            hold=int(hold),
             phase=rng.randrange(2),
             grad_pos=[rng.randrange(p) if rng.random() < 0.8 else rng.randrange(1 << POS_W)
                       for _ in range(GRAD_MAX)],
@@ -408,7 +422,7 @@ def idle_config():
 
 
 def idle_beat(p, g):
-    return dict(valid=0, phase=0, grad_pos=[0] * GRAD_MAX,
+    return dict(valid=0, hold=0, phase=0, grad_pos=[0] * GRAD_MAX,
                 window=[[0] * (2 * p + HIST) for _ in range(4)],
                 e=[[(0, 0)] * g for _ in range(2)], rest=0)
 
@@ -416,6 +430,7 @@ def idle_beat(p, g):
 def drive_window(dut, beat):
     dut.window_i.value = pack_window(beat["window"])
     dut.wtag_valid_i.value = beat["valid"]
+    dut.wtag_hold_i.value = beat["hold"]
     dut.wtag_phase_i.value = beat["phase"]
     dut.wtag_grad_pos_i.value = pack_positions(beat["grad_pos"])
     dut.tag_rest_i.value = beat["rest"]
@@ -424,6 +439,7 @@ def drive_window(dut, beat):
 def drive_error(dut, beat):
     dut.e_i.value = pack_errors(beat["e"])
     dut.etag_valid_i.value = beat["valid"]
+    dut.etag_hold_i.value = beat["hold"]
     dut.etag_phase_i.value = beat["phase"]
     dut.etag_grad_pos_i.value = pack_positions(beat["grad_pos"])
 
@@ -504,8 +520,9 @@ async def run(dut, seed, cycles, mode, reset_at=None):
         drive_error(dut, error_beat)
         drive_config(dut, cfg)
         model.edge(cycle)
-    dut._log.info("%d gradients landed, %d discarded, %d actions %s",
-                  model.landed, model.discarded, len(model.actions), sorted(model.counts.items()))
+    dut._log.info("%d gradients landed, %d discarded, %d held, %d actions %s",
+                  model.landed, model.discarded, model.held, len(model.actions),
+                  sorted(model.counts.items()))
     return model
 
 
@@ -622,3 +639,13 @@ async def actions_meet(dut):
     for name in ("restart", "load", "rebuild"):
         assert counts.get(name, 0) >= 5, counts
     assert model.discarded > 30 and model.landed > 50
+
+
+@cocotb.test()
+async def hold(dut):
+    """Held beats, alone and in runs, write no update, and updates resume
+    with the first beat after a run"""
+    model = await run(dut, 214, 500, dict(hold_run=0.06, hold_rate=0.05, load_rate=0.01,
+                                          cfg_change=0.1))
+    assert model.held > 60 and model.landed > 60, (model.held, model.landed)
+    assert model.counts.get("resume", 0) >= 10, model.counts
