@@ -28,10 +28,7 @@ def sup_th(corr=255, det=0, walk=255):
     return (walk << 16) | (det << 8) | corr
 
 
-# Every window good and none bad, no recovery, so lock comes after one window.
-# The loss-of-signal detector is off here: with it on at its reset values the
-# commands and gaps timed on the window period missed the re-center they aim
-# at, and c_commit_at_recenter and c_gap_at_skip were not hit.
+# Every window good and none bad, no recovery, so lock comes after one window
 CALM = {
     "SUP_CTRL": sup_ctrl(),
     "LOCK_TH": ALL_ONES,
@@ -40,7 +37,6 @@ CALM = {
     "NORM_MAX": NORM_WIDE,
     "NORM_MIN": 0,
     "PWR_MIN": 0,
-    "LOS_CTRL": 0,
 }
 
 
