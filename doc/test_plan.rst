@@ -156,6 +156,20 @@ The datapath rules are checked as follows.
        top_los_p4, top_los_weak_p4 (3 LSB rms, no loss), the model
        self-test test_loss_of_signal_by_hand
      -
+   * - Detector at unit level: set and release after LOS_COUNT beats, a
+       run in one lane, a gap inside a run, LOS_COUNT 0 and 3, LOS_FLOOR 0,
+       the hold and loss tags, DC and gain held per lane and under a loss,
+       every beat against the reference of the unit (6.1)
+     - unit_ingest_p4, unit_ingest_p48 (test_loss_of_signal, and the other
+       tests with the detector at its reset values)
+     -
+   * - A low beat without the loss is held from the loops but counted by
+       the supervisor, so the windows do not move (6.1, 6.8)
+     - unit_ingest_p4, unit_ingest_p48 (test_loss_of_signal), unit_supervisor,
+       unit_supervisor_p4 (test_loss_of_signal), the model self-test
+       test_low_beat_keeps_the_windows, top_cover_sup_p4 (about 1 % of its
+       beats are low)
+     -
    * - Skew set used from t_a + 128, one set for all lanes, a second commit
        abandons the first computation (6.1)
      - unit_ingest_p4, top_model (two commits in quick succession),
@@ -178,6 +192,10 @@ The datapath rules are checked as follows.
      - top_update, top_update_p4 (against an independent gradient),
        unit_tap_update_p4
      - c_acc_xx_high to c_acc_yy_low (both limits of each filter)
+   * - A held beat writes no update, and updates resume with the next beat
+       that is not held (6.1, 6.4)
+     - unit_tap_update, unit_tap_update_p4 (hold)
+     -
    * - Software load, snapshot, restart, rebuild and re-center, and their
        order when they meet (6.4)
      - unit_tap_update_p4 (actions_meet), top_model, top_cover_sup_p4,
@@ -458,6 +476,10 @@ down and up in turn and slip every time. With continuous input every action
 comes 121 cycles after the previous one, so a command can be placed in the
 cycle of the next action. Each placement is tried at the computed cycle and
 one cycle either side.
+
+The loss-of-signal detector runs at its reset values. About 1 % of the beats
+of this stimulus are low in some lane, in runs of at most 2. They never set
+LOS, and the supervisor counts them, so the period stays fixed.
 
 .. list-table:: Directed cover tests
    :header-rows: 1
