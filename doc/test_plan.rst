@@ -40,6 +40,19 @@ top_regs_no16qam          unit_regs_no16qam, top_model_no16qam (register map and
                           path of the build without 16QAM)
 top_regs_noprbs           unit_regs_noprbs, top_model_noprbs (the same for the build
                           without the PRBS checker)
+top_regs                  top_regs_p4 (the same register tests in the layout build),
+                          unit_regs (the register file of the default build)
+top_frozen                top_frozen_p4 (frozen taps at P = 4), top_model (every
+                          output of the default build bit-exact)
+top_update                top_update_p4 (the gradient against an independent sum at
+                          P = 4), unit_tap_update (the tap update of the default build)
+top_gap                   top_gap_p4, top_corner_dropout and top_qam_gap (gaps in the
+                          default build)
+top_reset                 top_reset_p4 (every reset test, these two included)
+top_corner_dead           top_corner_dead_p4 (the same dead-input case at P = 4)
+top_cma_p4                top_cma (CMA convergence and no bit error at 20 dB, default
+                          build), top_step10_p4 under Verilator (lock of the layout
+                          build from a blind start)
 unit_carrier_wander_p4,   none: both are known failures (the wander bound of the 16QAM
 unit_carrier_wander_p48   frequency estimate), so a CI run of them gates nothing; the
                           estimator's values are checked bit-exact by unit_carrier_p4
