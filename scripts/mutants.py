@@ -4,6 +4,7 @@
 # =============================================================================
 """Deliberate test bugs. Each row of dv/mutants/table.tsv is one planted fault,
 applied to a copy of the repository and run against the test named in the row.
+The run on a faulty copy stops at its first failed test case.
 
     mutants.py draw --unit UNIT --control N --data N --seed S --test TEST [--files F,F]
     mutants.py run --sim SIM [--only ID,ID] [--units U,U | --skip-units U,U] [--testlist F]
@@ -378,15 +379,54 @@ def copy_repository(prefix):
     return work
 
 
-def run_test(row, options, work, folder):
+# The line the test framework writes when one test case of a module fails
+CASE_FAILED = re.compile(r"cocotb\.regression\s+(\S+) failed")
+ANSI = re.compile(r"\x1b\[[0-9;]*m")
+
+
+def first_failed_case(log):
+    try:
+        with open(log, errors="replace") as handle:
+            for line in handle:
+                found = CASE_FAILED.search(ANSI.sub("", line))
+                if found:
+                    return found.group(1)
+    except OSError:
+        pass
+    return None
+
+
+def run_test(row, options, work, folder, stop_at_failure=False):
+    """Runs the row's test on the copy in work. With stop_at_failure the run
+    ends at its first failed test case, which is then returned, because one
+    failed case already catches the fault."""
     build = os.path.join(work, folder)
-    result = subprocess.run([sys.executable, os.path.join(work, "scripts", "run_tests.py"),
-                             "--sim", os.path.join(work, os.path.relpath(options.sim, ROOT)),
-                             "--build", build, "--jobs", "1", "--tier", "long",
-                             "--timeout", str(options.test_timeout),
-                             "--only", row["test"], os.path.join(work, options.testlist)],
-                            cwd=work, capture_output=True, text=True)
-    return result, os.path.join(build, row["test"], "results.xml")
+    command = [sys.executable, os.path.join(work, "scripts", "run_tests.py"),
+               "--sim", os.path.join(work, os.path.relpath(options.sim, ROOT)),
+               "--build", build, "--jobs", "1", "--tier", "long",
+               "--timeout", str(options.test_timeout),
+               "--only", row["test"], os.path.join(work, options.testlist)]
+    results = os.path.join(build, row["test"], "results.xml")
+    if not stop_at_failure:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+        return result, results, None
+    log = os.path.join(build, row["test"], "sim.log")
+    output = os.path.join(work, f"{folder}.out")
+    stopped = None
+    with open(output, "w") as handle:
+        process = subprocess.Popen(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                   text=True, start_new_session=True)
+        while process.poll() is None:
+            time.sleep(1)
+            stopped = first_failed_case(log)
+            if stopped:
+                os.killpg(process.pid, 9)
+                process.wait()
+                break
+    with open(output) as handle:
+        text = handle.read()
+    result = subprocess.CompletedProcess(command, 1 if stopped else process.returncode, text, "")
+    return result, results, stopped
 
 
 def failed_cases(results):
@@ -412,7 +452,7 @@ def run_baseline(test, options):
     would count every row of it as caught, so its rows cannot be judged."""
     work = copy_repository(f"baseline_{test}_")
     try:
-        result, results = run_test({"test": test}, options, work, "build")
+        result, results, _ = run_test({"test": test}, options, work, "build")
         if "TIMEOUT" in result.stdout:
             return False, "timed out"
         if not os.path.exists(results):
@@ -459,16 +499,24 @@ def run_one(row, options, claims):
         if row["id"] in claims:
             proof = concurrent.futures.ThreadPoolExecutor(max_workers=1).submit(
                 prove, row, claims[row["id"]], relative, work, options.proof_jobs)
-        result, results = run_test(row, options, work, "build")
+        result, results, stopped = run_test(row, options, work, "build", stop_at_failure=True)
         if proof is not None and (result.returncode != 0 or not os.path.exists(results)):
             proof.result()
         if "TIMEOUT" in result.stdout:
             status = "SURVIVED (time-out)"
+        elif stopped:
+            caught = f"caught by {stopped} (the run stops at its first failed case)"
+            if proof is None:
+                return row, "KILLED", caught
+            passed, note = proof.result()
+            if passed:
+                return row, "CONFLICT", f"{caught}, yet proof: {note}"
+            return row, "KILLED", f"{caught}, proof: {note}"
         elif not os.path.exists(results):
             # Only the fault may stop the build, so the clean copy must still run
             with open(path, "w") as handle:
                 handle.writelines(original)
-            _, clean_results = run_test(row, options, work, "build_clean")
+            _, clean_results, _ = run_test(row, options, work, "build_clean")
             if not os.path.exists(clean_results):
                 return row, "ERROR", "the test does not run without the fault either"
             return row, "NO-BUILD", ""
