@@ -153,6 +153,12 @@ test:
 model-test:
 	@python3 -m pytest -q dv/model
 
+# SNR penalty at a bit error ratio of 1e-4 on the model, outside CI
+.PHONY: ber-penalty
+ber-penalty:
+	@mkdir -p $(BUILD_DIR)
+	@python3 dv/model/ber_penalty.py --jobs $(JOBS) --out $(BUILD_DIR)/ber_penalty.txt
+
 # -----------------------------------------------------------------------------
 # Coverage (lines and branches of dv/coverlist under Verilator)
 # -----------------------------------------------------------------------------

@@ -486,3 +486,22 @@ one cycle either side.
    * - cover_registers
      - A write across the reset release, every access type and every error
        case
+
+6 Measurements outside CI
+=========================
+
+The SNR that each format needs for a bit error ratio of 1e-4 is measured on
+the bit-exact model by ``make ber-penalty`` (``dv/model/ber_penalty.py``),
+because the RTL is checked bit-exact against the model by the tests above.
+Every point runs the channel of the acquisition target (10 sections of
+0.03-sample DGD, random rotations, seed 1) at one SNR, and bits are counted
+from 10,000 symbols after lock, at least 2,000,000 bits per point for DP-QPSK
+and 2,400,000 for DP-16QAM. The SNR is swept in steps of 0.25 dB from the
+theoretical value up, and the crossing is interpolated linearly in log BER
+between the two points around it. The theory is the exact bit error ratio of
+the differentially decoded format on an AWGN channel with the slicer and bit
+labels of the specification (section 6.6), computed in closed form from the
+Gaussian tail probability of each symbol component. The target writes the
+measured SNR, the theory and their difference (the penalty) for both formats
+to ``build/ber_penalty.txt``.
+
