@@ -208,6 +208,11 @@ The datapath rules are checked as follows.
        offset, no bit error after settling (6.5, 7.3)
      - top_qam_phase_p4
      -
+   * - 16QAM at 22 dB through the PMD channel in the layout build, bit
+       error ratio at most 1e-3 from 10,000 symbols after lock, no restart
+       (6.5, 6.6)
+     - top_qam_noise_p4
+     -
    * - Differential decoding and inner bits (6.6)
      - unit_decision_p4, top_model, top_cma
      -

@@ -20,6 +20,12 @@ OFFSET_HZ = 1e9
 LAYOUT_PHASE_RAD = 0.30
 
 
+# 16QAM with noise in the layout build: bits are counted from BER_SETTLE
+# symbols after lock, and fewer than NOISE_MIN_BITS counted fails the case
+NOISE_SYMBOLS = 32_000
+NOISE_MIN_BITS = 100_000
+
+
 # 16QAM gap case: the carrier steps by GAP_STEP_RAD while the input is away
 GAP_PHASE_RAD = 0.30
 GAP_STEP_RAD = 0.45
@@ -40,6 +46,28 @@ def offset_scenario(P, run_seed):
                                 freq_offset_hz=OFFSET_HZ)
     return cs.scenario_from(f"phase_{fmt}_{OFFSET_PHASE_RAD:g}_offset", P, cfg,
                             cs.setup_writes(P, fmt=fmt), fmt=fmt, phase=OFFSET_PHASE_RAD)
+
+
+def noise_scenario(P, run_seed):
+    scenario = cs.qam_scenario(P, run_seed, symbols=NOISE_SYMBOLS)
+    scenario.name = "qamnoise"
+    return scenario
+
+
+def evaluate_noise(v):
+    """Lock, no restart and the 16QAM bound on the bit error ratio after convergence."""
+    lock = cs.check_lock_within(v, cs.LOCK_TARGET)
+    cs.check_no_restart(v, v.capture.t0)
+    if lock is None:
+        return
+    start = cs.output_symbol_at_cycle(v.scenario, v.capture, lock) + cs.BER_SETTLE
+    found = cs.check_ber(v, bits.QAM16, start, cs.BER_QAM)
+    count = sum(a.bits for a in found)
+    if count < NOISE_MIN_BITS:
+        v.fail(f"{count} bits counted after convergence, fewer than {NOISE_MIN_BITS}")
+
+
+cs.EVALUATORS["qamnoise"] = evaluate_noise
 
 
 def gap_scenario(P, run_seed, step=GAP_STEP_RAD):
@@ -127,6 +155,9 @@ async def qam(dut):
     +NNQ_CASE=phase_16qam: the 16QAM part of phase, one fixed phase
     (LAYOUT_PHASE_RAD) and the 1 GHz offset, short enough for the layout
     build in CI.
+    +NNQ_CASE=noise: 16QAM at 22 dB through the PMD channel, short enough
+    for the layout build in CI, with the bit error ratio bound counted from
+    10,000 symbols after lock.
     +NNQ_CASE=gap: noiseless 16QAM with a carrier phase step of 26 degrees
     during an input gap, with no bit error after convergence.
     +NNQ_CASE=gap_still: the same gap without the phase step."""
@@ -150,6 +181,9 @@ async def qam(dut):
         env, fixed = await run_scenario(dut, phase_builder(bits.QAM16, LAYOUT_PHASE_RAD))
         _, offset = await run_scenario(dut, lambda P, factory: offset_scenario(P, seed()), env)
         finish([fixed, offset])
+    elif name == "noise":
+        _, verdict = await run_scenario(dut, lambda P, factory: noise_scenario(P, seed()))
+        finish([verdict])
     elif name == "gap":
         _, verdict = await run_scenario(dut, lambda P, factory: gap_scenario(P, seed()))
         finish([verdict])
