@@ -509,4 +509,3 @@ labels of the specification (section 6.6), computed in closed form from the
 Gaussian tail probability of each symbol component. The target writes the
 measured SNR, the theory and their difference (the penalty) for both formats
 to ``build/ber_penalty.txt``.
-
