@@ -25,10 +25,6 @@ import nnq_model  # noqa: E402
 OFFSET_PHASE_RAD = 0.10
 OFFSET_HZ = 1e9
 
-# Sub-blocks listed on each side of an error
-CONTEXT = 3
-
-
 def offset_scenario(P, seed):
     fmt = bits.QAM16
     cfg = channel.ChannelConfig(symbols=cs.PHASE_SYMBOLS[fmt], seed=seed, fmt=fmt, sections=2,
@@ -45,27 +41,17 @@ def scenarios(P, seed):
 
 
 def stages(model, capture, P, B, pol, symbol):
-    """Carrier stages of the sub-blocks around an output symbol."""
+    """Carrier stages of the beat that holds an output symbol."""
     beat_index = symbol // P
     t = capture.cycles[beat_index] - nnq_model.LATENCY
     entry = model.log.get(t)
     if entry is None or "theta" not in entry:
         return "no log"
-    sub = (symbol % P) // B
-    lines = [f"beat cycle {t}, sub-block {sub}, dphi {entry['dphi']}, phi0 {entry['phi0']}"]
-    previous = model.log.get(capture.cycles[beat_index - 1] - nnq_model.LATENCY) if beat_index else None
-    theta = list(entry["theta"][pol])
-    psi = list(entry["psi"][pol])
-    if previous is not None and "theta" in previous:
-        theta = list(previous["theta"][pol]) + theta
-        psi = list(previous["psi"][pol]) + psi
-        sub += P // B
-    low = max(sub - CONTEXT, 0)
-    high = sub + CONTEXT + 1
-    lines.append(f"theta {[int(v) for v in theta[low:high]]} psi {[int(v) for v in psi[low:high]]} "
-                 f"(sub-blocks {low - (sub - (symbol % P) // B)} to {high - 1 - (sub - (symbol % P) // B)} "
-                 f"of the beat)")
-    return "; ".join(lines)
+    before = model.log.get(capture.cycles[beat_index - 1] - nnq_model.LATENCY) if beat_index else None
+    last = int(before["psi"][pol][-1]) if before is not None and "psi" in before else None
+    return (f"beat cycle {t}, sub-block {(symbol % P) // B}, dphi {entry['dphi']}, phi0 {entry['phi0']}, "
+            f"theta {entry['theta'][pol].tolist()}, psi {entry['psi'][pol].tolist()} "
+            f"(psi of the last sub-block before: {last})")
 
 
 def run(seed, P, G, B, detail):
