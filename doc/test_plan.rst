@@ -499,9 +499,11 @@ The SNR that each format needs for a bit error ratio of 1e-4 is measured on
 the bit-exact model by ``make ber-penalty`` (``dv/model/ber_penalty.py``),
 because the RTL is checked bit-exact against the model by the tests above.
 Every point runs the channel of the acquisition target (10 sections of
-0.03-sample DGD, random rotations, seed 1) at one SNR, and bits are counted
-from 10,000 symbols after lock, at least 2,000,000 bits per point for DP-QPSK
-and 2,400,000 for DP-16QAM. The SNR is swept in steps of 0.25 dB from the
+0.03-sample DGD, random rotations) at one SNR on channel seeds 1 and 2, and
+bits are counted from 10,000 symbols after lock (from symbol 40,000 for
+DP-QPSK and 60,000 for DP-16QAM at the earliest), 2,000,000 bits per seed and
+point for DP-QPSK and 2,400,000 for DP-16QAM. The errors and bits of both
+seeds are added per point. The SNR is swept in steps of 0.25 dB from the
 theoretical value up, and the crossing is interpolated linearly in log BER
 between the two points around it. The theory is the exact bit error ratio of
 the differentially decoded format on an AWGN channel with the slicer and bit

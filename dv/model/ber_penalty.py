@@ -205,7 +205,7 @@ def pool_seeds(points):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--formats", nargs="+", default=[bits.QPSK, bits.QAM16])
-    parser.add_argument("--seeds", type=int, nargs="+", default=[1])
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2])
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", default=None, help="file for the result table")
     args = parser.parse_args()
