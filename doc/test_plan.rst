@@ -221,6 +221,11 @@ The datapath rules are checked as follows.
        offset, no bit error after settling (6.5, 7.3)
      - top_qam_phase_p4
      -
+   * - 16QAM at 22 dB through the PMD channel in the layout build, bit
+       error ratio at most 1e-3 from 10,000 symbols after lock, no restart
+       (6.5, 6.6)
+     - top_qam_noise_p4
+     -
    * - Differential decoding and inner bits (6.6)
      - unit_decision_p4, top_model, top_cma
      -
@@ -499,3 +504,23 @@ one cycle either side.
    * - cover_registers
      - A write across the reset release, every access type and every error
        case
+
+6 Measurements outside CI
+=========================
+
+The SNR that each format needs for a bit error ratio of 1e-4 is measured on
+the bit-exact model by ``make ber-penalty`` (``dv/model/ber_penalty.py``),
+because the RTL is checked bit-exact against the model by the tests above.
+Every point runs the channel of the acquisition target (10 sections of
+0.03-sample DGD, random rotations) at one SNR on channel seeds 1 and 2, and
+bits are counted from 10,000 symbols after lock (from symbol 40,000 for
+DP-QPSK and 60,000 for DP-16QAM at the earliest), 2,000,000 bits per seed and
+point for DP-QPSK and 2,400,000 for DP-16QAM. The errors and bits of both
+seeds are added per point. The SNR is swept in steps of 0.25 dB from the
+theoretical value up, and the crossing is interpolated linearly in log BER
+between the two points around it. The theory is the exact bit error ratio of
+the differentially decoded format on an AWGN channel with the slicer and bit
+labels of the specification (section 6.6), computed in closed form from the
+Gaussian tail probability of each symbol component. The target writes the
+measured SNR, the theory and their difference (the penalty) for both formats
+to ``build/ber_penalty.txt``.
