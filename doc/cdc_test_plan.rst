@@ -195,7 +195,8 @@ The coefficient rules are checked as follows.
    * - Swap with the even half, in an odd half's cycle, in an idle cycle
        and after a long gap, from both sources, with both halves of a block
        on one set and the stamps (7.3)
-     - cdc_top_bank_n32 (bank_swap_places), cdc_top_random_n32
+     - cdc_top_bank_n32 (bank_swap_places), cdc_top_random_n32,
+       cdc_top_random_long
      - c_swap_place_even, c_swap_place_odd, c_swap_place_idle,
        c_swap_in_gap, c_swap_engine, c_swap_software
    * - STATUS.PENDING during a gap, SOURCE and swap count (7.3)

@@ -16,6 +16,27 @@ def random_word(rng):
     return int(rng.integers(0, 1 << 32))
 
 
+async def timed_swap(env, rng, lead=5):
+    """Software swap request timed to complete just before an even half or in its cycle.
+
+    Untimed requests at N = 256 mostly become pending in a gap, so the even
+    place is aimed at directly.
+    """
+    await sq.quiet_apb(env)
+    if env.model.busy or env.model.pending:
+        await env.write("CMD", cm.CMD_SWAP)
+        return
+    for _ in range(8 * env.N):
+        now = env.model_cycle()
+        ahead = [m for m in env.model.multiply_cycles() if m >= now + lead]
+        if ahead:
+            place = int(rng.integers(0, 2))
+            await env.wait_txn(env.write_at("CMD", cm.CMD_SWAP, env.env_cycle(ahead[0]) - 1 + place))
+            return
+        await env.wait_cycles(1)
+    await env.write("CMD", cm.CMD_SWAP)
+
+
 async def random_operation(env, rng):
     """One register access or short sequence, drawn with fixed weights."""
     N = env.N
@@ -27,8 +48,10 @@ async def random_operation(env, rng):
         await env.write("STG_ADDR", int(rng.integers(0, N)))
         for _ in range(int(rng.integers(1, 6))):
             await env.write("STG_DATA", random_word(rng), strb=int(rng.integers(1, 16)))
-    elif draw < 0.28:
+    elif draw < 0.25:
         await env.write("CMD", cm.CMD_SWAP)
+    elif draw < 0.28:
+        await timed_swap(env, rng)
     elif draw < 0.30:
         await env.write("CMD", random_word(rng), strb=int(rng.integers(0, 16)))
     elif draw < 0.45:
