@@ -455,12 +455,14 @@ later, so software reads both words of a result after the interrupt.
 8.4 Dispersion search
 ---------------------
 
-Software finds the dispersion by committing BETA values in steps and taking
-the BETA with the largest result. The tone lives in the pairs whose low bin k
-is within 0.025 N of N/4 for a roll-off of 0.1 (the roll-off times N/4). The low bin k of a pair is
-even for the even half and odd for the odd half, and its pair is
-q = rev(k >> 1) >> 1. At N = 256 these are the 13 pairs below, which the
-dispersion-search target uses with T = 11 (2^11 blocks per point at 12 dB).
+Software finds the dispersion by sweeping a dispersion value D in steps,
+committing the BETA of a setting derived from D for each step, and taking the
+D with the largest result. The tone lives in the pairs whose low bin k is
+within 0.025 N of N/4 for a roll-off of 0.1 (the roll-off times N/4). The low
+bin k of a pair is even for the even half and odd for the odd half, and its
+pair is q = rev(k >> 1) >> 1. At N = 256 these are the 13 pairs below, which
+the dispersion-search target uses with T = 11 (2^11 blocks per point at
+12 dB).
 
 ======================  ======================================================
 Half                    Pairs q (low bin k)
@@ -469,6 +471,31 @@ Even (MON_SEL0 to 6)    46 (58), 30 (60), 62 (62), 1 (64), 33 (66), 17 (68),
                         49 (70)
 Odd (MON_SEL8 to 13)    46 (59), 30 (61), 62 (63), 1 (65), 33 (67), 17 (69)
 ======================  ======================================================
+
+The result of a line of dispersion D does not peak at the setting D. The
+line delays the two bins of a pair against each other by ``b N^2`` samples
+(section 9), 25 samples at 2,500 ps/nm and N = 256, and the monitor sees the
+tone only within the N samples of one block. The part of the block that holds
+both bins of the tone therefore shrinks as the delay grows, which weights the
+result towards settings nearer zero. For a raised-cosine pulse with a
+roll-off of 0.1 (root-raised-cosine filters at both ends of the line), the
+expected result peaks at the setting D + P(D). The peak offset P(D) places
+the largest ``|E[C]|^2`` for independent unit symbols without noise, averaged
+over the sampling phase and computed in floating point. The search commits,
+for each swept D, the BETA of section 9 for the setting D + P(D).
+
+The peak offsets at N = 256 are listed below for positive D. A negative D
+takes the offset of -D with the opposite sign, and P is linear between the
+columns.
+
+=============  ===  ===  ===  ===  =====  =====  =====  =====  =====  =====  =====
+D (ps/nm)      0    250  500  750  1,000  1,250  1,500  1,750  2,000  2,250  2,500
+=============  ===  ===  ===  ===  =====  =====  =====  =====  =====  =====  =====
+P(D) (ps/nm)   0    -25  -49  -71  -90    -105   -116   -124   -129   -132   -134
+=============  ===  ===  ===  ===  =====  =====  =====  =====  =====  =====  =====
+
+The offset depends on N and on the roll-off, so the table holds only for the
+default build and the line above.
 
 9 Dispersion and sign
 =====================

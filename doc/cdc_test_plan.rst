@@ -482,6 +482,11 @@ The targets of the block are measured by the runs below.
    Output error against the floating-      cdc_top_targets_long         30 dB below the
    point twin, -2,500 to +2,500 ps/nm,     (target_error, 11 points),   signal
    N = 256, noiseless DP-QPSK (2, 3)       cdc_top_targets (3 points)
+   Dispersion search, 12 dB, 20 ppm        test_search_target.py on     300 ps/nm
+   sampling-clock offset, T = 11 (5)       the model (long tier),
+                                           top_cdc_search_short,
+                                           top_cdc_search_m2500,
+                                           _p1200, _p2500
    ======================================  ===========================  ==================
 
 The error target takes its line from the equalizer's channel generator with
@@ -490,6 +495,13 @@ reset, and compares the output stream of every block with the floating-point
 overlap-save twin on the same 8-bit samples. The CI run keeps the same check
 at the two ends and the middle of the range with fewer blocks, and the long
 run takes the eleven points with 48 blocks each.
+
+The search target sweeps the bit-exact model in steps of 100 ps/nm with the
+peak offsets of the specification's dispersion search, one fresh channel
+record per point, for channels of -2,500, -1,300, 0, +1,200 and
++2,500 ps/nm. The CI tier checks the offset table against its floating-point
+computation (test_search_target.py), and the top_cdc_search runs check the
+RTL against the model on single sweep points.
 
 6 Known limits
 ==============
