@@ -10,7 +10,7 @@ delays its two axes by +dgd/2 and -dgd/2 samples with Lagrange
 fractional-delay filters and then applies a real rotation matrix.
 
 Chromatic dispersion multiplies the spectrum of each polarization by
-exp(-j pi lambda^2 D f^2 / c) at lambda = 1550 nm, the sign convention of the
+exp(+j pi lambda^2 D f^2 / c) at lambda = 1550 nm, the sign convention of the
 CD compensator, so that the compensator's BETA for D removes it.
 
 Output sample m of every lane is taken so that, without timing offset, skew
@@ -21,6 +21,7 @@ import dataclasses
 import math
 
 import numpy as np
+from scipy import special
 
 import bits
 
@@ -129,9 +130,14 @@ def lagrange_taps(delay, taps):
 
 
 def interpolate(x, times, half=24, beta=8.0):
-    """Kaiser-windowed sinc interpolation of x at fractional sample times."""
+    """Kaiser-windowed sinc interpolation of x at fractional sample times.
+
+    x may stack several signals on its leading axes, which then share the
+    weights of one set of times.
+    """
     times = np.asarray(times, dtype=float)
-    out = np.zeros(times.size, dtype=x.dtype)
+    size = x.shape[-1]
+    out = np.zeros(x.shape[:-1] + (times.size,), dtype=x.dtype)
     offsets = np.arange(-half + 1, half + 1)
     chunk = 16384
     for start in range(0, times.size, chunk):
@@ -139,11 +145,11 @@ def interpolate(x, times, half=24, beta=8.0):
         base = np.floor(t).astype(np.int64)
         frac = t - base
         dist = frac[:, None] - offsets[None, :]
-        weight = np.sinc(dist) * np.i0(beta * np.sqrt(np.clip(1.0 - (dist / half) ** 2, 0.0, None))) / np.i0(beta)
+        weight = np.sinc(dist) * special.i0(beta * np.sqrt(np.clip(1.0 - (dist / half) ** 2, 0.0, None))) / special.i0(beta)
         index = base[:, None] + offsets[None, :]
-        valid = (index >= 0) & (index < x.size)
-        samples = np.where(valid, x[np.clip(index, 0, x.size - 1)], 0)
-        out[start:start + chunk] = np.sum(weight * samples, axis=1)
+        valid = (index >= 0) & (index < size)
+        samples = np.where(valid, x[..., np.clip(index, 0, size - 1)], 0)
+        out[..., start:start + chunk] = np.sum(weight * samples, axis=-1)
     return out
 
 
@@ -301,13 +307,15 @@ def generate(cfg):
     ratio = 1.0 / (1.0 + cfg.clock_ppm * 1e-6)
     start = 2 * pad + delay - 1
     lanes = np.zeros((4, count))
-    for lane in range(4):
-        times = start + np.arange(count) * ratio + cfg.timing_offset - cfg.skew[lane]
+    for skew in sorted(set(cfg.skew)):
+        group = [lane for lane in range(4) if cfg.skew[lane] == skew]
+        times = start + np.arange(count) * ratio + cfg.timing_offset - skew
         whole = np.round(times)
         if np.all(np.abs(times - whole) < 1e-12):
-            lanes[lane] = analog[lane][whole.astype(np.int64)]
+            for lane in group:
+                lanes[lane] = analog[lane][whole.astype(np.int64)]
         else:
-            lanes[lane] = interpolate(analog[lane], times)
+            lanes[group] = interpolate(np.stack([analog[lane] for lane in group]), times)
 
     # ADC
     scale = cfg.rms_lsb / np.sqrt(np.mean(lanes ** 2))
