@@ -139,7 +139,7 @@ def interpolate(x, times, half=24, beta=8.0):
     size = x.shape[-1]
     out = np.zeros(x.shape[:-1] + (times.size,), dtype=x.dtype)
     offsets = np.arange(-half + 1, half + 1)
-    chunk = 16384
+    chunk = 4096
     for start in range(0, times.size, chunk):
         t = times[start:start + chunk]
         base = np.floor(t).astype(np.int64)
@@ -147,9 +147,12 @@ def interpolate(x, times, half=24, beta=8.0):
         dist = frac[:, None] - offsets[None, :]
         weight = np.sinc(dist) * special.i0(beta * np.sqrt(np.clip(1.0 - (dist / half) ** 2, 0.0, None))) / special.i0(beta)
         index = base[:, None] + offsets[None, :]
-        valid = (index >= 0) & (index < size)
-        samples = np.where(valid, x[..., np.clip(index, 0, size - 1)], 0)
-        out[..., start:start + chunk] = np.sum(weight * samples, axis=-1)
+        if index.min() >= 0 and index.max() < size:
+            samples = x[..., index]
+        else:
+            valid = (index >= 0) & (index < size)
+            samples = np.where(valid, x[..., np.clip(index, 0, size - 1)], 0)
+        out[..., start:start + chunk] = np.einsum("ij,...ij->...i", weight, samples)
     return out
 
 
