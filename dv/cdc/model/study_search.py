@@ -145,18 +145,30 @@ def point_record(point):
     return channel.generate(cfg).lanes
 
 
-def window_results(lanes, beta, n_fft, log2_blocks, sels=None):
-    """MON_X and MON_Y of the window that starts with the second block of the lanes."""
-    sels = cm.search_selects(n_fft) if sels is None else sels
-    coefs = cm.coefficients(beta, cm.GAIN_ONE, n_fft)
-    results = []
+def window_spectra(lanes, n_fft, log2_blocks):
+    """Forward transform halves of both polarizations, for the window that
+    starts with the second block of the lanes."""
+    spectra = []
     for pol in range(2):
         stream = lanes[2 * pol].astype(np.int64) + 1j * lanes[2 * pol + 1].astype(np.int64)
         blocks = cm.frame(stream, n_fft)[1:(1 << log2_blocks) + 1]
-        even, odd = cm.forward(blocks)
+        spectra.append(cm.forward(blocks))
+    return spectra
+
+
+def spectra_results(spectra, beta, n_fft, sels=None):
+    sels = cm.search_selects(n_fft) if sels is None else sels
+    coefs = cm.coefficients(beta, cm.GAIN_ONE, n_fft)
+    results = []
+    for even, odd in spectra:
         energies = cm.monitor_energy(cm.multiply(even, coefs, 0), cm.multiply(odd, coefs, 1), sels)
         results.append(cm.monitor_window(energies))
     return tuple(results)
+
+
+def window_results(lanes, beta, n_fft, log2_blocks, sels=None):
+    """MON_X and MON_Y of the window that starts with the second block of the lanes."""
+    return spectra_results(window_spectra(lanes, n_fft, log2_blocks), beta, n_fft, sels)
 
 
 def run_point(point):
@@ -167,11 +179,10 @@ def run_point(point):
 
 def run_swept_point(point):
     """Results of one swept value at its search setting and, on the same record, at the value itself."""
-    lanes = point_record(point)
+    spectra = window_spectra(point_record(point), point.n_fft, point.log2_blocks)
     results = []
     for setting in (search_setting(point.setting_ps_nm), point.setting_ps_nm):
-        beta = cm.beta_from_ps_nm(setting, point.n_fft)
-        results.append(window_results(lanes, beta, point.n_fft, point.log2_blocks))
+        results.append(spectra_results(spectra, cm.beta_from_ps_nm(setting, point.n_fft), point.n_fft))
     return point, results
 
 
@@ -179,9 +190,10 @@ def run_swept_point(point):
 # Sweeps
 # -----------------------------------------------------------------------------
 
-def sweep(channels, jobs=2, seed=1, **options):
+def sweep(channels, jobs=2, seed=1, report=None, **options):
     """Results by channel, as lists of (swept value, MON_X, MON_Y) at the
-    search settings, and the same at settings equal to the swept values."""
+    search settings, and the same at settings equal to the swept values.
+    report, if given, is called with each point and its results in turn."""
     points = [Point(d, s, seed * 100_000 + 1000 * index + number, **options)
               for index, d in enumerate(channels) for number, s in enumerate(sweep_settings())]
     searched = {d: [] for d in channels}
@@ -190,6 +202,8 @@ def sweep(channels, jobs=2, seed=1, **options):
         for point, (at_search, at_value) in pool.map(run_swept_point, points):
             searched[point.channel_ps_nm].append((point.setting_ps_nm, *at_search))
             plain[point.channel_ps_nm].append((point.setting_ps_nm, *at_value))
+            if report is not None:
+                report(point, at_search, at_value)
     return searched, plain
 
 
@@ -214,8 +228,14 @@ def main():
             print(f"{d:5d} ps/nm: expected offset {expected_peak_offset(d):+7.1f}, table {value:+4d}")
         return 0
 
+    def report(point, at_search, at_value):
+        print(f"    {point.channel_ps_nm:+6.0f}  {point.setting_ps_nm:+6.0f}  "
+              f"{search_setting(point.setting_ps_nm):+8.1f}  {at_search[0]:12d}  {at_search[1]:12d}  "
+              f"{at_value[0]:12d}  {at_value[1]:12d}", flush=True)
+
     started = time.time()
-    searched, plain = sweep(options.channels, options.jobs, options.seed, log2_blocks=options.log2_blocks)
+    searched, plain = sweep(options.channels, options.jobs, options.seed,
+                            report=report if options.table else None, log2_blocks=options.log2_blocks)
     failed = 0
     for d in options.channels:
         best = best_setting(searched[d])
@@ -224,10 +244,6 @@ def main():
         print(f"channel {d:+7.0f} ps/nm: largest result at {best:+6.0f} ps/nm, "
               f"error {best - d:+5.0f} ({'pass' if ok else 'FAIL'}), "
               f"without the peak offset {best_setting(plain[d]):+6.0f} ps/nm")
-        if options.table:
-            for (value, mon_x, mon_y), (_, plain_x, plain_y) in zip(searched[d], plain[d]):
-                print(f"    {value:+6.0f}  {search_setting(value):+8.1f}  {mon_x:12d}  {mon_y:12d}"
-                      f"  {plain_x:12d}  {plain_y:12d}")
     print(f"{len(options.channels)} channels, seed {options.seed}, {time.time() - started:.0f} s")
     return 1 if failed else 0
 
