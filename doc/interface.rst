@@ -483,6 +483,79 @@ beat's tag gives its format, which applies to every pair of the beat,
 including the pair with y[-1], and ring(y[-1]) is taken with the thresholds
 of the beat that reads it. A 16QAM beat without a kept pair has F_b = 0, and
 its update is still made, so F decays by one step and keeps its angle.
+These ring pairs acquire F in 16QAM. Once F has settled, a 16QAM beat
+uses the sub-block term Q_b below in their place.
+
+**Sub-block term (16QAM).** The symbols of each polarization are cut into
+sub-blocks of L consecutive symbols, where L is the largest power of two
+that divides P, at most 16 (16 in the default build and 4 in the layout
+build). With phi[n] the NCO phase of symbol n of the beat (see NCO below)
+and ring() as above::
+
+   a1   = sat_10(rnd(y[n] * y[n], 6))
+   a2   = a1 * a1
+   i    = ((4 phi[n] + 32) >>> 6) mod 1024
+   w[n] = (a2r C[i] + a2i S[i],  a2i C[i] - a2r S[i])   if ring(y[n]), else 0
+   S_s  = sat_16(rnd(sum of w[n] over the L symbols of sub-block s, 15))
+
+so w[n] is the fourth power of the symbol after the NCO, and S_s carries
+the residual phase of sub-block s four times over. C and S are the rotation
+table below. For each polarization, with S_{-1} taken from S_last::
+
+   T_s  = S_s * conj(S_{s-1})
+   R_s  = (Re T_s,  (Im T_s) >>> log2 L)
+   Q_b  = sat_W(rnd(sum over both polarizations and all s of
+                    (R_r Pc - R_i Ps,  R_i Pc + R_r Ps), 22))
+
+with W = 30 - g and dphi_b the frequency applied to the beat. The sums and
+products are exact. The phasor (Pc, Ps) of 4 dphi_b is the table entry of
+the nearest table step, scaled by 64 and turned on by the rest r of the
+angle::
+
+   k  = wrap_16(4 dphi_b)
+   j  = ((k + 32) >>> 6) mod 1024
+   r  = wrap_16(k - 64 j)                       (-32 .. 31)
+   Pc = 64 C[j] - rnd(S[j] * r * 201, 15)
+   Ps = 64 S[j] + rnd(C[j] * r * 201, 15)
+
+The step alone would leave an error of up to 32 units in the angle of Q_b,
+and the loop would settle on it. The rounding of the 10-bit table still
+leaves up to 5.5 units (1.4 units of dphi), which depends on dphi.
+
+T_s turns by 4 L times the residual frequency per symbol, so R_s turns by
+four times it while Re T_s > 0, and Q_b then turns by four times the whole
+frequency, as F_b does. This holds for a residual below 1 / (16 L) turn per
+symbol (256 units of dphi in the default build and 1024 in the layout
+build). A beat in which some T_s has a negative real part is outside that
+range and takes F_b.
+
+S_last (complex, 16 bits signed per component, per polarization, reset 0)
+holds S of the last sub-block of the previous valid beat. Every valid beat
+writes it, held or not, and a QPSK beat writes 0. The first valid beat after
+a gap (as for the search history below) takes S_last as 0, because the NCO
+holds during the gap while the carrier moves on.
+
+**Term selection.** The count N (16 bits, reset 0) counts the updates of F
+made in TRACK (section 6.8) and saturates at 65535. It is 0 after every
+cycle whose supervisor state is not TRACK and whenever F is cleared. The
+update of beat b, made in cycle t_b + 23, uses Q_b if all of the following
+hold, and F_b otherwise:
+
+* the beat is 16QAM,
+* the supervisor state of cycle t_b + 23 is TRACK,
+* N before the update is at least 2^FREQ_SHIFT (FREQ_SHIFT of the update),
+* no T_s of the beat has a negative real part.
+
+Q_b therefore takes over only after F has averaged equalized symbols for
+2^FREQ_SHIFT beats, when its residual lies well inside the range above.
+Before lock the equalizer output is not yet 16QAM, and Q_b could drive F
+to a false frequency. A switch from QPSK under lock finds N settled and
+uses Q_b at once, and both terms turn by four times the frequency, so the
+angle of F does not step.
+
+A step of the carrier frequency by more than 1 / (16 L) turn per symbol
+while Q_b is in use is not followed. Loss of lock, a restart or FREQ_EN at
+0 for one cycle returns F to the ring pairs.
 
 The accumulator F (complex, 32 bits signed per component, reset 0) is updated
 by every valid beat that is not held (section 6.1)::
@@ -490,14 +563,14 @@ by every valid beat that is not held (section 6.1)::
    F <= F + ((2^g * F_b - F) >>> FREQ_SHIFT)
 
 The gain g is the build's FREQ_SHIFT reset value less 4 (section 7.3), 4 in
-the default build and 8 in the layout build, so 2^g * F_b stays below 2^30
-in both builds. The shift rounds down, which biases each component of F by
+the default build and 8 in the layout build, so 2^g * F_b and 2^g * Q_b stay
+below 2^30 in both builds. The shift rounds down, which biases each component of F by
 about -2^(FREQ_SHIFT - 1). The gain keeps that bias small against F at the
 reset value, also for the small terms of 16QAM.
 
 The update of beat b is made in cycle t_b + 23 (with FREQ_SHIFT as active in
 cycle t_b + 22) and is in force from cycle t_b + 24. In a cycle in which
-FREQ_EN is 0, no update is made and F is 0 from
+FREQ_EN is 0, no update is made and F and N are 0 from
 the next cycle. The frequency applied to beat b is
 ``dphi_b = ang(F) >>> 2`` (signed 16 bit), with F as in force in cycle
 t_b - 8, so it includes the updates of all valid beats that arrived in cycles
@@ -520,10 +593,10 @@ stays continuous across a slip.
 
 The frequency-corrected symbol is ``y1[n] = rot(y[n], phi[n])``.
 
-**Restart.** A restart made in cycle a (section 6.4) also clears F, phi0,
-the search history, the unwrap state psi_prev and th_prev, and y[-1] of both
-polarizations at the end of cycle a, after the updates of that cycle, as
-reset does. Each of these states is read and written by beat b in one fixed
+**Restart.** A restart made in cycle a (section 6.4) also clears F, N, phi0,
+the search history, the unwrap state psi_prev and th_prev, and y[-1] and
+S_last of both polarizations at the end of cycle a, after the updates of
+that cycle, as reset does. Each of these states is read and written by beat b in one fixed
 cycle, listed below, so the beats that see the cleared value follow from the
 table.
 
@@ -532,9 +605,10 @@ State               Read and written by beat b in cycle    First beat cleared
 ==================  =====================================  ======================
 y[-1]               t_b + 15                               t_b = a - 14
 phi0                t_b + 16                               t_b = a - 15
+S_last              t_b + 20                               t_b = a - 19
 Search history      t_b + 28                               t_b = a - 27
 psi_prev, th_prev   t_b + 42                               t_b = a - 41
-F                   written in t_b + 23                    update of t_b = a - 22
+F, N                written in t_b + 23                    update of t_b = a - 22
 ==================  =====================================  ======================
 
 **Phase estimate (QPSK).** Each polarization's P symbols are cut into P/B
