@@ -316,14 +316,15 @@ module nnq_top
   nnq_carrier #(
       .CFG(CFG)
   ) u_carrier (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .y_i      (bf_y),
-      .tag_i    (bf_y_tag),
-      .rcfg_i   (rcfg),
-      .restart_i(sup_act.restart),
-      .soft_o   (cr_soft),
-      .tag_o    (cr_tag)
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .y_i        (bf_y),
+      .tag_i      (bf_y_tag),
+      .rcfg_i     (rcfg),
+      .restart_i  (sup_act.restart),
+      .sup_state_i(sup_state),
+      .soft_o     (cr_soft),
+      .tag_o      (cr_tag)
   );
 
   // ---------------------------------------------------------------------------

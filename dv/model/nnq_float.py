@@ -346,6 +346,31 @@ def ring_pair(y, prev, cfg):
     return ring(y) & ring(prev)
 
 
+def freq_sub(P):
+    """Symbols per sub-block of the 16QAM frequency term, the largest power
+    of two that divides P, at most 16."""
+    return min(16, P & -P)
+
+
+def fine_term(y, y1, last, dphi, cfg):
+    """16QAM sub-block term: fourth powers of the NCO-corrected ring symbols
+    summed per sub-block, lag products with their imaginary part over L,
+    turned by +4 dphi. Returns the term, whether a lag product points
+    backward, and the last sub-block sums. The twin has no supervisor and
+    takes the equalizer as locked throughout."""
+    P = y.shape[1]
+    L = freq_sub(P)
+    m = np.abs(y) ** 2
+    keep = (m < cfg.rde_th12) | (m >= cfg.rde_th23)
+    b = np.where(keep, (y1 / ROT_GAIN) ** 4 / 2.0 ** 12 * 1024.0 * ROT_GAIN, 0)
+    sums = b.reshape(2, P // L, L).sum(axis=2) / 2.0 ** 15
+    prev = np.concatenate((last[:, None], sums[:, :-1]), axis=1)
+    t = sums * np.conj(prev)
+    r = t.real + 1j * t.imag / L
+    q = np.sum(r) * np.exp(2j * np.pi * 4 * dphi / TURN) * 1024.0 * ROT_GAIN / 2.0 ** 16
+    return q, bool((t.real < 0).any()), sums[:, -1].copy()
+
+
 def search_costs(y1, B, qs):
     """16QAM cost of each test phase per sub-block, (phases, 2, P / B)."""
     u = rot(y1[None], SEARCH_PHASES[:, None, None])
@@ -372,6 +397,8 @@ def recover(y, cfg):
     freq = 0j
     freq_after = np.zeros(beats, dtype=complex)
     last = np.zeros(2, dtype=complex)
+    sum_last = np.zeros(2, dtype=complex)
+    count = 0
     phi0 = 0.0
     psi_prev = np.zeros(2)
     th_prev = np.zeros(2)
@@ -391,14 +418,22 @@ def recover(y, cfg):
         z2 = (z / 2.0 ** 6) ** 2 / 2.0 ** 7
         total = np.sum(z2 ** 2)
         last = y[:, b, -1].copy()
+
+        # 16QAM takes the sub-block term once F has settled on the ring pairs
+        y1[:, b] = rot(y[:, b], phi)
+        if qam:
+            fine, backward, sum_last = fine_term(y[:, b], y1[:, b], sum_last, dphi[b], cfg)
+            if count >= 2 ** cfg.freq_shift and not backward:
+                total = fine
         if cfg.freq_en:
             freq = freq + (2.0 ** freq_gain(P) * total - freq) / 2.0 ** cfg.freq_shift
+            count += 1
         else:
             freq = 0j
+            count = 0
         freq_after[b] = freq
 
         # Phase estimate per sub-block, the 16QAM one over a window of sub-blocks
-        y1[:, b] = rot(y[:, b], phi)
         if qam:
             full = np.concatenate((history, search_costs(y1[:, b], B, cfg.qam_scale)), axis=2)
             span = history.shape[2] + 1

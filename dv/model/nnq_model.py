@@ -57,6 +57,7 @@ OFS_TAP_CFG     = 22
 OFS_TAP_UPDATE  = 23
 OFS_FREQ_SHIFT  = 22
 OFS_FREQ_SOURCE = 8
+OFS_FREQ_CHAIN  = 20
 OFS_SLICER      = 50
 OFS_SUP_COUNT   = 20
 OFS_SUP_DECIDE  = 64
@@ -84,6 +85,20 @@ FREQ_DIFF_SHIFT_16QAM = 7
 
 # FREQ_SHIFT reset keeps 2^FREQ_SHIFT * P near this many symbols in every build
 FREQ_SPAN_SYMBOLS = 48 << 8
+
+# 16QAM frequency term from sub-block fourth powers of the NCO-corrected symbols
+FREQ_SUB_MAX    = 16
+FREQ_SQ_SHIFT   = 6
+FREQ_SUM_SHIFT  = 15
+FREQ_SUM_W      = 16
+FREQ_FINE_SHIFT = 22
+# Phasor of 4 dphi: table entry times 64, turned on by the remainder of the
+# index at 2 pi / 65536 per unit, 201 / 2^15 of a unit of 64
+FREQ_STEER_SCALE = 6
+FREQ_STEER_STEP  = 201
+FREQ_STEER_SHIFT = 15
+FREQ_TARGET_W   = 30
+FREQ_COUNT_MAX  = (1 << 16) - 1
 
 # NCO symbol offset of a beat by its slip (none, skip, repeat)
 SLIP_STEP       = (0, 1, -1)
@@ -210,6 +225,12 @@ def freq_shift_reset(P):
     while shift < 15 and (4 ** (shift + 1)) * P * P <= 2 * FREQ_SPAN_SYMBOLS ** 2:
         shift += 1
     return shift
+
+
+def freq_sub(P):
+    """Symbols per sub-block of the 16QAM frequency term, the largest power
+    of two that divides P, at most FREQ_SUB_MAX."""
+    return min(FREQ_SUB_MAX, P & -P)
 
 
 def freq_gain(P):
@@ -354,6 +375,55 @@ def outer_or_inner(yr, yi, th12, th23):
 
 def ring_pair(yr, yi, pr, pi, th12, th23):
     return outer_or_inner(yr, yi, th12, th23) & outer_or_inner(pr, pi, th12, th23)
+
+
+def freq_subblock_sums(yr, yi, phi, keep, L):
+    """S_s of the 16QAM frequency term, (2, P / L) per component. The fourth
+    power of each kept symbol is turned by -4 phi[n], so it is that of the
+    NCO-corrected symbol."""
+    a1r = sat(rnd(yr * yr - yi * yi, FREQ_SQ_SHIFT), 10)
+    a1i = sat(rnd(2 * yr * yi, FREQ_SQ_SHIFT), 10)
+    a2r, a2i = cmul(a1r, a1i, a1r, a1i)
+    index = ((4 * phi + 32) >> 6) & 1023
+    c = ROT_COS[index]
+    s = ROT_SIN[index]
+    br = np.where(keep, a2r * c + a2i * s, 0)
+    bi = np.where(keep, a2i * c - a2r * s, 0)
+    pols, P = yr.shape
+    sr = sat(rnd(br.reshape(pols, P // L, L).sum(axis=2), FREQ_SUM_SHIFT), FREQ_SUM_W)
+    si = sat(rnd(bi.reshape(pols, P // L, L).sum(axis=2), FREQ_SUM_SHIFT), FREQ_SUM_W)
+    return sr, si
+
+
+def steer_phasor(dphi):
+    """Phasor of +4 dphi, about 65472 long, from the rotation table and a
+    first-order step over the remainder of the index."""
+    angle = (4 * dphi) & 0xFFFF
+    index = ((angle + 32) >> 6) & 1023
+    rest = ((angle - (index << 6) + 32) & 63) - 32
+    c = int(ROT_COS[index])
+    s = int(ROT_SIN[index])
+    step_c = rnd(c * rest * FREQ_STEER_STEP, FREQ_STEER_SHIFT)
+    step_s = rnd(s * rest * FREQ_STEER_STEP, FREQ_STEER_SHIFT)
+    return (c << FREQ_STEER_SCALE) - step_s, (s << FREQ_STEER_SCALE) + step_c
+
+
+def freq_fine_term(sr, si, last_r, last_i, dphi, L, width):
+    """Q_b from the sub-block sums of both polarizations and S_last: lag
+    products, their imaginary part scaled by 1 / L, turned by +4 dphi. Also
+    returns whether some lag product has a negative real part."""
+    pr = np.concatenate((last_r[:, None], sr[:, :-1]), axis=1)
+    pi = np.concatenate((last_i[:, None], si[:, :-1]), axis=1)
+    tr = sr * pr + si * pi
+    ti = si * pr - sr * pi
+    backward = bool((tr < 0).any())
+    ti = ti >> (L.bit_length() - 1)
+    c, s = steer_phasor(dphi)
+    qr = int((tr * c - ti * s).sum())
+    qi = int((ti * c + tr * s).sum())
+    term = np.array([sat(rnd(qr, FREQ_FINE_SHIFT), width), sat(rnd(qi, FREQ_FINE_SHIFT), width)],
+                    dtype=np.int64)
+    return term, backward
 
 
 def viterbi_phase(y1r, y1i, B):
@@ -514,6 +584,7 @@ class Beat:
                  "y", "e", "errpow", "freq_term", "soft", "bits", "dphi", "theta", "psi",
                  "dc_shift", "agc_shift", "agc_target", "slip", "quad", "tap_cfg",
                  "freq_shift", "cr_cfg", "y1", "cost", "ted_u", "ted_cfg", "ted_word",
+                 "freq_sums", "freq_fine", "freq_back",
                  "low", "hold", "los", "los_floor")
 
     def __init__(self, t, valid):
@@ -543,6 +614,7 @@ class NnqModel:
         self.B = B
         self.en_16qam = bool(en_16qam)
         self.freq_gain = freq_gain(P)
+        self.freq_sub = freq_sub(P)
         self.en_prbs = bool(en_prbs)
         self.log_enabled = True
 
@@ -613,6 +685,8 @@ class NnqModel:
         self._freq_hist = np.zeros((RING, 2), dtype=np.int64)
         self._phi0 = 0
         self._y_last = np.zeros((2, 2), dtype=np.int64)
+        self._sum_last = np.zeros((2, 2), dtype=np.int64)
+        self._freq_count = 0
         self._theta_prev = np.zeros(2, dtype=np.int64)
         self._psi_prev = np.zeros(2, dtype=np.int64)
         self._search_hist = self._search_history_reset()
@@ -940,6 +1014,9 @@ class NnqModel:
         beat = beats.get(t - OFS_NCO)
         if beat is not None and beat.valid:
             self._carrier_nco(beat)
+        beat = beats.get(t - OFS_FREQ_CHAIN)
+        if beat is not None and beat.valid and self.en_16qam:
+            self._carrier_freq_chain(beat)
         beat = beats.get(t - OFS_SEARCH)
         if beat is not None and beat.valid and self.en_16qam:
             self._carrier_search(beat)
@@ -990,7 +1067,7 @@ class NnqModel:
         self._update_gain(beats.get(t - OFS_GAIN_UPDATE), cfg)
         los_now = self._los
         self._detect_loss(beats.get(t - OFS_LOS_COUNT), cfg)
-        self._update_freq(tap_beat, cfg)
+        self._update_freq(tap_beat, cfg, state)
         if action is not None and action[0] == "restart":
             self._clear_carrier()
         self._snr_window_step(t, cfg)
@@ -1513,6 +1590,16 @@ class NnqModel:
         y1r, y1i = rotate(beat.y[:, :, 0], beat.y[:, :, 1], phi[None, :])
         beat.y1 = (y1r, y1i, phi0)
 
+        # 16QAM frequency sub-block sums on the ring symbols
+        if self.en_16qam:
+            yr = beat.y[:, :, 0]
+            yi = beat.y[:, :, 1]
+            if beat.fmt == 1:
+                keep = outer_or_inner(yr, yi, cfg.rde_th12, cfg.rde_th23)
+            else:
+                keep = np.zeros(yr.shape, dtype=bool)
+            beat.freq_sums = freq_subblock_sums(yr, yi, phi[None, :], keep, self.freq_sub)
+
         # phase per sub-block (a QPSK beat still leaves its last search costs)
         if beat.fmt == 0:
             beat.theta = viterbi_phase(y1r, y1i, B)
@@ -1526,6 +1613,22 @@ class NnqModel:
             entry["phi0"] = phi0
             if beat.fmt == 0:
                 entry["theta"] = beat.theta
+
+    def _carrier_freq_chain(self, beat):
+        sr, si = beat.freq_sums
+        beat.freq_sums = None
+        if beat.first:
+            last = np.zeros((2, 2), dtype=np.int64)
+        else:
+            last = self._sum_last
+        width = FREQ_TARGET_W - self.freq_gain
+        beat.freq_fine, beat.freq_back = freq_fine_term(sr, si, last[:, 0], last[:, 1], beat.dphi,
+                                                        self.freq_sub, width)
+        self._sum_last = np.stack((sr[:, -1], si[:, -1]), axis=1)
+        entry = self.log.get(beat.t) if self.log_enabled else None
+        if entry is not None:
+            entry["freq_fine"] = beat.freq_fine
+            entry["freq_back"] = beat.freq_back
 
     def _carrier_search(self, beat):
         # the first beat after a gap or reset windows over its own sub-blocks only
@@ -1600,13 +1703,27 @@ class NnqModel:
         self._theta_prev = np.zeros(2, dtype=np.int64)
         self._search_hist = self._search_history_reset()
         self._y_last = np.zeros((2, 2), dtype=np.int64)
+        self._sum_last = np.zeros((2, 2), dtype=np.int64)
+        self._freq_count = 0
 
-    def _update_freq(self, beat, cfg):
+    def _update_freq(self, beat, cfg, state):
+        track = state == sup.TRACK
         if not cfg.freq_en:
             self._freq = np.zeros(2, dtype=np.int64)
-        elif beat is not None and beat.valid and not beat.hold:
-            target = beat.freq_term << self.freq_gain
+            self._freq_count = 0
+            return
+        if beat is not None and beat.valid and not beat.hold:
+            # 16QAM takes the sub-block term once F has settled under lock,
+            # and the ring pairs again for a beat that points backward
+            term = beat.freq_term
+            settled = track and self._freq_count >= (1 << beat.freq_shift)
+            if beat.fmt == 1 and self.en_16qam and settled and not beat.freq_back:
+                term = beat.freq_fine
+            target = term << self.freq_gain
             self._freq = wrap(self._freq + ((target - self._freq) >> beat.freq_shift), 32)
+            self._freq_count = min(self._freq_count + 1, FREQ_COUNT_MAX)
+        if not track:
+            self._freq_count = 0
 
     # -------------------------------------------------------------------------
     # SNR estimate and PRBS checker

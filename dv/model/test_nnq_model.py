@@ -1581,6 +1581,144 @@ def test_restart_clear_of_frequency_state():
     assert model.cycle == c + 2 and not model.freq_state.any()
 
 
+def fine_sums(y, phi0, dphi, th12, th23, L):
+    """S_s of a 16QAM beat, per polarization, from its symbols and NCO phases."""
+    P = len(y[0])
+    sums = []
+    for pol in range(2):
+        row = []
+        for s in range(P // L):
+            total_r = total_i = 0
+            for n in range(s * L, (s + 1) * L):
+                yr, yi = int(y[pol][n][0]), int(y[pol][n][1])
+                m = yr * yr + yi * yi
+                if th12 <= m < th23:
+                    continue
+                a1r = sat(rnd(yr * yr - yi * yi, 6), 10)
+                a1i = sat(rnd(2 * yr * yi, 6), 10)
+                a2r, a2i = a1r * a1r - a1i * a1i, 2 * a1r * a1i
+                i = ((4 * wrap16(phi0 + n * dphi) + 32) >> 6) % 1024
+                c = round(1023 * math.cos(2 * math.pi * i / 1024))
+                sn = round(1023 * math.sin(2 * math.pi * i / 1024))
+                total_r += a2r * c + a2i * sn
+                total_i += a2i * c - a2r * sn
+            row.append((sat(rnd(total_r, 15), 16), sat(rnd(total_i, 15), 16)))
+        sums.append(row)
+    return sums
+
+
+def fine_target(sums, last, dphi, L, width):
+    """Q_b and whether some lag product has a negative real part."""
+    angle = (4 * dphi) % 65536
+    j = ((angle + 32) >> 6) % 1024
+    rest = (angle - 64 * j + 32768) % 65536 - 32768
+    c0 = round(1023 * math.cos(2 * math.pi * j / 1024))
+    s0 = round(1023 * math.sin(2 * math.pi * j / 1024))
+    c = 64 * c0 - rnd(s0 * rest * 201, 15)
+    sn = 64 * s0 + rnd(c0 * rest * 201, 15)
+    qr = qi = 0
+    backward = False
+    for pol in range(2):
+        prev = last[pol]
+        for cur in sums[pol]:
+            tr = cur[0] * prev[0] + cur[1] * prev[1]
+            ti = (cur[1] * prev[0] - cur[0] * prev[1]) >> int(math.log2(L))
+            backward = backward or tr < 0
+            qr += tr * c - ti * sn
+            qi += ti * c + tr * sn
+            prev = cur
+    return [sat(rnd(qr, 22), width), sat(rnd(qi, 22), width)], backward
+
+
+def test_16qam_sub_block_frequency_term():
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, ctrl=CTRL_FMT | CTRL_FREQ_EN | CTRL_FREEZE, sup_ctrl=0x06,
+                     extra=[(nm.REG_CR, (57 << 8) | 2)])
+    load_taps(model, SPIKE, 0)
+    rng = np.random.default_rng(37)
+    cfg = model._cfg
+    L = nm.freq_sub(P)
+    width = nm.FREQ_TARGET_W - nm.freq_gain(P)
+
+    # random symbols, a restart, constant-modulus symbols until lock, then
+    # random symbols again, whose lag products often point backward
+    arrivals = run_beats(model, 40, rng, spread=120)
+    c = issue(model, nm.REG_CMD, nm.CMD_RESTART)
+    arrivals += run_beats(model, 200, rng, spread=60, modulus=True)
+    arrivals += run_beats(model, 60, rng, spread=120)
+    for _ in range(nm.OFS_TAP_UPDATE + 1):
+        idle(model)
+    a = c + 1
+
+    # each beat's term from its own sums and those of the beat before, and
+    # S_last cleared for the beat of a - 19 by the restart in a
+    last = [(0, 0), (0, 0)]
+    checked = 0
+    for t in arrivals:
+        entry = model.log[t]
+        assert entry["fmt"] == 1
+        sums = fine_sums(entry["y"], entry["phi0"], entry["dphi"], cfg.rde_th12, cfg.rde_th23, L)
+        if t == a - 19:
+            last = [(0, 0), (0, 0)]
+        if t > arrivals[0]:
+            target, backward = fine_target(sums, last, entry["dphi"], L, width)
+            assert list(entry["freq_fine"]) == target and entry["freq_back"] == backward, t
+            checked += 1
+        last = [sums[0][-1], sums[1][-1]]
+    assert checked == len(arrivals) - 1
+    assert sum(bool(model.log[t]["freq_fine"].any()) for t in arrivals) > len(arrivals) // 2
+
+    # F takes the ring-pair term for the first 2^FREQ_SHIFT updates in TRACK
+    # after the clear, then the sub-block term unless a lag product points
+    # backward
+    gain = 1 << nm.freq_gain(P)
+    F = np.zeros(2, dtype=np.int64)
+    count = 0
+    used = {"fine": 0, "backward": 0}
+    for t in arrivals:
+        if t + 23 < a:
+            continue
+        if t + 23 == a:
+            F[:] = 0
+            count = 0
+            continue
+        entry = model.log[t]
+        track = model.state_at(t + 23)[0] == sup.TRACK
+        fine = track and count >= 4 and not entry["freq_back"]
+        used["fine"] += fine
+        used["backward"] += track and count >= 4 and entry["freq_back"]
+        term = np.asarray(entry["freq_fine"] if fine else entry["freq_term"], dtype=np.int64)
+        F = nm.wrap(F + ((term * gain - F) >> 2), 32)
+        count = count + 1 if track else 0
+        if t + 32 in arrivals and t + 32 + nm.OFS_ERROR < model.cycle:
+            assert np.array_equal(model.log[t + 32]["dphi"], nm.angle(F[0], F[1]) >> 2), t
+    assert used["fine"] > 0 and used["backward"] > 0
+
+
+@pytest.mark.parametrize("P", [4, 48])
+def test_16qam_sub_block_term_range(P):
+    """A residual below 1 / (16 L) turn per symbol turns Q_b the same way and
+    keeps every lag product forward; just above it some lag product points
+    backward, so the beat takes the ring pairs."""
+    L = nm.freq_sub(P)
+    width = nm.FREQ_TARGET_W - nm.freq_gain(P)
+    limit = 1.0 / (16 * L)
+    blocks = np.arange(P // L + 1)
+    for fraction, forward in ((0.5, True), (0.9, True), (-0.9, True), (1.1, False), (-1.1, False)):
+        turns = fraction * limit
+        phase = 2 * np.pi * 4 * L * turns * blocks
+        sums = np.round(6000 * np.exp(1j * phase)).astype(complex)
+        sr = np.tile(sums.real[1:].astype(np.int64), (2, 1))
+        si = np.tile(sums.imag[1:].astype(np.int64), (2, 1))
+        last_r = np.full(2, int(sums.real[0]))
+        last_i = np.full(2, int(sums.imag[0]))
+        term, backward = nm.freq_fine_term(sr, si, last_r, last_i, 0, L, width)
+        assert backward == (not forward), fraction
+        if forward:
+            assert np.sign(term[1]) == np.sign(fraction) and term[0] > 0, fraction
+
+
 def test_status_read_in_setup_phase():
     P = 4
     model = NnqModel(P=P, G=4, B=4)

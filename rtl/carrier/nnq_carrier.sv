@@ -8,20 +8,21 @@ module nnq_carrier
     parameter  nnq_cfg_t    CFG = NNQ_CFG_DEFAULT,
     localparam int unsigned P   = CFG.SYMS_PER_CLK
 ) (
-    input  logic                            clk,
+    input  logic                                 clk,
     // verilator lint_off SYNCASYNCNET
     // The assertions' disable iff reads the asynchronous reset
-    input  logic                            rst_n,
+    input  logic                                 rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  nnq_y_t    [NNQ_POLS-1:0][P-1:0] y_i,
-    input  nnq_tag_t                        tag_i,
-    input  logic                            restart_i,
+    input  nnq_y_t         [NNQ_POLS-1:0][P-1:0] y_i,
+    input  nnq_tag_t                             tag_i,
+    input  logic                                 restart_i,
+    input  nnq_sup_state_e                       sup_state_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the carrier fields of the shared configuration are read here
-    input  nnq_rcfg_t                       rcfg_i,
+    input  nnq_rcfg_t                            rcfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    output nnq_soft_t [NNQ_POLS-1:0][P-1:0] soft_o,
-    output nnq_tag_t                        tag_o
+    output nnq_soft_t      [NNQ_POLS-1:0][P-1:0] soft_o,
+    output nnq_tag_t                             tag_o
 );
 
   localparam int unsigned B = CFG.SUBBLOCK;
@@ -105,7 +106,10 @@ module nnq_carrier
       .qam_i       (tag_i.fmt == NNQ_FMT_16QAM),
       .th12_i      (rcfg_i.rde_th12),
       .th23_i      (rcfg_i.rde_th23),
+      .first_i     (tag_i.first),
+      .phase_i     (nco_phase),
       .restart_i   (restart_i),
+      .track_i     (sup_state_i == NNQ_SUP_TRACK),
       .freq_en_i   (rcfg_i.freq_en),
       .freq_shift_i(rcfg_i.freq_shift),
       .dphi_o      (dphi)

@@ -9,24 +9,27 @@ module nnq_freq_est
     localparam int unsigned P       = CFG.SYMS_PER_CLK,
     localparam int unsigned SHIFT_W = 4
 ) (
-    input  logic                              clk,
+    input  logic                                     clk,
     // verilator lint_off SYNCASYNCNET
     // The assertions' disable iff reads the asynchronous reset
-    input  logic                              rst_n,
+    input  logic                                     rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  nnq_y_t      [NNQ_POLS-1:0][P-1:0] y_i,
-    input  logic                              valid_i,
-    input  logic                              hold_i,
+    input  nnq_y_t      [NNQ_POLS-1:0][       P-1:0] y_i,
+    input  logic                                     valid_i,
+    input  logic                                     hold_i,
     // verilator lint_off UNUSEDSIGNAL
     // The format and the ring thresholds are read only in a build with 16QAM
-    input  logic                              qam_i,
-    input  logic        [NNQ_R2_W-1:0]        th12_i,
-    input  logic        [NNQ_R2_W-1:0]        th23_i,
+    input  logic                                     qam_i,
+    input  logic        [NNQ_R2_W-1:0]               th12_i,
+    input  logic        [NNQ_R2_W-1:0]               th23_i,
+    input  logic                                     track_i,
+    input  logic                                     first_i,
+    input  logic        [       P-1:0][NNQ_PH_W-1:0] phase_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                              restart_i,
-    input  logic                              freq_en_i,
-    input  logic        [ SHIFT_W-1:0]        freq_shift_i,
-    output logic signed [NNQ_PH_W-1:0]        dphi_o
+    input  logic                                     restart_i,
+    input  logic                                     freq_en_i,
+    input  logic        [ SHIFT_W-1:0]               freq_shift_i,
+    output logic signed [NNQ_PH_W-1:0]               dphi_o
 );
 
   // ---------------------------------------------------------------------------
@@ -58,6 +61,7 @@ module nnq_freq_est
   localparam int unsigned RadiusW = NNQ_R2_W + 2;
   localparam int unsigned SquareShift = 7;
   localparam int unsigned ShiftCount = 2 ** SHIFT_W;
+  localparam int unsigned CountW = 16;
 
   localparam int YMax = 2 ** (NNQ_Y_W - 1) - 1;
   localparam int YMin = -(2 ** (NNQ_Y_W - 1));
@@ -218,6 +222,9 @@ module nnq_freq_est
 
   logic                       qam_diff;
   logic [NNQ_POLS-1:0][P-1:0] keep_q;
+  acc_t                       fine_term;
+  logic                       use_fine;
+  logic                       settled;
 
   if (CFG.EN_16QAM) begin : g_rings
     logic                     qam_q;
@@ -258,9 +265,392 @@ module nnq_freq_est
 
     assign qam_diff = qam_ring_q;
 
+    // -------------------------------------------------------------------------
+    // Sub-block term
+    // -------------------------------------------------------------------------
+
+    // Sub-blocks of the largest power of two that divides P, at most 16
+    localparam int unsigned LowBit = P & ~(P - 1);
+    localparam int unsigned SubLen = LowBit < 16 ? LowBit : 16;
+    localparam int unsigned SubShift = $clog2(SubLen);
+    localparam int unsigned NumSub = P / SubLen;
+    localparam int unsigned SquareRound = 6;
+    localparam int unsigned CoefW = 11;
+    localparam int unsigned TurnedW = ProdW + CoefW + 1;
+    localparam int unsigned BlockSumW = TurnedW + SubShift + 1;
+    localparam int unsigned BlockRound = 15;
+    localparam int unsigned BlockW = 16;
+    localparam int unsigned LagW = 2 * BlockW + 1;
+    localparam int unsigned RestW = 6;
+    // 201 / 2^15 is 64 * 2 pi / 65536, one unit of angle in radians at the
+    // phasor's scale of 64
+    localparam int unsigned StepFactor = 201;
+    localparam int unsigned StepW = RestW + 9;
+    localparam int unsigned StepProdW = CoefW + StepW;
+    localparam int unsigned StepRound = 15;
+    localparam int unsigned StepScale = 6;
+    localparam int unsigned PhasorW = CoefW + StepScale + 1;
+    localparam int unsigned SteerW = LagW + PhasorW + 1;
+    localparam int unsigned FineSumW = SteerW + $clog2(NNQ_POLS * NumSub) + 1;
+    localparam int unsigned FineRound = 22;
+    localparam int unsigned FineW = 30 - GainShift;
+    localparam int unsigned IndexW = 10;
+    localparam int unsigned QuarterW = 8;
+    localparam int unsigned TableW = 10;
+
+    typedef struct packed {
+      logic signed [CoefW-1:0] cos;
+      logic signed [CoefW-1:0] sin;
+    } phasor_t;
+
+    typedef struct packed {
+      logic signed [PhasorW-1:0] cos;
+      logic signed [PhasorW-1:0] sin;
+    } steer_phasor_t;
+
+    typedef struct packed {
+      logic signed [TurnedW-1:0] re;
+      logic signed [TurnedW-1:0] im;
+    } turned_t;
+
+    typedef struct packed {
+      logic signed [BlockW-1:0] re;
+      logic signed [BlockW-1:0] im;
+    } block_t;
+
+    typedef struct packed {
+      logic signed [LagW-1:0] re;
+      logic signed [LagW-1:0] im;
+    } lag_t;
+
+    typedef struct packed {
+      logic signed [SteerW-1:0] re;
+      logic signed [SteerW-1:0] im;
+    } steer_t;
+
+    // Full-turn table entry from the first-quadrant table and the quadrant
+    function automatic phasor_t table_entry(logic [1:0] quadrant, logic [TableW-1:0] cos_r,
+                                            logic [TableW-1:0] sin_r);
+      phasor_t e;
+      logic signed [CoefW-1:0] c;
+      logic signed [CoefW-1:0] s;
+      c = signed'({1'b0, cos_r});
+      s = signed'({1'b0, sin_r});
+      unique case (quadrant)
+        2'd0: begin
+          e.cos = c;
+          e.sin = s;
+        end
+        2'd1: begin
+          e.cos = -s;
+          e.sin = c;
+        end
+        2'd2: begin
+          e.cos = -c;
+          e.sin = -s;
+        end
+        default: begin
+          e.cos = s;
+          e.sin = -c;
+        end
+      endcase
+      return e;
+    endfunction
+
+    // Table index of four times a phase, ((4 phi + 32) >>> 6) mod 1024
+    function automatic logic [IndexW-1:0] index_of_fourfold(logic [NNQ_PH_W-1:0] phase);
+      logic [NNQ_PH_W-1:0] fourfold;
+      fourfold = phase << 2;
+      return fourfold[NNQ_PH_W-1-:IndexW] + IndexW'(fourfold[NNQ_PH_W-IndexW-1]);
+    endfunction
+
+    function automatic logic signed [BlockW-1:0] sat_block(logic signed [BlockSumW-1:0] value);
+      logic signed [BlockSumW-1:0] rounded;
+      rounded = (value + BlockSumW'(1 <<< (BlockRound - 1))) >>> BlockRound;
+      if (rounded > BlockSumW'(2 ** (BlockW - 1) - 1)) begin
+        return {1'b0, {(BlockW - 1) {1'b1}}};
+      end else if (rounded < -BlockSumW'(2 ** (BlockW - 1))) begin
+        return {1'b1, {(BlockW - 1) {1'b0}}};
+      end
+      return BlockW'(rounded);
+    endfunction
+
+    function automatic logic signed [AccW-1:0] sat_fine(logic signed [FineSumW-1:0] value);
+      logic signed [FineSumW-1:0] rounded;
+      rounded = (value + FineSumW'(1 <<< (FineRound - 1))) >>> FineRound;
+      if (rounded > FineSumW'(2 ** (FineW - 1) - 1)) begin
+        return AccW'(2 ** (FineW - 1) - 1);
+      end else if (rounded < -FineSumW'(2 ** (FineW - 1))) begin
+        return -AccW'(2 ** (FineW - 1));
+      end
+      return AccW'(rounded);
+    endfunction
+
+    // Beat flags
+    logic [EstimateLat:1]        qam_pipe_q;
+    logic [          6:1]        first_q;
+    logic [ NNQ_POLS-1:0][P-1:0] ring_late_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        qam_pipe_q <= '0;
+        first_q    <= '0;
+      end else begin
+        qam_pipe_q <= {qam_pipe_q[EstimateLat-1:1], qam_i};
+        first_q    <= {first_q[5:1], first_i};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int n = 0; n < P; n++) begin
+          ring_late_q[pol][n] <= ring_q[pol][n+1];
+        end
+      end
+    end
+
+    // Fourth powers
+    prod_t  [NNQ_POLS-1:0][P-1:0] fine_sq_q;
+    nnq_y_t [NNQ_POLS-1:0][P-1:0] fine_sq_sat_q;
+    prod_t  [NNQ_POLS-1:0][P-1:0] fine_fourth_q;
+
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int n = 0; n < P; n++) begin
+          fine_sq_q[pol][n]     <= square(y_q[pol][n]);
+          fine_sq_sat_q[pol][n] <= round_sat_pair(fine_sq_q[pol][n], SquareRound);
+          if (qam_pipe_q[3] && ring_late_q[pol][n]) begin
+            fine_fourth_q[pol][n] <= square(fine_sq_sat_q[pol][n]);
+          end else begin
+            fine_fourth_q[pol][n] <= '0;
+          end
+        end
+      end
+    end
+
+    // NCO phase of each symbol, fourfold, from the table
+    logic    [P-1:0][TableW-1:0] symbol_cos;
+    logic    [P-1:0][TableW-1:0] symbol_sin;
+    logic    [P-1:0][IndexW-1:0] symbol_index;
+    phasor_t [P-1:0]             symbol_phasor_q;
+
+    for (genvar n = 0; n < P; n++) begin : g_symbol_table
+      assign symbol_index[n] = index_of_fourfold(phase_i[n]);
+
+      nnq_sincos_rom u_rom (
+          .index_i(symbol_index[n][QuarterW-1:0]),
+          .cos_o  (symbol_cos[n]),
+          .sin_o  (symbol_sin[n])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      for (int n = 0; n < P; n++) begin
+        symbol_phasor_q[n] <=
+            table_entry(symbol_index[n][IndexW-1:QuarterW], symbol_cos[n], symbol_sin[n]);
+      end
+    end
+
+    // Fourth powers turned by -4 phi[n]
+    turned_t [NNQ_POLS-1:0][P-1:0] turned_q;
+
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int n = 0; n < P; n++) begin
+          turned_q[pol][n].re <=
+              TurnedW'(fine_fourth_q[pol][n].re) * TurnedW'(symbol_phasor_q[n].cos) +
+              TurnedW'(fine_fourth_q[pol][n].im) * TurnedW'(symbol_phasor_q[n].sin);
+          turned_q[pol][n].im <=
+              TurnedW'(fine_fourth_q[pol][n].im) * TurnedW'(symbol_phasor_q[n].cos) -
+              TurnedW'(fine_fourth_q[pol][n].re) * TurnedW'(symbol_phasor_q[n].sin);
+        end
+      end
+    end
+
+    // Sub-block sums
+    block_t [NNQ_POLS-1:0][NumSub-1:0] block_q;
+
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int s = 0; s < NumSub; s++) begin
+          logic signed [BlockSumW-1:0] sum_re;
+          logic signed [BlockSumW-1:0] sum_im;
+          sum_re = '0;
+          sum_im = '0;
+          for (int k = 0; k < SubLen; k++) begin
+            sum_re = sum_re + BlockSumW'(turned_q[pol][s*SubLen+k].re);
+            sum_im = sum_im + BlockSumW'(turned_q[pol][s*SubLen+k].im);
+          end
+          block_q[pol][s].re <= sat_block(sum_re);
+          block_q[pol][s].im <= sat_block(sum_im);
+        end
+      end
+    end
+
+    // Last sub-block of the previous valid beat
+    block_t [NNQ_POLS-1:0]           block_last_q;
+    block_t [NNQ_POLS-1:0][NumSub:0] block_chain;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        block_last_q <= '0;
+      end else if (restart_i) begin
+        block_last_q <= '0;
+      end else if (valid_q[6]) begin
+        for (int pol = 0; pol < NNQ_POLS; pol++) begin
+          block_last_q[pol] <= block_q[pol][NumSub-1];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        block_chain[pol][0] = first_q[6] ? '0 : block_last_q[pol];
+        for (int s = 0; s < NumSub; s++) begin
+          block_chain[pol][s+1] = block_q[pol][s];
+        end
+      end
+    end
+
+    // Lag products
+    lag_t [NNQ_POLS-1:0][NumSub-1:0] lag_q;
+    logic                            backward;
+    logic                            backward_q;
+    logic                            backward_late_q;
+
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int s = 0; s < NumSub; s++) begin
+          lag_q[pol][s].re <=
+              LagW'(block_chain[pol][s+1].re) * LagW'(block_chain[pol][s].re) +
+              LagW'(block_chain[pol][s+1].im) * LagW'(block_chain[pol][s].im);
+          lag_q[pol][s].im <=
+              LagW'(block_chain[pol][s+1].im) * LagW'(block_chain[pol][s].re) -
+              LagW'(block_chain[pol][s+1].re) * LagW'(block_chain[pol][s].im);
+        end
+      end
+    end
+
+    // Applied frequency, fourfold. The table entry is turned on by the rest
+    // of the index to first order, because the 64-unit steps of the table
+    // alone bias the estimate by several units.
+    logic signed   [ NNQ_PH_W-1:0] dphi_beat_q;
+    logic          [   IndexW-1:0] dphi_index_q;
+    logic signed   [    RestW-1:0] dphi_rest_q;
+    logic          [   TableW-1:0] dphi_cos;
+    logic          [   TableW-1:0] dphi_sin;
+    phasor_t                       dphi_entry_q;
+    phasor_t                       dphi_entry_d4_q;
+    phasor_t                       dphi_entry_d5_q;
+    logic signed   [    StepW-1:0] dphi_step_q;
+    logic signed   [StepProdW-1:0] step_cos_prod_q;
+    logic signed   [StepProdW-1:0] step_sin_prod_q;
+    logic signed   [  PhasorW-1:0] step_cos_q;
+    logic signed   [  PhasorW-1:0] step_sin_q;
+    steer_phasor_t                 dphi_phasor_q;
+    steer_phasor_t                 dphi_phasor_late;
+
+    // The rest of four times dphi below the table step is the low bits of dphi
+    always_ff @(posedge clk) begin
+      dphi_beat_q  <= freq_en_i ? dphi_o : '0;
+      dphi_index_q <= index_of_fourfold(dphi_beat_q);
+      dphi_rest_q  <= {dphi_beat_q[RestW-3:0], 2'b00};
+    end
+
+    nnq_sincos_rom u_dphi_rom (
+        .index_i(dphi_index_q[QuarterW-1:0]),
+        .cos_o  (dphi_cos),
+        .sin_o  (dphi_sin)
+    );
+
+    always_ff @(posedge clk) begin
+      dphi_entry_q <= table_entry(dphi_index_q[IndexW-1:QuarterW], dphi_cos, dphi_sin);
+      dphi_step_q <= StepW'(dphi_rest_q) * $signed(StepW'(StepFactor));
+      step_cos_prod_q <= StepProdW'(dphi_entry_q.cos) * StepProdW'(dphi_step_q);
+      step_sin_prod_q <= StepProdW'(dphi_entry_q.sin) * StepProdW'(dphi_step_q);
+      dphi_entry_d4_q <= dphi_entry_q;
+      step_cos_q <= PhasorW'((step_cos_prod_q + StepProdW'(1 <<< (StepRound - 1))) >>> StepRound);
+      step_sin_q <= PhasorW'((step_sin_prod_q + StepProdW'(1 <<< (StepRound - 1))) >>> StepRound);
+      dphi_entry_d5_q <= dphi_entry_d4_q;
+      dphi_phasor_q.cos <= (PhasorW'(dphi_entry_d5_q.cos) <<< StepScale) - step_sin_q;
+      dphi_phasor_q.sin <= (PhasorW'(dphi_entry_d5_q.sin) <<< StepScale) + step_cos_q;
+    end
+
+    nnq_carrier_delay #(
+        .data_t(steer_phasor_t),
+        .DEPTH (1),
+        .RESET (1'b0)
+    ) u_dphi_delay (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .data_i(dphi_phasor_q),
+        .data_o(dphi_phasor_late)
+    );
+
+    // A lag product with a negative real part lies outside the range in which
+    // its imaginary part over L follows the residual, so its beat takes the
+    // ring pairs
+    always_comb begin
+      backward = 1'b0;
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int s = 0; s < NumSub; s++) begin
+          backward |= lag_q[pol][s].re[LagW-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      backward_q      <= backward;
+      backward_late_q <= backward_q;
+    end
+
+    // Lag products with the imaginary part over L, turned by +4 dphi
+    steer_t [NNQ_POLS-1:0][NumSub-1:0] steer_q;
+
+    always_ff @(posedge clk) begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int s = 0; s < NumSub; s++) begin
+          logic signed [LagW-1:0] scaled_im;
+          scaled_im = lag_q[pol][s].im >>> SubShift;
+          steer_q[pol][s].re <=
+              SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.cos) -
+              SteerW'(scaled_im) * SteerW'(dphi_phasor_late.sin);
+          steer_q[pol][s].im <=
+              SteerW'(scaled_im) * SteerW'(dphi_phasor_late.cos) +
+              SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.sin);
+        end
+      end
+    end
+
+    // Beat sum
+    acc_t fine_q;
+
+    always_ff @(posedge clk) begin
+      logic signed [FineSumW-1:0] sum_re;
+      logic signed [FineSumW-1:0] sum_im;
+      sum_re = '0;
+      sum_im = '0;
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        for (int s = 0; s < NumSub; s++) begin
+          sum_re = sum_re + FineSumW'(steer_q[pol][s].re);
+          sum_im = sum_im + FineSumW'(steer_q[pol][s].im);
+        end
+      end
+      fine_q.re <= sat_fine(sum_re);
+      fine_q.im <= sat_fine(sum_im);
+    end
+
+    assign fine_term = fine_q;
+    assign use_fine  = qam_pipe_q[EstimateLat] && settled && !backward_late_q;
+
   end else begin : g_no_rings
-    assign qam_diff = 1'b0;
-    assign keep_q   = '1;
+    logic unused_settled;
+
+    assign qam_diff       = 1'b0;
+    assign keep_q         = '1;
+    assign fine_term      = '0;
+    assign use_fine       = 1'b0;
+    assign unused_settled = settled;
   end
 
   // A 16QAM product is rounded one bit lower, so the outer-ring pairs stay
@@ -358,8 +748,19 @@ module nnq_freq_est
     low_mask_q  <= ~({AccW{1'b1}} << freq_shift_i);
   end
 
-  assign target.re = AccW'(level_q[TreeStages-1][0].re) <<< GainShift;
-  assign target.im = AccW'(level_q[TreeStages-1][0].im) <<< GainShift;
+  acc_t              term;
+  logic [CountW-1:0] count_q;
+
+  always_comb begin
+    term.re = AccW'(level_q[TreeStages-1][0].re);
+    term.im = AccW'(level_q[TreeStages-1][0].im);
+    if (use_fine) begin
+      term = fine_term;
+    end
+  end
+
+  assign target.re = term.re <<< GainShift;
+  assign target.im = term.im <<< GainShift;
 
   // The target is not in the loop, so a plain shifter serves
   always_comb begin
@@ -384,6 +785,20 @@ module nnq_freq_est
       freq_q.im <= leaky_step(freq_q.im, target_high.im, target_low.im, shift_sel_q, low_mask_q);
     end
   end
+
+  // Updates in TRACK since F was last cleared, so 16QAM waits for an F that
+  // settled on equalized symbols
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (restart_i || !freq_en_i || !track_i) begin
+      count_q <= '0;
+    end else if (valid_q[EstimateLat] && !hold_q[EstimateLat] && !(&count_q)) begin
+      count_q <= count_q + CountW'(1);
+    end
+  end
+
+  assign settled = track_i && |(count_q & ~low_mask_q[CountW-1:0]);
 
   // ---------------------------------------------------------------------------
   // Angle
@@ -453,10 +868,36 @@ module nnq_freq_est
     restart_i |=> freq_q == '0 && last_q == '0
   );
 
+  a_count_cleared : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    restart_i || !freq_en_i || !track_i |=> count_q == '0
+  );
+
+  a_count_saturates : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    &count_q && freq_en_i && track_i && !restart_i |=> &count_q
+  );
+
   a_last_holds : assert property (
     @(posedge clk) disable iff (!rst_n)
     !valid_q[1] && !restart_i |=> $stable(last_q)
   );
+  if (CFG.EN_16QAM) begin : g_fine_checks
+    a_block_last_restart : assert property (
+      @(posedge clk) disable iff (!rst_n)
+      restart_i |=> g_rings.block_last_q == '0
+    );
+
+    a_block_last_holds : assert property (
+      @(posedge clk) disable iff (!rst_n)
+      !valid_q[6] && !restart_i |=> $stable(g_rings.block_last_q)
+    );
+
+    a_fine_after_settling : assert property (
+      @(posedge clk) disable iff (!rst_n)
+      use_fine |-> settled && g_rings.qam_pipe_q[EstimateLat] && !g_rings.backward_late_q
+    );
+  end
   // verilog_format: on
 `endif
 

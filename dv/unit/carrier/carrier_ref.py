@@ -25,6 +25,7 @@ LAST_OFFSET = 15
 PHASE_BASE_OFFSET = 16
 SEARCH_OFFSET = 28
 UNWRAP_OFFSET = 42
+CHAIN_OFFSET = 20
 
 SLIP_NONE = 0
 SLIP_SKIP = 1
@@ -78,6 +79,23 @@ def ang(zr, zi):
             np.where(up, a + step, a - step),
         )
     return np.where((zr == 0) & (zi == 0), 0, wrap(a, PHASE_W))
+
+
+def ang_scalar(zr, zi):
+    """ang() of one value with Python integers, for the per-beat loop."""
+    zr, zi = int(zr), int(zi)
+    if zr == 0 and zi == 0:
+        return 0
+    if zr < 0:
+        x, v, a = -zr, -zi, 32768
+    else:
+        x, v, a = zr, zi, 0
+    for i, step in enumerate(ANGLE_STEPS):
+        if v >= 0:
+            x, v, a = x + (v >> i), v - (x >> i), a + step
+        else:
+            x, v, a = x - (v >> i), v + (x >> i), a - step
+    return ((a + 32768) & 0xFFFF) - 32768
 
 
 def _table():
@@ -172,6 +190,55 @@ def on_ring(yr, yi, th12, th23):
     return (m < int(th12)) | (m >= int(th23))
 
 
+def sub_block_sums(yr, yi, phi, keep, length):
+    """S_s of the 16QAM frequency term, per polarization and sub-block: the
+    kept fourth powers turned by -4 phi[n], summed, rounded and saturated."""
+    sr, si = square(yr, yi)
+    a1r = sat(rnd(sr, 6), Y_W)
+    a1i = sat(rnd(si, 6), Y_W)
+    a2r, a2i = square(a1r, a1i)
+    i = ((4 * np.asarray(phi, dtype=np.int64) + 32) >> 6) % TABLE_SIZE
+    c = COS_TABLE[i]
+    s = SIN_TABLE[i]
+    wr = np.where(keep, a2r * c + a2i * s, 0)
+    wi = np.where(keep, a2i * c - a2r * s, 0)
+    pols, syms = yr.shape
+    shape = (pols, syms // length, length)
+    return (sat(rnd(wr.reshape(shape).sum(axis=2), 15), 16),
+            sat(rnd(wi.reshape(shape).sum(axis=2), 15), 16))
+
+
+def steer_phasor(dphi):
+    """Phasor of +4 dphi at 64 times the table: the entry of the nearest table
+    step, turned on by the rest of the angle to first order."""
+    angle = (4 * int(dphi)) % 65536
+    index = ((angle + 32) >> 6) % TABLE_SIZE
+    rest = (angle - 64 * index + 32768) % 65536 - 32768
+    c, s = int(COS_TABLE[index]), int(SIN_TABLE[index])
+    step_c = int(rnd(c * rest * 201, 15))
+    step_s = int(rnd(s * rest * 201, 15))
+    return 64 * c - step_s, 64 * s + step_c
+
+
+def sub_block_term(sr, si, last_r, last_i, dphi, length, width):
+    """Q_b from the sums of both polarizations and the last sums before them,
+    and whether some lag product has a negative real part."""
+    total_r = total_i = 0
+    backward = False
+    c, s = steer_phasor(dphi)
+    for pol in range(sr.shape[0]):
+        pr, pi = int(last_r[pol]), int(last_i[pol])
+        for k in range(sr.shape[1]):
+            cr, ci = int(sr[pol, k]), int(si[pol, k])
+            tr = cr * pr + ci * pi
+            ti = (ci * pr - cr * pi) >> (length.bit_length() - 1)
+            backward = backward or tr < 0
+            total_r += tr * c - ti * s
+            total_i += ti * c + tr * s
+            pr, pi = cr, ci
+    return int(sat(rnd(total_r, 22), width)), int(sat(rnd(total_i, 22), width)), backward
+
+
 def cycle_order(valid, restart, offset):
     """Yields ('beat', c) and ('restart', k) in the order the hardware sees
     them, for a state that beat c reads and writes in cycle c + offset and
@@ -196,7 +263,11 @@ class CarrierRef:
         self.b = subblock
         self.en_16qam = en_16qam
         # 16 where the FREQ_SHIFT reset is 8, 2^FREQ_SHIFT * P nearest 12,288 symbols
-        self.gain = 2 ** (int(math.floor(math.log2(48 * 256 / syms) + 0.5)) - 4)
+        log_gain = int(math.floor(math.log2(48 * 256 / syms) + 0.5)) - 4
+        self.gain = 2**log_gain
+        self.width = 30 - log_gain
+        # largest power of two dividing P, at most 16
+        self.length = min(16, syms & -syms)
 
     def beat_frequency_terms(self, valid, yr, yi, restart, fmt, th12, th23):
         """F_b of every cycle, with y[-1] from the previous valid beat. A
@@ -234,27 +305,86 @@ class CarrierRef:
             last_i = yi[c][:, -1].copy()
         return fb
 
-    def accumulator_history(self, valid, fb, freq_en, freq_shift, restart):
-        """F in force in each cycle. A beat at the input in cycle c has its
-        update made in cycle c + UPDATE_OFFSET - INPUT_OFFSET, with the
-        FREQ_SHIFT of cycle c + FREQ_SHIFT_OFFSET - INPUT_OFFSET."""
+    def frequency_loop(self, stim, fb, valid, updates, yr, yi, restart):
+        """F in force in each cycle, and the NCO-corrected symbols, with the
+        loop closed through the sub-block term. Each state is read and
+        written by a beat in its own cycle, and a restart clears it after
+        that cycle's access."""
         n_cycles = len(valid)
+        p = self.p
         lag = UPDATE_OFFSET - INPUT_OFFSET
         shift_lag = UPDATE_OFFSET - FREQ_SHIFT_OFFSET
+        nco_lag = PHASE_BASE_OFFSET - INPUT_OFFSET
+        chain_lag = CHAIN_OFFSET - INPUT_OFFSET
+        delay = INPUT_OFFSET + FREQ_LOOKBACK
+        n_idx = np.arange(p, dtype=np.int64)
+
         history = np.zeros((n_cycles, 2), dtype=np.int64)
-        fr, fi = 0, 0
-        for c in range(n_cycles):
-            history[c] = (fr, fi)
-            beat = c - lag
-            if restart[c] or not freq_en[c]:
-                fr, fi = 0, 0
-            elif beat >= 0 and valid[beat]:
-                shift = int(freq_shift[c - shift_lag])
-                fr = fr + ((int(fb[beat][0]) * self.gain - fr) >> shift)
-                fi = fi + ((int(fb[beat][1]) * self.gain - fi) >> shift)
-                limit = 1 << (ACC_W - 1)
+        y1r = np.zeros((n_cycles, 2, p), dtype=np.int64)
+        y1i = np.zeros((n_cycles, 2, p), dtype=np.int64)
+        dphi = np.zeros(n_cycles, dtype=np.int64)
+        sums = {}
+        fine = np.zeros((n_cycles, 2), dtype=np.int64)
+        backward = np.zeros(n_cycles, dtype=bool)
+        fr, fi, count = 0, 0, 0
+        phi0 = 0
+        last_r = np.zeros(2, dtype=np.int64)
+        last_i = np.zeros(2, dtype=np.int64)
+        limit = 1 << (ACC_W - 1)
+
+        for k in range(n_cycles + lag):
+            if k < n_cycles:
+                history[k] = (fr, fi)
+
+            # NCO
+            c = k - nco_lag
+            if 0 <= c < n_cycles and valid[c]:
+                f = history[c - delay] if c >= delay else (0, 0)
+                dphi[c] = ang_scalar(f[0], f[1]) >> 2 if stim.freq_en[c] else 0
+                m = {SLIP_SKIP: 1, SLIP_REPEAT: -1}.get(int(stim.slip[c]), 0)
+                phi = wrap(phi0 + (n_idx + m) * dphi[c], PHASE_W)
+                phi0 = int(wrap(phi0 + (p + m) * dphi[c], PHASE_W))
+                y1r[c], y1i[c] = rot(yr[c], yi[c], phi[None, :])
+                qam = self.en_16qam and stim.fmt[c] == FMT_16QAM
+                keep = on_ring(yr[c], yi[c], stim.th12[c], stim.th23[c]) & qam
+                sums[c] = sub_block_sums(yr[c], yi[c], phi[None, :], keep, self.length)
+
+            # S_last
+            c = k - chain_lag
+            if 0 <= c < n_cycles and valid[c]:
+                sr, si = sums.pop(c)
+                if stim.first[c]:
+                    last_r[:] = 0
+                    last_i[:] = 0
+                *fine[c], backward[c] = sub_block_term(sr, si, last_r, last_i, dphi[c], self.length,
+                                                       self.width)
+                last_r, last_i = sr[:, -1].copy(), si[:, -1].copy()
+
+            # update of F, with the sub-block term once F has settled in TRACK
+            c = k - lag
+            track = k < n_cycles and bool(stim.track[k])
+            if k < n_cycles and (restart[k] or not stim.freq_en[k]):
+                fr, fi, count = 0, 0, 0
+            elif 0 <= c and k < n_cycles and updates[c]:
+                shift = int(stim.freq_shift[k - shift_lag])
+                term = fb[c]
+                qam = self.en_16qam and stim.fmt[c] == FMT_16QAM
+                if qam and track and count >= (1 << shift) and not backward[c]:
+                    term = fine[c]
+                fr = fr + ((int(term[0]) * self.gain - fr) >> shift)
+                fi = fi + ((int(term[1]) * self.gain - fi) >> shift)
+                count = min(count + 1, 65535)
                 assert -limit <= fr < limit and -limit <= fi < limit, "accumulator overflow"
-        return history
+            if not track:
+                count = 0
+
+            if k < n_cycles and restart[k]:
+                phi0 = 0
+                last_r[:] = 0
+                last_i[:] = 0
+
+        self.fine = fine
+        return history, y1r, y1i
 
     def run(self, stim):
         """Soft outputs (re, im) of every cycle, shape (cycles, 2, P). Only
@@ -270,26 +400,11 @@ class CarrierRef:
 
         fb = self.beat_frequency_terms(valid, yr, yi, restart, stim.fmt, stim.th12, stim.th23)
         updates = valid & ~np.asarray(stim.hold, dtype=bool)
-        history = self.accumulator_history(updates, fb, stim.freq_en, stim.freq_shift, restart)
+        history, y1r, y1i = self.frequency_loop(stim, fb, valid, updates, yr, yi, restart)
         self.history = history
-        delay = INPUT_OFFSET + FREQ_LOOKBACK
 
-        # NCO and the two estimators
-        y1r = np.zeros((n_cycles, 2, p), dtype=np.int64)
-        y1i = np.zeros((n_cycles, 2, p), dtype=np.int64)
         theta = np.zeros((n_cycles, 2, n_sub), dtype=np.int64)
-        phi0 = 0
-        n_idx = np.arange(p, dtype=np.int64)
-        for event, c in cycle_order(valid, restart, PHASE_BASE_OFFSET - INPUT_OFFSET):
-            if event == "restart":
-                phi0 = 0
-                continue
-            f = history[c - delay] if c >= delay else (0, 0)
-            dphi = int(ang(f[0], f[1])) >> 2 if stim.freq_en[c] else 0
-            m = {SLIP_SKIP: 1, SLIP_REPEAT: -1}.get(int(stim.slip[c]), 0)
-            phi = wrap(phi0 + (n_idx + m) * dphi, PHASE_W)
-            phi0 = int(wrap(phi0 + (p + m) * dphi, PHASE_W))
-            y1r[c], y1i[c] = rot(yr[c], yi[c], phi[None, :])
+        for c in np.flatnonzero(valid):
             theta[c] = vv_phase(y1r[c], y1i[c], b)
 
         # 16QAM search over the window, with the history of earlier beats.

@@ -18,6 +18,7 @@ module nnq_carrier_tb
     input  logic [     Y_W-1:0] y_i,
     input  logic [   TAG_W-1:0] tag_i,
     input  logic                restart_i,
+    input  logic                track_i,
     input  logic                freq_en_i,
     input  logic [         3:0] freq_shift_i,
     input  logic [         7:0] qam_scale_i,
@@ -61,14 +62,15 @@ module nnq_carrier_tb
   nnq_carrier #(
       .CFG(CFG)
   ) u_carrier (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .y_i      (y),
-      .tag_i    (tag_in),
-      .restart_i(restart_i),
-      .rcfg_i   (rcfg),
-      .soft_o   (soft_beat),
-      .tag_o    (tag_out)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .y_i        (y),
+      .tag_i      (tag_in),
+      .restart_i  (restart_i),
+      .sup_state_i(track_i ? NNQ_SUP_TRACK : NNQ_SUP_ACQUIRE),
+      .rcfg_i     (rcfg),
+      .soft_o     (soft_beat),
+      .tag_o      (tag_out)
   );
 
 endmodule

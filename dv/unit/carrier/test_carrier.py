@@ -47,6 +47,7 @@ class Stimulus:
         self.freq_shift = np.full(n_cycles, 4, dtype=np.int64)
         self.bypass = np.zeros(n_cycles, dtype=bool)
         self.restart = np.zeros(n_cycles, dtype=bool)
+        self.track = np.ones(n_cycles, dtype=bool)
         self.qam_scale = np.full(n_cycles, 57, dtype=np.int64)
         self.fmt = np.zeros(n_cycles, dtype=np.int64)
         self.th12 = np.full(n_cycles, RDE_TH12, dtype=np.int64)
@@ -181,6 +182,7 @@ class Bench:
         self.dut.freq_shift_i.value = 0
         self.dut.qam_scale_i.value = 0
         self.dut.restart_i.value = 0
+        self.dut.track_i.value = 0
         self.dut.cr_bypass_i.value = 0
         self.dut.rde_th12_i.value = 0
         self.dut.rde_th23_i.value = 0
@@ -247,6 +249,7 @@ class Bench:
                 self.dut.freq_shift_i.value = int(stim.freq_shift[k])
                 self.dut.qam_scale_i.value = int(stim.qam_scale[k])
                 self.dut.restart_i.value = int(stim.restart[k])
+                self.dut.track_i.value = int(stim.track[k])
                 self.dut.cr_bypass_i.value = int(stim.bypass[k])
                 self.dut.rde_th12_i.value = int(stim.th12[k])
                 self.dut.rde_th23_i.value = int(stim.th23[k])
@@ -286,8 +289,8 @@ def qpsk_quality(soft_r, soft_i, valid, skip_beats):
 
 @cocotb.test()
 async def test_random_symbols(dut):
-    """Full-range random symbols, gaps, and FREQ_EN, FREQ_SHIFT and CR_BYPASS
-    changing under traffic."""
+    """Full-range random symbols, gaps, and FREQ_EN, FREQ_SHIFT, CR_BYPASS and
+    the supervisor state changing under traffic."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(101)
@@ -301,6 +304,7 @@ async def test_random_symbols(dut):
     stim.qam_scale = stim.random_runs(rng, np.arange(256), 1, 20)
     stim.random_slips(rng, 0.1)
     random_thresholds(stim, rng)
+    stim.track = stim.random_runs(rng, [0, 1], 2, 40, [0.3, 0.7]).astype(bool)
     await bench.run_segment(stim, name="random")
     bench.finish()
 
@@ -427,7 +431,8 @@ def nearest_qam16(soft_r, soft_i, scale):
 @cocotb.test()
 async def test_16qam_random(dut):
     """Full-range random symbols with the format switching beat by beat,
-    QAM_SCALE changing under traffic (0 and 255 included), slips and gaps."""
+    QAM_SCALE changing under traffic (0 and 255 included), slips, gaps and
+    the supervisor entering and leaving TRACK."""
     bench = Bench(dut)
     await bench.start()
     rng = np.random.default_rng(707)
@@ -446,6 +451,7 @@ async def test_16qam_random(dut):
         stim.yr[c, pol, first : first + bench.b] = 0
         stim.yi[c, pol, first : first + bench.b] = 0
     random_thresholds(stim, rng)
+    stim.track = stim.random_runs(rng, [0, 1], 2, 40, [0.3, 0.7]).astype(bool)
     await bench.run_segment(stim, name="16qam random")
     bench.finish()
 
