@@ -364,26 +364,33 @@ module nnq_freq_est
       return fourfold[NNQ_PH_W-1-:IndexW] + IndexW'(fourfold[NNQ_PH_W-IndexW-1]);
     endfunction
 
+    // One return at the end, so coverage counts the saturating arms
     function automatic logic signed [BlockW-1:0] sat_block(logic signed [BlockSumW-1:0] value);
       logic signed [BlockSumW-1:0] rounded;
+      logic signed [   BlockW-1:0] result;
       rounded = (value + BlockSumW'(1 <<< (BlockRound - 1))) >>> BlockRound;
       if (rounded > BlockSumW'(2 ** (BlockW - 1) - 1)) begin
-        return {1'b0, {(BlockW - 1) {1'b1}}};
+        result = {1'b0, {(BlockW - 1) {1'b1}}};
       end else if (rounded < -BlockSumW'(2 ** (BlockW - 1))) begin
-        return {1'b1, {(BlockW - 1) {1'b0}}};
+        result = {1'b1, {(BlockW - 1) {1'b0}}};
+      end else begin
+        result = BlockW'(rounded);
       end
-      return BlockW'(rounded);
+      return result;
     endfunction
 
     function automatic logic signed [AccW-1:0] sat_fine(logic signed [FineSumW-1:0] value);
       logic signed [FineSumW-1:0] rounded;
+      logic signed [    AccW-1:0] result;
       rounded = (value + FineSumW'(1 <<< (FineRound - 1))) >>> FineRound;
       if (rounded > FineSumW'(2 ** (FineW - 1) - 1)) begin
-        return AccW'(2 ** (FineW - 1) - 1);
+        result = AccW'(2 ** (FineW - 1) - 1);
       end else if (rounded < -FineSumW'(2 ** (FineW - 1))) begin
-        return -AccW'(2 ** (FineW - 1));
+        result = -AccW'(2 ** (FineW - 1));
+      end else begin
+        result = AccW'(rounded);
       end
-      return AccW'(rounded);
+      return result;
     endfunction
 
     // Beat flags
