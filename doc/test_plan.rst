@@ -40,10 +40,9 @@ top_regs_no16qam          unit_regs_no16qam, top_model_no16qam (register map and
                           path of the build without 16QAM)
 top_regs_noprbs           unit_regs_noprbs, top_model_noprbs (the same for the build
                           without the PRBS checker)
-unit_carrier_wander_p4,   none: both are known failures (the wander bound of the 16QAM
-unit_carrier_wander_p48   frequency estimate), so a CI run of them gates nothing; the
-                          estimator's values are checked bit-exact by unit_carrier_p4
-                          and unit_carrier_p48
+unit_carrier_wander_p4,   unit_carrier_p4 and unit_carrier_p48 (the estimator's values,
+unit_carrier_wander_p48   bit-exact). The wander bound itself is checked in the long tier
+                          only, because the layout build's run takes several minutes
 ========================  ==============================================================
 
 Cover points are cover properties of checker modules in ``dv/cover``, which are
@@ -197,9 +196,18 @@ The datapath rules are checked as follows.
        their ends and the format changing under traffic), model self-test,
        assertion ``a_qpsk_keeps_pairs``
      -
+   * - 16QAM sub-block frequency term, S_last across beats, gaps and
+       restarts, term selection by format, TRACK, the count N and the sign
+       of the lag products, the phasor of 4 dphi_b (6.5)
+     - unit_carrier_p4, unit_carrier_p48 (TRACK, format, FREQ_SHIFT and
+       FREQ_EN changing under traffic), model self-test
+       (test_16qam_sub_block_frequency_term, test_16qam_sub_block_term_range),
+       assertions ``a_count_cleared``, ``a_block_last_restart``,
+       ``a_block_last_holds``, ``a_fine_after_settling``
+     -
    * - 16QAM frequency wander at most twice the QPSK wander, 22 dB, 0 and
        1 GHz, the build's FREQ_SHIFT (6.5)
-     - unit_carrier_wander_p4, unit_carrier_wander_p48 (both known)
+     - unit_carrier_wander_p4, unit_carrier_wander_p48
      -
    * - No step of the frequency estimate when 16QAM starts (6.5)
      - top_corner_switch
