@@ -536,13 +536,14 @@ a gap (as for the search history below) takes S_last as 0, because the NCO
 holds during the gap while the carrier moves on.
 
 **Term selection.** The count N (16 bits, reset 0) counts the updates of F
-made in TRACK (section 6.8) and saturates at 65535. It is 0 after every
-cycle whose supervisor state is not TRACK and whenever F is cleared. The
-update of beat b, made in cycle t_b + 23, uses Q_b if all of the following
-hold, and F_b otherwise:
+and saturates at 65535. It is 0 after every cycle t in which the
+supervisor state (section 6.8) of cycle t - 1 is not TRACK, and whenever F
+is cleared. The first cycle after reset counts as following a cycle that
+is not TRACK. The update of beat b, made in cycle t_b + 23, uses Q_b if all
+of the following hold, and F_b otherwise:
 
 * the beat is 16QAM,
-* the supervisor state of cycle t_b + 23 is TRACK,
+* the supervisor state of cycle t_b + 22 is TRACK,
 * N before the update is at least 2^FREQ_SHIFT (FREQ_SHIFT of the update),
 * no T_s of the beat has a negative real part.
 

@@ -715,8 +715,9 @@ class NnqModel:
         self._prev_valid = False
         self._taps_log = {}
 
-        # supervisor
+        # supervisor, and its state of the cycle before for the frequency term
         self._state = sup.ACQUIRE
+        self._state_before = sup.ACQUIRE
         self._lock = 0
         self._good_count = 0
         self._acq_count = 0
@@ -1067,7 +1068,8 @@ class NnqModel:
         self._update_gain(beats.get(t - OFS_GAIN_UPDATE), cfg)
         los_now = self._los
         self._detect_loss(beats.get(t - OFS_LOS_COUNT), cfg)
-        self._update_freq(tap_beat, cfg, state)
+        self._update_freq(tap_beat, cfg, self._state_before)
+        self._state_before = state
         if action is not None and action[0] == "restart":
             self._clear_carrier()
         self._snr_window_step(t, cfg)
@@ -1706,8 +1708,8 @@ class NnqModel:
         self._sum_last = np.zeros((2, 2), dtype=np.int64)
         self._freq_count = 0
 
-    def _update_freq(self, beat, cfg, state):
-        track = state == sup.TRACK
+    def _update_freq(self, beat, cfg, state_before):
+        track = state_before == sup.TRACK
         if not cfg.freq_en:
             self._freq = np.zeros(2, dtype=np.int64)
             self._freq_count = 0

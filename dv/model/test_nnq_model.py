@@ -1669,9 +1669,9 @@ def test_16qam_sub_block_frequency_term():
     assert checked == len(arrivals) - 1
     assert sum(bool(model.log[t]["freq_fine"].any()) for t in arrivals) > len(arrivals) // 2
 
-    # F takes the ring-pair term for the first 2^FREQ_SHIFT updates in TRACK
-    # after the clear, then the sub-block term unless a lag product points
-    # backward
+    # F takes the ring-pair term for the first 2^FREQ_SHIFT updates made with
+    # TRACK in the cycle before, then the sub-block term unless a lag product
+    # points backward
     gain = 1 << nm.freq_gain(P)
     F = np.zeros(2, dtype=np.int64)
     count = 0
@@ -1684,7 +1684,7 @@ def test_16qam_sub_block_frequency_term():
             count = 0
             continue
         entry = model.log[t]
-        track = model.state_at(t + 23)[0] == sup.TRACK
+        track = model.state_at(t + 22)[0] == sup.TRACK
         fine = track and count >= 4 and not entry["freq_back"]
         used["fine"] += fine
         used["backward"] += track and count >= 4 and entry["freq_back"]

@@ -34,6 +34,7 @@ module nnq_carrier
   // ---------------------------------------------------------------------------
 
   localparam int unsigned NcoLat = 3;
+  localparam int unsigned TableIndexW = 10;
   localparam int unsigned RotLat = 4;
   localparam int unsigned PhaseEstLat = 20;
   localparam int unsigned UnwrapLat = 2;
@@ -92,8 +93,9 @@ module nnq_carrier
   // Frequency estimate and NCO
   // ---------------------------------------------------------------------------
 
-  logic signed [NNQ_PH_W-1:0]               dphi;
-  logic        [       P-1:0][NNQ_PH_W-1:0] nco_phase;
+  logic signed [NNQ_PH_W-1:0]                  dphi;
+  logic        [       P-1:0][   NNQ_PH_W-1:0] nco_phase;
+  logic        [       P-1:0][TableIndexW-1:0] nco_index4;
 
   nnq_freq_est #(
       .CFG(CFG)
@@ -107,7 +109,7 @@ module nnq_carrier
       .th12_i      (rcfg_i.rde_th12),
       .th23_i      (rcfg_i.rde_th23),
       .first_i     (tag_i.first),
-      .phase_i     (nco_phase),
+      .index4_i    (nco_index4),
       .restart_i   (restart_i),
       .track_i     (sup_state_i == NNQ_SUP_TRACK),
       .freq_en_i   (rcfg_i.freq_en),
@@ -125,7 +127,8 @@ module nnq_carrier
       .restart_i(restart_i),
       .freq_en_i(rcfg_i.freq_en),
       .dphi_i   (dphi),
-      .phase_o  (nco_phase)
+      .phase_o  (nco_phase),
+      .index4_o (nco_index4)
   );
 
   // ---------------------------------------------------------------------------

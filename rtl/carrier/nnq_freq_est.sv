@@ -7,29 +7,30 @@ module nnq_freq_est
 #(
     parameter  nnq_cfg_t    CFG     = NNQ_CFG_DEFAULT,
     localparam int unsigned P       = CFG.SYMS_PER_CLK,
-    localparam int unsigned SHIFT_W = 4
+    localparam int unsigned SHIFT_W = 4,
+    localparam int unsigned INDEX_W = 10
 ) (
-    input  logic                                     clk,
+    input  logic                                    clk,
     // verilator lint_off SYNCASYNCNET
     // The assertions' disable iff reads the asynchronous reset
-    input  logic                                     rst_n,
+    input  logic                                    rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  nnq_y_t      [NNQ_POLS-1:0][       P-1:0] y_i,
-    input  logic                                     valid_i,
-    input  logic                                     hold_i,
+    input  nnq_y_t      [NNQ_POLS-1:0][      P-1:0] y_i,
+    input  logic                                    valid_i,
+    input  logic                                    hold_i,
     // verilator lint_off UNUSEDSIGNAL
     // The format and the ring thresholds are read only in a build with 16QAM
-    input  logic                                     qam_i,
-    input  logic        [NNQ_R2_W-1:0]               th12_i,
-    input  logic        [NNQ_R2_W-1:0]               th23_i,
-    input  logic                                     track_i,
-    input  logic                                     first_i,
-    input  logic        [       P-1:0][NNQ_PH_W-1:0] phase_i,
+    input  logic                                    qam_i,
+    input  logic        [NNQ_R2_W-1:0]              th12_i,
+    input  logic        [NNQ_R2_W-1:0]              th23_i,
+    input  logic                                    track_i,
+    input  logic                                    first_i,
+    input  logic        [       P-1:0][INDEX_W-1:0] index4_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                     restart_i,
-    input  logic                                     freq_en_i,
-    input  logic        [ SHIFT_W-1:0]               freq_shift_i,
-    output logic signed [NNQ_PH_W-1:0]               dphi_o
+    input  logic                                    restart_i,
+    input  logic                                    freq_en_i,
+    input  logic        [ SHIFT_W-1:0]              freq_shift_i,
+    output logic signed [NNQ_PH_W-1:0]              dphi_o
 );
 
   // ---------------------------------------------------------------------------
@@ -224,7 +225,7 @@ module nnq_freq_est
   logic [NNQ_POLS-1:0][P-1:0] keep_q;
   acc_t                       fine_term;
   logic                       use_fine;
-  logic                       settled;
+  logic                       settled_next;
 
   if (CFG.EN_16QAM) begin : g_rings
     logic                     qam_q;
@@ -395,7 +396,7 @@ module nnq_freq_est
 
     // Beat flags
     logic [EstimateLat:1]        qam_pipe_q;
-    logic [          6:1]        first_q;
+    logic [          5:1]        first_q;
     logic [ NNQ_POLS-1:0][P-1:0] ring_late_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -404,7 +405,7 @@ module nnq_freq_est
         first_q    <= '0;
       end else begin
         qam_pipe_q <= {qam_pipe_q[EstimateLat-1:1], qam_i};
-        first_q    <= {first_q[5:1], first_i};
+        first_q    <= {first_q[4:1], first_i};
       end
     end
 
@@ -435,15 +436,16 @@ module nnq_freq_est
       end
     end
 
-    // NCO phase of each symbol, fourfold, from the table
-    logic    [P-1:0][TableW-1:0] symbol_cos;
-    logic    [P-1:0][TableW-1:0] symbol_sin;
-    logic    [P-1:0][IndexW-1:0] symbol_index;
-    phasor_t [P-1:0]             symbol_phasor_q;
+    // Four times the NCO phase of each symbol, from the table. The NCO gives
+    // the table index, so the port is followed by the table alone.
+    logic [P-1:0][TableW-1:0] symbol_cos;
+    logic [P-1:0][TableW-1:0] symbol_sin;
+    logic [P-1:0][IndexW-1:0] symbol_index;
+
+    assign symbol_index = index4_i;
+    phasor_t [P-1:0] symbol_phasor_q;
 
     for (genvar n = 0; n < P; n++) begin : g_symbol_table
-      assign symbol_index[n] = index_of_fourfold(phase_i[n]);
-
       nnq_sincos_rom u_rom (
           .index_i(symbol_index[n][QuarterW-1:0]),
           .cos_o  (symbol_cos[n]),
@@ -458,18 +460,22 @@ module nnq_freq_est
       end
     end
 
-    // Fourth powers turned by -4 phi[n]
-    turned_t [NNQ_POLS-1:0][P-1:0] turned_q;
+    // Fourth powers turned by -4 phi[n]. The four products are registered
+    // apart from their sums, which the sub-block sum takes.
+    turned_t [NNQ_POLS-1:0][P-1:0] turned_cos_q;
+    turned_t [NNQ_POLS-1:0][P-1:0] turned_sin_q;
 
     always_ff @(posedge clk) begin
       for (int pol = 0; pol < NNQ_POLS; pol++) begin
         for (int n = 0; n < P; n++) begin
-          turned_q[pol][n].re <=
-              TurnedW'(fine_fourth_q[pol][n].re) * TurnedW'(symbol_phasor_q[n].cos) +
-              TurnedW'(fine_fourth_q[pol][n].im) * TurnedW'(symbol_phasor_q[n].sin);
-          turned_q[pol][n].im <=
-              TurnedW'(fine_fourth_q[pol][n].im) * TurnedW'(symbol_phasor_q[n].cos) -
+          turned_cos_q[pol][n].re <=
+              TurnedW'(fine_fourth_q[pol][n].re) * TurnedW'(symbol_phasor_q[n].cos);
+          turned_cos_q[pol][n].im <=
+              TurnedW'(fine_fourth_q[pol][n].im) * TurnedW'(symbol_phasor_q[n].cos);
+          turned_sin_q[pol][n].re <=
               TurnedW'(fine_fourth_q[pol][n].re) * TurnedW'(symbol_phasor_q[n].sin);
+          turned_sin_q[pol][n].im <=
+              TurnedW'(fine_fourth_q[pol][n].im) * TurnedW'(symbol_phasor_q[n].sin);
         end
       end
     end
@@ -485,8 +491,10 @@ module nnq_freq_est
           sum_re = '0;
           sum_im = '0;
           for (int k = 0; k < SubLen; k++) begin
-            sum_re = sum_re + BlockSumW'(turned_q[pol][s*SubLen+k].re);
-            sum_im = sum_im + BlockSumW'(turned_q[pol][s*SubLen+k].im);
+            sum_re = sum_re + BlockSumW'(turned_cos_q[pol][s*SubLen+k].re) +
+                BlockSumW'(turned_sin_q[pol][s*SubLen+k].im);
+            sum_im = sum_im + BlockSumW'(turned_cos_q[pol][s*SubLen+k].im) -
+                BlockSumW'(turned_sin_q[pol][s*SubLen+k].re);
           end
           block_q[pol][s].re <= sat_block(sum_re);
           block_q[pol][s].im <= sat_block(sum_im);
@@ -496,23 +504,39 @@ module nnq_freq_est
 
     // Last sub-block of the previous valid beat
     block_t [NNQ_POLS-1:0]           block_last_q;
+    block_t [NNQ_POLS-1:0]           block_last_next;
+    block_t [NNQ_POLS-1:0]           block_before_q;
     block_t [NNQ_POLS-1:0][NumSub:0] block_chain;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        block_last_q <= '0;
-      end else if (restart_i) begin
-        block_last_q <= '0;
-      end else if (valid_q[6]) begin
-        for (int pol = 0; pol < NNQ_POLS; pol++) begin
-          block_last_q[pol] <= block_q[pol][NumSub-1];
+    always_comb begin
+      for (int pol = 0; pol < NNQ_POLS; pol++) begin
+        if (restart_i) begin
+          block_last_next[pol] = '0;
+        end else if (valid_q[6]) begin
+          block_last_next[pol] = block_q[pol][NumSub-1];
+        end else begin
+          block_last_next[pol] = block_last_q[pol];
         end
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        block_last_q <= '0;
+      end else begin
+        block_last_q <= block_last_next;
+      end
+    end
+
+    // The sum before sub-block 0 is chosen a cycle ahead, so the lag
+    // products start from registers
+    always_ff @(posedge clk) begin
+      block_before_q <= first_q[5] ? '0 : block_last_next;
+    end
+
     always_comb begin
       for (int pol = 0; pol < NNQ_POLS; pol++) begin
-        block_chain[pol][0] = first_q[6] ? '0 : block_last_q[pol];
+        block_chain[pol][0] = block_before_q[pol];
         for (int s = 0; s < NumSub; s++) begin
           block_chain[pol][s+1] = block_q[pol][s];
         end
@@ -523,7 +547,6 @@ module nnq_freq_est
     lag_t [NNQ_POLS-1:0][NumSub-1:0] lag_q;
     logic                            backward;
     logic                            backward_q;
-    logic                            backward_late_q;
 
     always_ff @(posedge clk) begin
       for (int pol = 0; pol < NNQ_POLS; pol++) begin
@@ -607,24 +630,24 @@ module nnq_freq_est
     end
 
     always_ff @(posedge clk) begin
-      backward_q      <= backward;
-      backward_late_q <= backward_q;
+      backward_q <= backward;
     end
 
-    // Lag products with the imaginary part over L, turned by +4 dphi
-    steer_t [NNQ_POLS-1:0][NumSub-1:0] steer_q;
+    // Lag products with the imaginary part over L, turned by +4 dphi. The
+    // products are registered apart from their sums, which the beat sum
+    // takes.
+    steer_t [NNQ_POLS-1:0][NumSub-1:0] steer_cos_q;
+    steer_t [NNQ_POLS-1:0][NumSub-1:0] steer_sin_q;
 
     always_ff @(posedge clk) begin
       for (int pol = 0; pol < NNQ_POLS; pol++) begin
         for (int s = 0; s < NumSub; s++) begin
           logic signed [LagW-1:0] scaled_im;
           scaled_im = lag_q[pol][s].im >>> SubShift;
-          steer_q[pol][s].re <=
-              SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.cos) -
-              SteerW'(scaled_im) * SteerW'(dphi_phasor_late.sin);
-          steer_q[pol][s].im <=
-              SteerW'(scaled_im) * SteerW'(dphi_phasor_late.cos) +
-              SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.sin);
+          steer_cos_q[pol][s].re <= SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.cos);
+          steer_cos_q[pol][s].im <= SteerW'(scaled_im) * SteerW'(dphi_phasor_late.cos);
+          steer_sin_q[pol][s].re <= SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.sin);
+          steer_sin_q[pol][s].im <= SteerW'(scaled_im) * SteerW'(dphi_phasor_late.sin);
         end
       end
     end
@@ -639,16 +662,27 @@ module nnq_freq_est
       sum_im = '0;
       for (int pol = 0; pol < NNQ_POLS; pol++) begin
         for (int s = 0; s < NumSub; s++) begin
-          sum_re = sum_re + FineSumW'(steer_q[pol][s].re);
-          sum_im = sum_im + FineSumW'(steer_q[pol][s].im);
+          sum_re = sum_re + FineSumW'(steer_cos_q[pol][s].re) - FineSumW'(steer_sin_q[pol][s].im);
+          sum_im = sum_im + FineSumW'(steer_cos_q[pol][s].im) + FineSumW'(steer_sin_q[pol][s].re);
         end
       end
       fine_q.re <= sat_fine(sum_re);
       fine_q.im <= sat_fine(sum_im);
     end
 
+    // Term select, registered a cycle ahead of the update
+    logic use_fine_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        use_fine_q <= 1'b0;
+      end else begin
+        use_fine_q <= qam_pipe_q[EstimateLat-1] && !backward_q && settled_next;
+      end
+    end
+
     assign fine_term = fine_q;
-    assign use_fine  = qam_pipe_q[EstimateLat] && settled && !backward_late_q;
+    assign use_fine  = use_fine_q;
 
   end else begin : g_no_rings
     logic unused_settled;
@@ -657,7 +691,7 @@ module nnq_freq_est
     assign keep_q         = '1;
     assign fine_term      = '0;
     assign use_fine       = 1'b0;
-    assign unused_settled = settled;
+    assign unused_settled = settled_next;
   end
 
   // A 16QAM product is rounded one bit lower, so the outer-ring pairs stay
@@ -756,7 +790,10 @@ module nnq_freq_est
   end
 
   acc_t              term;
+  logic              track_q;
   logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count_next;
+  logic [CountW-1:0] low_mask_next;
 
   always_comb begin
     term.re = AccW'(level_q[TreeStages-1][0].re);
@@ -793,19 +830,31 @@ module nnq_freq_est
     end
   end
 
-  // Updates in TRACK since F was last cleared, so 16QAM waits for an F that
-  // settled on equalized symbols
+  // Updates since F was last cleared with the supervisor in TRACK in the
+  // cycle before, so 16QAM waits for an F that settled on equalized symbols.
+  // The state is registered first, because it comes from another unit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      track_q <= 1'b0;
       count_q <= '0;
-    end else if (restart_i || !freq_en_i || !track_i) begin
-      count_q <= '0;
-    end else if (valid_q[EstimateLat] && !hold_q[EstimateLat] && !(&count_q)) begin
-      count_q <= count_q + CountW'(1);
+    end else begin
+      track_q <= track_i;
+      count_q <= count_next;
     end
   end
 
-  assign settled = track_i && |(count_q & ~low_mask_q[CountW-1:0]);
+  always_comb begin
+    count_next = count_q;
+    if (restart_i || !freq_en_i || !track_q) begin
+      count_next = '0;
+    end else if (valid_q[EstimateLat] && !hold_q[EstimateLat] && !(&count_q)) begin
+      count_next = count_q + CountW'(1);
+    end
+  end
+
+  // Settled for the update of the next cycle, with its FREQ_SHIFT
+  assign low_mask_next = ~({CountW{1'b1}} << freq_shift_i);
+  assign settled_next  = track_i && |(count_next & ~low_mask_next);
 
   // ---------------------------------------------------------------------------
   // Angle
@@ -877,12 +926,12 @@ module nnq_freq_est
 
   a_count_cleared : assert property (
     @(posedge clk) disable iff (!rst_n)
-    restart_i || !freq_en_i || !track_i |=> count_q == '0
+    restart_i || !freq_en_i || !track_q |=> count_q == '0
   );
 
   a_count_saturates : assert property (
     @(posedge clk) disable iff (!rst_n)
-    &count_q && freq_en_i && track_i && !restart_i |=> &count_q
+    &count_q && freq_en_i && track_q && !restart_i |=> &count_q
   );
 
   a_last_holds : assert property (
@@ -902,7 +951,8 @@ module nnq_freq_est
 
     a_fine_after_settling : assert property (
       @(posedge clk) disable iff (!rst_n)
-      use_fine |-> settled && g_rings.qam_pipe_q[EstimateLat] && !g_rings.backward_late_q
+      use_fine |-> track_q && |(count_q & ~low_mask_q[CountW-1:0]) &&
+          g_rings.qam_pipe_q[EstimateLat] && $past(g_rings.backward_q) == 1'b0
     );
   end
   // verilog_format: on

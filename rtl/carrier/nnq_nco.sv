@@ -5,8 +5,9 @@
 module nnq_nco
   import nnq_pkg::*;
 #(
-    parameter  nnq_cfg_t    CFG = NNQ_CFG_DEFAULT,
-    localparam int unsigned P   = CFG.SYMS_PER_CLK
+    parameter  nnq_cfg_t    CFG     = NNQ_CFG_DEFAULT,
+    localparam int unsigned P       = CFG.SYMS_PER_CLK,
+    localparam int unsigned INDEX_W = 10
 ) (
     input  logic                                     clk,
     // verilator lint_off SYNCASYNCNET
@@ -18,7 +19,8 @@ module nnq_nco
     input  logic                                     restart_i,
     input  logic                                     freq_en_i,
     input  logic signed [NNQ_PH_W-1:0]               dphi_i,
-    output logic        [       P-1:0][NNQ_PH_W-1:0] phase_o
+    output logic        [       P-1:0][NNQ_PH_W-1:0] phase_o,
+    output logic        [       P-1:0][ INDEX_W-1:0] index4_o
 );
 
   typedef logic [NNQ_PH_W-1:0] phase_t;
@@ -81,14 +83,26 @@ module nnq_nco
     end
   end
 
-  // Symbol phases
-  always_ff @(posedge clk) begin
+  // Symbol phases, and the table index of four times each,
+  // ((4 phi + 32) >>> 6) mod 1024, which is bits 13 to 4 of phi + 8
+  phase_t [P-1:0] index_sum;
+  logic [P-1:0][INDEX_W-1:0] index4_q;
+
+  always_comb begin
     for (int n = 0; n < P; n++) begin
-      phase_q[n] <= base_q + offset_q[n];
+      index_sum[n] = base_q + offset_q[n] + phase_t'(8);
     end
   end
 
-  assign phase_o = phase_q;
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < P; n++) begin
+      phase_q[n]  <= base_q + offset_q[n];
+      index4_q[n] <= index_sum[n][NNQ_PH_W-3-:INDEX_W];
+    end
+  end
+
+  assign phase_o  = phase_q;
+  assign index4_o = index4_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -360,9 +360,10 @@ class CarrierRef:
                                                        self.width)
                 last_r, last_i = sr[:, -1].copy(), si[:, -1].copy()
 
-            # update of F, with the sub-block term once F has settled in TRACK
+            # update of F, with the sub-block term once F has settled in TRACK,
+            # by the supervisor state of the cycle before
             c = k - lag
-            track = k < n_cycles and bool(stim.track[k])
+            track = 0 < k <= n_cycles and bool(stim.track[k - 1])
             if k < n_cycles and (restart[k] or not stim.freq_en[k]):
                 fr, fi, count = 0, 0, 0
             elif 0 <= c and k < n_cycles and updates[c]:
