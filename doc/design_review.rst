@@ -581,6 +581,116 @@ of 16QAM in the layout build.
      - unit_carrier_p4 (bit-exact), unit_carrier_wander_p4, model self-test
        (scalar reference at P = 4 and 16), top_qam_phase_p4.
 
+1.9 Sub-block 16QAM frequency term
+----------------------------------
+
+The 16QAM frequency term was changed again, to fourth powers of the ring
+symbols after the NCO, summed over sub-blocks and differenced between
+consecutive sub-blocks. The change was reviewed in the same way, with the
+review working cases through the rule and running the model. Row 46 is the
+failure that led to it, rows 47 to 49 are the findings of its review, row
+50 was found by the wander test of the default build, and row 51 by
+synthesis of the unit.
+
+.. list-table:: Sub-block frequency term findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 46
+     - QPSK and 16QAM of equal power at 22 dB, 0 and 1 GHz. The ring-pair
+       term keeps about a quarter of the pairs, so the noise of
+       consecutive differences no longer cancels along the run, and the
+       16QAM estimate wanders 7 to 36 times as far as the QPSK one (peak
+       14.0 and 14.6 against 2.0 and 2.4 at P = 4, 36.0 and 18.4 against
+       1.0 and 0.6 at P = 48).
+     - medium
+     - Once F has settled, a 16QAM beat updates F with Q_b, formed from
+       the fourth powers of the ring symbols turned by four times their
+       NCO phase, summed over sub-blocks of L symbols (16 at P = 48, 4 at
+       P = 4). The lag products of consecutive sub-blocks carry the
+       residual frequency, their imaginary part is divided by L, and the
+       result is turned by four times dphi_b. The ring-pair term still
+       acquires F, and the QPSK term is unchanged.
+     - unit_carrier_wander_p4 and _p48, unit_carrier_p4, unit_carrier_p48
+       and unit_carrier_no16qam (bit-exact), model self-test
+       (test_16qam_sub_block_frequency_term), study_freq.py.
+   * - 47
+     - DP-16QAM from reset at 22 dB on the PMD channel with a 1 GHz
+       offset, P = 48. With the hand-over to Q_b decided by a count of
+       2^FREQ_SHIFT updates alone, Q_b takes over at 12,288 symbols, before
+       the equalizer locks (21,504 to 39,936 symbols). On one seed of
+       eight dphi runs to about -5,500 against 2,621, lock is reported and
+       never lost, and the last 12,000 symbols carry a bit error ratio of
+       0.27.
+     - high
+     - The count N is 0 after any cycle that follows a cycle not in
+       TRACK, so Q_b takes over 2^FREQ_SHIFT updates after lock. A beat
+       with a lag product whose real part is negative takes the ring
+       pairs. Loss of lock, restart and FREQ_EN at 0 return F to the ring
+       pairs. On the model, the failing case then ends within one unit of
+       2,621 on the seven of seeds 1 to 8 that lock within 1,500 beats
+       (bit error ratio 1.0e-5 to 4.5e-4 over the last 12,000 symbols),
+       and seed 6 does not lock, with the same frequency rule as before.
+     - Model self-test (term selection by state, count and sign),
+       unit_carrier_p4 and _p48 (TRACK entered and left under traffic,
+       bit-exact), top_qam, top_qam_s2, top_qam_phase_p4,
+       top_corner_switch.
+   * - 48
+     - The range of the sub-block term was stated as 1 / (8 L) turn per
+       symbol. R_s follows the residual only while Re T_s > 0, that is
+       below 1 / (16 L). At L = 16 and a residual of 300 units, R_s points
+       at 167 degrees instead of 6.6 degrees and turns F away from the
+       carrier.
+     - medium
+     - The specification states 1 / (16 L) (256 units of dphi in the
+       default build, 1024 in the layout build), and a beat with a
+       backward lag product takes the ring pairs (row 47).
+     - Model self-test (test_16qam_sub_block_term_range, residuals of 0.5,
+       0.9 and 1.1 times the limit at P = 4 and 48).
+   * - 49
+     - The stage table of the change placed the sum of Q_b and the update
+       of F in cycle t_b + 23, which would put two carry-propagate adds in
+       one stage.
+     - medium
+     - Q_b is registered at the end of t_b + 22, and the update cycle adds
+       only the select of the term ahead of the existing shifter and
+       leaky add. The update stays in t_b + 23.
+     - unit_carrier_p4 and _p48 (bit-exact against the timing of the
+       reference), synthesis of the unit (row 51).
+   * - 50
+     - 16QAM at 1 GHz in the default build. The turn by four times dphi_b
+       used the 1024-step table, whose steps of 64 units leave up to 32
+       units in the angle of Q_b, and the loop settled about 1.4 units of
+       dphi low (unit_carrier_wander_p48: 1.6 peak against a bound of 1.2).
+     - medium
+     - The phasor of 4 dphi_b is the table entry times 64, turned on by
+       the rest of the angle to first order. The rounding of the 10-bit
+       table leaves up to 1.4 units of dphi, depending on dphi, which the
+       specification states.
+     - unit_carrier_wander_p48, unit_carrier_p4 and _p48 (bit-exact).
+   * - 51
+     - Synthesis of the unit in the layout build, before repair. The TRACK
+       input reached the accumulator of F through the term select (-189 ps
+       from the port), the rotation of the fourth powers and the turn by
+       4 dphi_b each held two products and their add (-165 ps and -81 ps),
+       the NCO phase port reached the table through the index add (-137
+       ps), and the lag products followed the select of S_last by the
+       first beat after a gap (-87 ps).
+     - medium
+     - The supervisor state is registered on entry, so the update of beat
+       b reads the state of cycle t_b + 22, and the term select is
+       registered a cycle ahead of the update. The products of both turns
+       are registered apart from their sums, which the following sum
+       stages take. The NCO gives the table index of four times each
+       phase. The sum before sub-block 0 is chosen a cycle ahead.
+     - unit_carrier_p4, _p48 and _no16qam (bit-exact), model self-test,
+       synthesis of the unit.
+
 2 CD compensator
 ================
 
