@@ -661,7 +661,7 @@ synthesis of the unit.
        only the select of the term ahead of the existing shifter and
        leaky add. The update stays in t_b + 23.
      - unit_carrier_p4 and _p48 (bit-exact against the timing of the
-       reference), synthesis of the unit (row 51).
+       reference). Synthesis of the unit (row 51).
    * - 50
      - 16QAM at 1 GHz in the default build. The turn by four times dphi_b
        used the 1024-step table, whose steps of 64 units leave up to 32
@@ -688,8 +688,8 @@ synthesis of the unit.
        are registered apart from their sums, which the following sum
        stages take. The NCO gives the table index of four times each
        phase. The sum before sub-block 0 is chosen a cycle ahead.
-     - unit_carrier_p4, _p48 and _no16qam (bit-exact), model self-test,
-       synthesis of the unit.
+     - unit_carrier_p4, _p48 and _no16qam (bit-exact), model self-test.
+       Synthesis of the unit has not been run again after the fix.
 
 2 CD compensator
 ================
