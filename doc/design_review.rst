@@ -581,6 +581,74 @@ of 16QAM in the layout build.
      - unit_carrier_p4 (bit-exact), unit_carrier_wander_p4, model self-test
        (scalar reference at P = 4 and 16), top_qam_phase_p4.
 
+1.9 Phase search refinement and 16QAM steps
+--------------------------------------------
+
+The 16QAM phase search gained a second stage, which refines the chosen test
+phase by the angle of the window's correlation with its decisions, and the
+16QAM STEP values changed. The change was reviewed in the same way. Rows 46
+and 47 are the failures that led to it, and rows 48 to 50 are the cases of
+its review, which found no fault.
+
+.. list-table:: Phase search refinement findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 46
+     - Noiseless 16QAM phase channel of seed 2 at P = 48 (near equal-power
+       coupling). 4 bit errors at 0.75 rad and 13 with a 1 GHz offset after
+       30,000 symbols. Lock comes at 39,936 symbols, and at STEP_TRK 11 the
+       output error vector is -20 dB after lock and still -22.5 dB 80,000
+       symbols later, so isolated symbols with 15 to 18 degrees of angle
+       error cross a decision boundary (symbols 42,869, 44,320 and 75,636),
+       while the phase of their sub-blocks lies within 3 degrees of a phase
+       fitted on the sent symbols.
+     - high
+     - 16QAM is run at STEP_ACQ 7 and STEP_TRK 9 (section 7.3). Seed 2 then
+       locks at 33,792 symbols with no bit error after 30,000, and the
+       seeds 1 to 8 have none.
+     - top_qam_phase_s2, _s3 and _s4 (long tier), top_qam and top_qam_s2 to
+       _s4, top_qam_gap_still_s22.
+   * - 47
+     - The search decides among 16 test phases 1024 units apart, so an
+       estimate carries up to 512 units (2.8 degrees) of grid error. On the
+       noiseless 10-section channel the output error vector is -25.1 dB
+       against -26.5 dB with a fitted phase per sub-block.
+     - medium
+     - The window also sums C, the rotated symbols times the conjugate of
+       their levels, and iterations 3 to 8 of the angle recipe on the sum
+       at the chosen phase refine the estimate (section 6.5). The same
+       channel gives -26.4 dB. The estimator keeps its depth of 20 clocks.
+     - unit_carrier_p4, unit_carrier_p48 and unit_carrier_no16qam
+       (bit-exact, fixed phases within 64 units), model self-tests of the
+       search and the refinement, top_model, top_qam_phase_p4.
+   * - 48
+     - A window of small sum, for example G = (40, 1) at 261 units, is
+       refined to 35 units, because x >>> i reaches 1 or 0.
+     - low
+     - No design change. The sums of a settled window are near 4,500, and a
+       near-empty window is no worse than the grid pick.
+     - Model self-test of the refinement (pinned cases).
+   * - 49
+     - A window with Re G < 0 before convergence, with no half-plane fold.
+     - low
+     - No design change. The correction stays within 2,559 units of the
+       chosen test phase.
+     - Model self-test of the refinement (range and pinned cases), unit
+       assertion a_correction_bounded.
+   * - 50
+     - The search core at P = 4 fills the whole estimator depth of 20
+       clocks (19 at P = 48), so no stage is left spare.
+     - low
+     - No design change. The search refuses at elaboration a depth below its
+       core.
+     - Lint and elaboration of the four builds.
+
 2 CD compensator
 ================
 

@@ -552,31 +552,48 @@ reference that the 16QAM estimator shares.
 search over a quarter turn with 16 test phases ``ph_i = (i - 8) * 1024``
 (i = 0 to 15). For each sub-block s and test phase i::
 
-   u     = rot(y1, ph_i)
-   D_i,s = sum over the B symbols of dist(ur) + dist(ui)
-   dist(v) = (2 v - nearest(2 v))^2
+   u       = rot(y1, ph_i)
+   D_i,s   = sum over the B symbols of dist(ur) + dist(ui)
+   C_i,s   = sum over the B symbols of u * conj(lev(2 ur) + j lev(2 ui))
+   dist(v) = (2 v - QS lev(2 v))^2
 
-where nearest(x) is the nearest of -3 QS, -QS, QS, 3 QS (QS is QAM_SCALE,
-and x = 2QS or x = 0 or x = -2QS take the larger point), so the points sit at
-plus or minus QS/2 and 3QS/2. The costs are summed over a window of 16
+where lev(x) is 3 for x >= 2QS, 1 for 0 <= x < 2QS, -1 for -2QS <= x < 0 and
+-3 below (QS is QAM_SCALE), so QS lev(x) is the nearest of -3QS, -QS, QS and
+3QS, a tie taking the larger point, and the constellation points sit at plus
+or minus QS/2 and 3QS/2. C_i,s is the correlation of the rotated symbols with
+their decisions. The costs and correlations are summed over a window of 16
 symbols, the sub-block itself and the K - 1 sub-blocks before it
 (K = 16 / B, 2 in the default build and 4 in the layout build)::
 
    E_i,s = sum over k = 0 .. K-1 of D_i,s-k
+   G_i,s = sum over k = 0 .. K-1 of C_i,s-k
 
-The sums are exact. The estimate is th_s = ph_i of the smallest E_i,s, the
-lowest i on a tie. The unwrap and second rotation are the same as for QPSK.
-The two estimators have the same latency.
+The sums are exact (G fits 17 bits signed per component). The search picks
+the test phase m of the smallest E_i,s, the lowest i on a tie, and refines it
+by iterations 3 to 8 of the angle recipe on G_m,s, without the half-plane
+fold::
+
+   x = Re G_m,s,  v = Im G_m,s,  a = ph_m
+   for i = 3 .. 8:
+       if v > 0:  x, v, a = x + (v >>> i), v - (x >>> i), a + T_i
+       if v < 0:  x, v, a = x - (v >>> i), v + (x >>> i), a - T_i
+   th_s = wrapq(a)
+
+where wrapq(x) = ((x + 8192) mod 16384) - 8192. An iteration with v = 0
+changes nothing, so a window of zeros keeps th_s = ph_m. The correction is at
+most 2,559 units either way, and its last step of 41 units lies below the
+64-unit step of the rotation table. The unwrap and second rotation are the
+same as for QPSK. The two estimators have the same latency.
 
 A sub-block before the first of the beat is taken from the search history,
-which holds the costs D of the last K - 1 sub-blocks of earlier valid beats
-and is 0 after reset. Every valid beat writes its last K - 1 sub-blocks into
-the history, in either format. The first valid beat after a gap, that is
-a valid beat whose arrival cycle follows a cycle without a valid beat or is
-the first cycle after reset, takes the history as 0, so its windows hold its
-own sub-blocks only and the window fills again over the next beats.
-B (the build's SUBBLOCK) must divide 16, which the build checks at
-elaboration.
+which holds the costs D and correlations C of the last K - 1 sub-blocks of
+earlier valid beats and is 0 after reset. Every valid beat writes its last
+K - 1 sub-blocks into the history, in either format. The first valid beat
+after a gap, that is a valid beat whose arrival cycle follows a cycle without
+a valid beat or is the first cycle after reset, takes the history as 0, so
+its windows hold its own sub-blocks only and the window fills again over the
+next beats. B (the build's SUBBLOCK) must divide 16, which the build checks
+at elaboration.
 
 The butterfly forms the first outputs after a gap from samples that arrived
 before it (section 6.2), and these outputs carry the carrier phase from
@@ -602,7 +619,7 @@ the unwrap passes a step of that size.
 
 **Unwrap.** Per polarization, the sub-block phases are unwrapped in time
 order, across the beat and from the last sub-block of the previous valid
-beat. With wrapq(x) = ((x + 8192) mod 16384) - 8192::
+beat::
 
    psi_0 = wrap_16(psi_prev + wrapq(th_0 - th_prev))
    psi_s = wrap_16(psi_{s-1} + wrapq(th_s - th_{s-1}))
@@ -1279,28 +1296,31 @@ singular-start and rotation-step targets (``top_target_lock``,
 ``top_target_singular`` and ``top_target_step35``, which write nothing
 else).
 
-DP-16QAM acquires with a smaller step than the QPSK reset value. The STEP
-value below is written with FMT = 1 in CTRL and taken by the same commit,
-and STEP is written back with FMT = 0 on a return to QPSK. Every other
-value holds for both formats, and the lock test of the supervisor uses its
-16QAM dispersion limits (section 6.8) for every window that holds a 16QAM
-beat.
+DP-16QAM acquires with a smaller step than the QPSK reset value and tracks
+with a larger one. The STEP value below is written with FMT = 1 in CTRL and
+taken by the same commit, and STEP is written back with FMT = 0 on a return to
+QPSK. Every other value holds for both formats, and the lock test of the
+supervisor uses its 16QAM dispersion limits (section 6.8) for every window
+that holds a 16QAM beat.
 
 ==============  ===============================  ===================================
 Format          STEP                             Meaning
 ==============  ===============================  ===================================
 DP-QPSK         (16 << 16) | (11 << 8) | 6       Reset value, STEP_ACQ 6
-DP-16QAM        (16 << 16) | (11 << 8) | 8       STEP_ACQ 8
+DP-16QAM        (16 << 16) | (9 << 8) | 7        STEP_ACQ 7, STEP_TRK 9
 ==============  ===============================  ===================================
 
 At STEP_ACQ 6 the constant-modulus misadjustment on noiseless 16QAM holds
 the output error vector near -18 dB. That error power lies well within
-LOCK_TH, so lock comes after about 21,500 symbols, and at STEP_TRK the
-radius-directed error leaves isolated decision errors well past 30,000
-symbols. At STEP_ACQ 8 the same channel locks after 21,504 to 41,856
-symbols (``top_qam_gap`` on the bit-exact model, seeds 1 to 4). ``top_qam``,
-``top_qam_phase``, ``top_qam_gap`` and ``top_corner_switch`` run 16QAM with
-these values.
+LOCK_TH, so lock comes early and the decisions stay noisy after it. At
+STEP_TRK 11 the radius-directed error converges slowly after lock. On the
+noiseless 16QAM phase channel of seed 2 the output error vector is still
+-20 dB 10,000 symbols after lock and -22.5 dB 80,000 symbols after it, and
+isolated decision errors remain in that time. STEP_TRK 9 reaches about -25 dB
+within the same 80,000 symbols. With the values of the table the phase
+channels of seeds 1 to 8 lock after 21,504 to 33,792 symbols on the
+bit-exact model. ``top_qam``, ``top_qam_phase``, ``top_qam_gap`` and
+``top_corner_switch`` run 16QAM with these values.
 
 E and the output power means sum over the G gradient positions of a beat,
 so LOCK_TH, UNLOCK_TH and PWR_MIN above hold for G = 8. A build with G = 4

@@ -208,6 +208,16 @@ The datapath rules are checked as follows.
        offset, no bit error after settling (6.5, 7.3)
      - top_qam_phase_p4
      -
+   * - Search refinement by the window's decision correlation, within
+       2,559 units of the test phase, a zero window keeping it (6.5)
+     - unit_carrier_p4, unit_carrier_p48, model self-test, assertion
+       ``a_correction_bounded``
+     -
+   * - Noiseless 16QAM at P = 48 with the 16QAM STEP values, four phases
+       and a 1 GHz offset on seeds 1 to 4, no bit error after settling
+       (6.5, 7.3)
+     - top_qam_phase, top_qam_phase_s2, top_qam_phase_s3, top_qam_phase_s4
+     -
    * - Differential decoding and inner bits (6.6)
      - unit_decision_p4, top_model, top_cma
      -

@@ -347,12 +347,17 @@ def ring_pair(y, prev, cfg):
 
 
 def search_costs(y1, B, qs):
-    """16QAM cost of each test phase per sub-block, (phases, 2, P / B)."""
+    """16QAM cost of each test phase per sub-block, (phases, 2, P / B), and
+    the correlation of each rotated symbol with its nearest point."""
     u = rot(y1[None], SEARCH_PHASES[:, None, None])
-    dr = 2.0 * u.real - nearest_level(2.0 * u.real, qs)
-    di = 2.0 * u.imag - nearest_level(2.0 * u.imag, qs)
+    nr = nearest_level(2.0 * u.real, qs)
+    ni = nearest_level(2.0 * u.imag, qs)
+    dr = 2.0 * u.real - nr
+    di = 2.0 * u.imag - ni
     cost = dr * dr + di * di
-    return cost.reshape(len(SEARCH_PHASES), 2, -1, B).sum(axis=3)
+    corr = u * (nr - 1j * ni)
+    shape = (len(SEARCH_PHASES), 2, -1, B)
+    return cost.reshape(shape).sum(axis=3), corr.reshape(shape).sum(axis=3)
 
 
 def recover(y, cfg):
@@ -363,6 +368,7 @@ def recover(y, cfg):
     n = np.arange(P)
     qam = cfg.fmt == bits.QAM16
     history = np.zeros((len(SEARCH_PHASES), 2, SEARCH_SPAN // B - 1))
+    corr_history = np.zeros((len(SEARCH_PHASES), 2, SEARCH_SPAN // B - 1), dtype=complex)
 
     y1 = np.zeros_like(y)
     y2 = np.zeros_like(y)
@@ -400,11 +406,19 @@ def recover(y, cfg):
         # Phase estimate per sub-block, the 16QAM one over a window of sub-blocks
         y1[:, b] = rot(y[:, b], phi)
         if qam:
-            full = np.concatenate((history, search_costs(y1[:, b], B, cfg.qam_scale)), axis=2)
+            cost, corr = search_costs(y1[:, b], B, cfg.qam_scale)
+            full = np.concatenate((history, cost), axis=2)
+            full_corr = np.concatenate((corr_history, corr), axis=2)
             span = history.shape[2] + 1
             window = sum(full[:, :, k:k + blocks] for k in range(span))
-            th = SEARCH_PHASES[np.argmin(window, axis=0)]
+            window_corr = sum(full_corr[:, :, k:k + blocks] for k in range(span))
+
+            # test phase of the smallest cost, refined by the angle of its correlation
+            best = np.argmin(window, axis=0)
+            chosen = np.take_along_axis(window_corr, best[None], axis=0)[0]
+            th = SEARCH_PHASES[best] + angle(chosen)
             history = full[:, :, full.shape[2] - history.shape[2]:]
+            corr_history = full_corr[:, :, full_corr.shape[2] - corr_history.shape[2]:]
         else:
             v1 = y1[:, b] ** 2 / 2.0 ** 6
             v = -np.sum((v1 ** 2).reshape(2, blocks, B), axis=2)

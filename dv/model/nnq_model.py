@@ -67,6 +67,11 @@ CORDIC_ANGLES   = np.array([8192, 4836, 2555, 1297, 651, 326, 163, 81,
 CORDIC_LIST     = CORDIC_ANGLES.tolist()
 LAGRANGE_RECIP  = (10923, -43691, 65536, -43691, 10923)
 
+# Search refinement iterations, a correction of up to 2,559 units in steps
+# down to 41
+REFINE_FIRST    = 3
+REFINE_LAST     = 8
+
 ROT_COS = np.array([round(1023 * math.cos(2 * math.pi * i / 1024)) for i in range(1024)],
                    dtype=np.int64)
 ROT_SIN = np.array([round(1023 * math.sin(2 * math.pi * i / 1024)) for i in range(1024)],
@@ -369,30 +374,64 @@ def viterbi_phase(y1r, y1i, B):
 
 def nearest_level(x, qs):
     """Nearest of -3QS, -QS, QS, 3QS, the larger one on a tie."""
-    return np.where(x >= 2 * qs, 3 * qs,
-                    np.where(x >= 0, qs, np.where(x >= -2 * qs, -qs, -3 * qs)))
+    return qs * level_index(x, qs)
+
+
+def level_index(x, qs):
+    """Level -3, -1, 1 or 3 of nearest_level."""
+    return np.where(x >= 2 * qs, 3, np.where(x >= 0, 1, np.where(x >= -2 * qs, -1, -3)))
 
 
 def search_costs(y1r, y1i, B, qs):
-    """Cost of each test phase per sub-block, (phases, pols, sub-blocks)."""
+    """Cost and decision correlation of each test phase per sub-block.
+
+    Returns (3, phases, pols, sub-blocks): the cost D and the real and
+    imaginary parts of C, the sum of u times the conjugate of its level.
+    """
     pols, P = y1r.shape
     ur, ui = rotate(y1r[None], y1i[None], SEARCH_PHASES[:, None, None])
-    dr = 2 * ur - nearest_level(2 * ur, qs)
-    di = 2 * ui - nearest_level(2 * ui, qs)
-    return (dr * dr + di * di).reshape(len(SEARCH_PHASES), pols, P // B, B).sum(axis=3)
+    lr = level_index(2 * ur, qs)
+    li = level_index(2 * ui, qs)
+    dr = 2 * ur - qs * lr
+    di = 2 * ui - qs * li
+    shape = (len(SEARCH_PHASES), pols, P // B, B)
+    cost = (dr * dr + di * di).reshape(shape).sum(axis=3)
+    corr_r = (ur * lr + ui * li).reshape(shape).sum(axis=3)
+    corr_i = (ui * lr - ur * li).reshape(shape).sum(axis=3)
+    return np.stack((cost, corr_r, corr_i))
 
 
 def search_window(history, costs):
     """16QAM sub-block phases from window sums over the history and the beat.
 
-    history holds the costs of the K - 1 sub-blocks before the beat, oldest
-    first, so each sub-block's window is itself and the K - 1 before it.
+    history holds the sums of the K - 1 sub-blocks before the beat, oldest
+    first, so each sub-block's window is itself and the K - 1 before it. The
+    test phase of the smallest cost is refined by the angle of the window's
+    correlation at that phase.
     """
-    span = history.shape[2] + 1
-    full = np.concatenate((history, costs), axis=2)
-    count = costs.shape[2]
-    window = sum(full[:, :, k:k + count] for k in range(span))
-    return SEARCH_PHASES[np.argmin(window, axis=0)]
+    span = history.shape[-1] + 1
+    full = np.concatenate((history, costs), axis=-1)
+    count = costs.shape[-1]
+    window = sum(full[..., k:k + count] for k in range(span))
+    best = np.argmin(window[0], axis=0)
+    corr_r = np.take_along_axis(window[1], best[None], axis=0)[0]
+    corr_i = np.take_along_axis(window[2], best[None], axis=0)[0]
+    return wrap_quarter(refine(corr_r, corr_i, SEARCH_PHASES[best]))
+
+
+def refine(xr, xi, start):
+    """CORDIC iterations REFINE_FIRST to REFINE_LAST on (xr, xi) from angle
+    start, with no half-plane fold. An iteration with v = 0 changes nothing."""
+    x = np.asarray(xr, dtype=np.int64)
+    v = np.asarray(xi, dtype=np.int64)
+    a = np.asarray(start, dtype=np.int64)
+    for i in range(REFINE_FIRST, REFINE_LAST + 1):
+        sign = np.sign(v)
+        xs = x >> i
+        x = x + sign * (v >> i)
+        v = v - sign * xs
+        a = a + sign * CORDIC_LIST[i]
+    return a
 
 
 def quarter_turn(sr, si, quad):
@@ -1517,7 +1556,7 @@ class NnqModel:
         if beat.fmt == 0:
             beat.theta = viterbi_phase(y1r, y1i, B)
             if self.en_16qam:
-                keep = min(self._search_hist.shape[2], P // B) * B
+                keep = min(self._search_hist.shape[-1], P // B) * B
                 beat.cost = search_costs(y1r[:, P - keep:], y1i[:, P - keep:], B, cfg.qam_scale)
         else:
             beat.cost = search_costs(y1r, y1i, B, cfg.qam_scale)
@@ -1537,13 +1576,13 @@ class NnqModel:
             entry = self.log.get(beat.t) if self.log_enabled else None
             if entry is not None:
                 entry["theta"] = beat.theta
-        keep = hist.shape[2]
+        keep = hist.shape[-1]
         if keep:
-            self._search_hist = np.concatenate((hist, beat.cost), axis=2)[:, :, -keep:]
+            self._search_hist = np.concatenate((hist, beat.cost), axis=-1)[..., -keep:]
         beat.cost = None
 
     def _search_history_reset(self):
-        return np.zeros((len(SEARCH_PHASES), 2, SEARCH_SPAN // self.B - 1), dtype=np.int64)
+        return np.zeros((3, len(SEARCH_PHASES), 2, SEARCH_SPAN // self.B - 1), dtype=np.int64)
 
     def _carrier_unwrap(self, beat):
         P, B = self.P, self.B

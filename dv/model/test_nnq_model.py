@@ -1165,22 +1165,45 @@ def spec_nearest(x, qs):
     return best
 
 
+def spec_level(x, qs):
+    """Index of the point that spec_nearest picks, by the compares of the rule."""
+    return 3 if x >= 2 * qs else 1 if x >= 0 else -1 if x >= -2 * qs else -3
+
+
+def spec_refine(x, v, a):
+    """Iterations 3 to 8 of the angle recipe from a, no fold, v = 0 holds."""
+    for i in range(3, 9):
+        step = round(65536 * math.atan(2.0 ** -i) / (2 * math.pi))
+        if v > 0:
+            x, v, a = x + (v >> i), v - (x >> i), a + step
+        elif v < 0:
+            x, v, a = x - (v >> i), v + (x >> i), a - step
+    return a
+
+
+def spec_wrapq(x):
+    return ((x + 8192) % 16384) - 8192
+
+
 def spec_search(y1, qs):
-    """th of one sub-block [(re, im)] by the literal search."""
+    """th of one sub-block [(re, im)] by the literal search and refinement."""
     best = None
     for i in range(16):
         ph = (i - 8) * 1024
         total = 0
+        corr = 0
         for yr, yi in y1:
             ur, ui = rot(yr, yi, ph)
             total += (2 * ur - spec_nearest(2 * ur, qs)) ** 2 + (2 * ui - spec_nearest(2 * ui, qs)) ** 2
+            corr += complex(ur, ui) * complex(spec_level(2 * ur, qs), -spec_level(2 * ui, qs))
         if best is None or total < best[0]:
-            best = (total, ph)
-    return best[1]
+            best = (total, ph, corr)
+    _, ph, corr = best
+    return spec_wrapq(spec_refine(int(corr.real), int(corr.imag), ph))
 
 
 def no_history():
-    return np.zeros((16, 2, 0), dtype=np.int64)
+    return np.zeros((3, 16, 2, 0), dtype=np.int64)
 
 
 def test_nearest_level_ties():
@@ -1204,7 +1227,8 @@ def test_search_exact_on_rotated_16qam():
             y1r = np.round(turned.real).astype(np.int64)
             y1i = np.round(turned.imag).astype(np.int64)
             theta = nm.search_window(no_history(), nm.search_costs(y1r, y1i, 8, qs))
-            assert list(theta) == [ph, ph], (i0, turns)
+            # the refinement ends within its last step of the rounded points' phase
+            assert all(abs(nm.wrap_quarter(t - ph)) <= 41 + 16 for t in theta), (i0, turns, theta)
 
 
 def test_search_against_literal_rendering():
@@ -1220,8 +1244,12 @@ def test_search_against_literal_rendering():
             for s in range(2):
                 block = [(int(y1r[pol, n]), int(y1i[pol, n])) for n in range(s * B, (s + 1) * B)]
                 assert theta[pol, s] == spec_search(block, qs), (qs, pol, s)
-    # an all-zero sub-block ties on every phase and takes the lowest
+    # an all-zero sub-block ties on every phase, takes the lowest, and its
+    # zero correlation leaves the test phase
     assert spec_search([(0, 0)] * 4, 57) == -8192
+    zero = nm.search_window(no_history(), nm.search_costs(np.zeros((2, 4), dtype=np.int64),
+                                                          np.zeros((2, 4), dtype=np.int64), 4, 57))
+    assert zero.tolist() == [[-8192], [-8192]]
 
 
 def send_symbols(model, symbols):
@@ -1948,14 +1976,44 @@ def test_float_snr_estimate_matches_integer_window():
 
 def test_search_window_sums_the_history():
     rng = np.random.default_rng(22)
-    history = rng.integers(0, 1000, (16, 2, 1))
-    costs = rng.integers(0, 1000, (16, 2, 6))
+    history = np.concatenate((rng.integers(0, 1000, (1, 16, 2, 1)),
+                              rng.integers(-30000, 30000, (2, 16, 2, 1))))
+    costs = np.concatenate((rng.integers(0, 1000, (1, 16, 2, 6)),
+                            rng.integers(-30000, 30000, (2, 16, 2, 6))))
     theta = nm.search_window(history, costs)
-    full = np.concatenate((history, costs), axis=2)
+    full = np.concatenate((history, costs), axis=3)
     for pol in range(2):
         for s in range(6):
-            window = full[:, pol, s] + full[:, pol, s + 1]
-            assert theta[pol, s] == (int(np.argmin(window)) - 8) * 1024
+            window = full[:, :, pol, s] + full[:, :, pol, s + 1]
+            i = int(np.argmin(window[0]))
+            want = spec_wrapq(spec_refine(int(window[1, i]), int(window[2, i]), (i - 8) * 1024))
+            assert theta[pol, s] == want
+
+
+def test_search_refinement_range():
+    # v = 0 keeps the start, and the correction never passes 2559 units
+    assert spec_refine(5000, 0, 1024) == 1024
+    assert int(nm.refine(5000, 0, 1024)) == 1024
+    rng = np.random.default_rng(23)
+    x = rng.integers(-70000, 70000, 4000)
+    v = rng.integers(-70000, 70000, 4000)
+    got = nm.refine(x, v, np.zeros_like(x))
+    assert np.all(np.abs(got) <= 2559)
+    for k in range(200):
+        assert int(got[k]) == spec_refine(int(x[k]), int(v[k]), 0)
+
+    # pinned cases: a residual of 685 units, both signs, one past the range, a
+    # tiny window whose shifts run out of bits, and the far half-plane
+    pins = {(4560, 300): 687, (4560, -300): -687, (4560, 1200): 2559, (40, 1): 35,
+            (-4560, 300): 2559, (-40, -1): -2559, (0, 0): 0}
+    for (xr, xi), want in pins.items():
+        assert int(nm.refine(xr, xi, 0)) == want == spec_refine(xr, xi, 0), (xr, xi)
+
+    # a window within the correction range ends within the last step of its angle
+    for deg in np.linspace(-13.5, 13.5, 55):
+        z = 40000 * np.exp(1j * np.deg2rad(deg))
+        a = int(nm.refine(int(round(z.real)), int(round(z.imag)), 0))
+        assert abs(a - deg / 360 * 65536) <= 42, deg
 
 
 def test_search_window_needs_whole_sub_blocks():
@@ -1963,7 +2021,7 @@ def test_search_window_needs_whole_sub_blocks():
         NnqModel(P=48, G=8, B=6)
     for P, B in ((48, 8), (4, 4), (8, 2)):
         model = NnqModel(P=P, G=min(8, P), B=B)
-        assert model._search_hist.shape == (16, 2, 16 // B - 1)
+        assert model._search_hist.shape == (3, 16, 2, 16 // B - 1)
 
 
 def test_loss_of_signal_by_hand():

@@ -56,12 +56,13 @@ CTRL_16QAM = 1
 
 QAM_SCALE = 57
 
-# STEP written with the format. The reset value (STEP_ACQ 6) is the QPSK one,
-# and 16QAM acquires at STEP_ACQ 8 because the CMA misadjustment at 6 passes
-# LOCK_TH and leaves decision errors long after lock.
+# STEP written with the format. The reset value (STEP_ACQ 6) is the QPSK one.
+# 16QAM acquires at STEP_ACQ 7, because the CMA misadjustment at 6 passes
+# LOCK_TH, and tracks at STEP_TRK 9, because at 11 the equalizer is still
+# converging long after lock and leaves isolated decision errors.
 FORMAT_STEP = {
     bits.QPSK:  (16 << 16) | (11 << 8) | 6,
-    bits.QAM16: (16 << 16) | (11 << 8) | 8,
+    bits.QAM16: (16 << 16) | (9 << 8) | 7,
 }
 
 # Loop and supervisor settings that converge on the test channel

@@ -6,6 +6,7 @@ rtl/carrier/nnq_freq_est.sv
 rtl/carrier/nnq_nco.sv
 rtl/carrier/nnq_phase_vv.sv
 rtl/carrier/nnq_bps_cost.sv
+rtl/carrier/nnq_bps_refine.sv
 rtl/carrier/nnq_bps_search.sv
 rtl/carrier/nnq_phase_bps.sv
 rtl/carrier/nnq_unwrap.sv

@@ -12,14 +12,17 @@ module nnq_bps_cost
     localparam int unsigned B       = CFG.SUBBLOCK,
     localparam int unsigned NUM_SUB = P / B,
     localparam int unsigned SCALE_W = 8,
-    localparam int unsigned COST_W  = 2 * (NNQ_Y_W + 1) + $clog2(2 * B)
+    localparam int unsigned COST_W  = 2 * (NNQ_Y_W + 1) + $clog2(2 * B),
+    localparam int unsigned CORR_W  = NNQ_Y_W + 2 + $clog2(2 * B)
 ) (
     input  logic                                        clk,
     input  nnq_y_t [      P-1:0]                        y_i,
     // The scale and its triple are registered outside, one clock behind y_i
     input  logic   [SCALE_W-1:0]                        scale_i,
     input  logic   [SCALE_W+1:0]                        scale3_i,
-    output logic   [NUM_SUB-1:0][TESTS-1:0][COST_W-1:0] cost_o
+    output logic   [NUM_SUB-1:0][TESTS-1:0][COST_W-1:0] cost_o,
+    output logic   [NUM_SUB-1:0][TESTS-1:0][CORR_W-1:0] corr_re_o,
+    output logic   [NUM_SUB-1:0][TESTS-1:0][CORR_W-1:0] corr_im_o
 );
 
   // ---------------------------------------------------------------------------
@@ -83,6 +86,16 @@ module nnq_bps_cost
 
   typedef logic signed [DistW-1:0] dist_t;
   typedef logic [COST_W-1:0] cost_t;
+  typedef logic signed [CORR_W-1:0] corr_t;
+
+  // Level index -3, -1, 1 or 3 of the nearest point
+  localparam int unsigned LevelW = 3;
+  typedef logic signed [LevelW-1:0] level_t;
+
+  typedef struct packed {
+    level_t re;
+    level_t im;
+  } level_pair_t;
 
   typedef struct packed {
     dist_t re;
@@ -126,6 +139,20 @@ module nnq_bps_cost
     return DistW'(result);
   endfunction
 
+  // Index of the point that distance() subtracts, with the same compares
+  function automatic level_t level(logic signed [NNQ_Y_W-1:0] value, logic [SCALE_W-1:0] scale);
+    logic signed [DistW:0] point;
+    point = signed'((DistW + 1)'(scale));
+    if ((DistW + 1)'(value) >= point) begin
+      return level_t'(3);
+    end else if (value >= 0) begin
+      return level_t'(1);
+    end else if ((DistW + 1)'(value) >= -point) begin
+      return level_t'(-1);
+    end
+    return level_t'(-3);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Rotation by the test phases
   // ---------------------------------------------------------------------------
@@ -151,31 +178,45 @@ module nnq_bps_cost
   // Distances
   // ---------------------------------------------------------------------------
 
-  dist_pair_t [P-1:0][TESTS-1:0] dist_q;
+  dist_pair_t  [P-1:0][TESTS-1:0] dist_q;
+  level_pair_t [P-1:0][TESTS-1:0] level_q;
+  nnq_y_t      [P-1:0][TESTS-1:0] held_q;
 
   always_ff @(posedge clk) begin
     for (int n = 0; n < P; n++) begin
       for (int i = 0; i < TESTS; i++) begin
-        dist_q[n][i].re <= distance(turned_q[n][i].re, scale_i, scale3_i);
-        dist_q[n][i].im <= distance(turned_q[n][i].im, scale_i, scale3_i);
+        dist_q[n][i].re  <= distance(turned_q[n][i].re, scale_i, scale3_i);
+        dist_q[n][i].im  <= distance(turned_q[n][i].im, scale_i, scale3_i);
+        level_q[n][i].re <= level(turned_q[n][i].re, scale_i);
+        level_q[n][i].im <= level(turned_q[n][i].im, scale_i);
+        held_q[n][i]     <= turned_q[n][i];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Sub-block costs
+  // Sub-block costs and decision correlations
   // ---------------------------------------------------------------------------
 
   // Level 0 holds the squared distances of both components of each symbol,
-  // level l the sums of 2^l of them, per sub-block and test phase
-  cost_t sum_q[SumLevels+1][NUM_SUB][TESTS][Terms];
+  // level l the sums of 2^l of them, per sub-block and test phase. The
+  // correlation trees hold u times the conjugate of its level in the same
+  // order, ur lr and ui li for the real part, ui lr and -ur li for the
+  // imaginary part.
+  cost_t sum_q    [SumLevels+1][NUM_SUB][TESTS][Terms];
+  corr_t corr_re_q[SumLevels+1][NUM_SUB][TESTS][Terms];
+  corr_t corr_im_q[SumLevels+1][NUM_SUB][TESTS][Terms];
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SUB; s++) begin
       for (int i = 0; i < TESTS; i++) begin
         for (int j = 0; j < B; j++) begin
-          sum_q[0][s][i][2*j]   <= COST_W'(dist_q[s*B+j][i].re * dist_q[s*B+j][i].re);
+          sum_q[0][s][i][2*j] <= COST_W'(dist_q[s*B+j][i].re * dist_q[s*B+j][i].re);
           sum_q[0][s][i][2*j+1] <= COST_W'(dist_q[s*B+j][i].im * dist_q[s*B+j][i].im);
+          corr_re_q[0][s][i][2*j] <= CORR_W'(held_q[s*B+j][i].re * level_q[s*B+j][i].re);
+          corr_re_q[0][s][i][2*j+1] <= CORR_W'(held_q[s*B+j][i].im * level_q[s*B+j][i].im);
+          corr_im_q[0][s][i][2*j] <= CORR_W'(held_q[s*B+j][i].im * level_q[s*B+j][i].re);
+          corr_im_q[0][s][i][2*j+1] <= CORR_W'(held_q[s*B+j][i].re * level_t'(-level_q[s*B+j][i].im));
         end
       end
     end
@@ -184,7 +225,9 @@ module nnq_bps_cost
       for (int s = 0; s < NUM_SUB; s++) begin
         for (int i = 0; i < TESTS; i++) begin
           for (int j = 0; j < (Terms >> l); j++) begin
-            sum_q[l][s][i][j] <= sum_q[l-1][s][i][2*j] + sum_q[l-1][s][i][2*j+1];
+            sum_q[l][s][i][j]     <= sum_q[l-1][s][i][2*j] + sum_q[l-1][s][i][2*j+1];
+            corr_re_q[l][s][i][j] <= corr_re_q[l-1][s][i][2*j] + corr_re_q[l-1][s][i][2*j+1];
+            corr_im_q[l][s][i][j] <= corr_im_q[l-1][s][i][2*j] + corr_im_q[l-1][s][i][2*j+1];
           end
         end
       end
@@ -194,7 +237,9 @@ module nnq_bps_cost
   always_comb begin
     for (int s = 0; s < NUM_SUB; s++) begin
       for (int i = 0; i < TESTS; i++) begin
-        cost_o[s][i] = sum_q[SumLevels][s][i][0];
+        cost_o[s][i]    = sum_q[SumLevels][s][i][0];
+        corr_re_o[s][i] = corr_re_q[SumLevels][s][i][0];
+        corr_im_o[s][i] = corr_im_q[SumLevels][s][i][0];
       end
     end
   end
@@ -216,7 +261,8 @@ module nnq_bps_cost
   // Checked without a reset because the slice holds no state
   a_cost_known : assert property (
     @(posedge clk)
-    !$isunknown(y_i) ##1 !$isunknown({scale_i, scale3_i}) |-> ##(CostLat - 1) !$isunknown(cost_o)
+    !$isunknown(y_i) ##1 !$isunknown({scale_i, scale3_i})
+    |-> ##(CostLat - 1) !$isunknown({cost_o, corr_re_o, corr_im_o})
   );
   // verilog_format: on
 `endif

@@ -12,7 +12,8 @@ module nnq_bps_search
     localparam int unsigned NUM_SUB = P / B,
     localparam int unsigned THETA_W = NNQ_PH_W - 2,
     localparam int unsigned TESTS   = 16,
-    localparam int unsigned COST_W  = 2 * (NNQ_Y_W + 1) + $clog2(2 * B)
+    localparam int unsigned COST_W  = 2 * (NNQ_Y_W + 1) + $clog2(2 * B),
+    localparam int unsigned CORR_W  = NNQ_Y_W + 2 + $clog2(2 * B)
 ) (
     input  logic                                        clk,
     // verilator lint_off SYNCASYNCNET
@@ -23,6 +24,8 @@ module nnq_bps_search
     input  logic                                        first_i,
     input  logic                                        restart_i,
     input  logic [NUM_SUB-1:0][  TESTS-1:0][COST_W-1:0] cost_i,
+    input  logic [NUM_SUB-1:0][  TESTS-1:0][CORR_W-1:0] corr_re_i,
+    input  logic [NUM_SUB-1:0][  TESTS-1:0][CORR_W-1:0] corr_im_i,
     output logic [NUM_SUB-1:0][THETA_W-1:0]             theta_o
 );
 
@@ -42,6 +45,7 @@ module nnq_bps_search
   localparam int unsigned SeqLen = Held + NUM_SUB;
   localparam int unsigned WinLevels = $clog2(Span);
   localparam int unsigned WinW = COST_W + WinLevels;
+  localparam int unsigned WinCorrW = CORR_W + WinLevels;
 
   // The costs arrive 3 + SumLevels clocks after their beat and are padded
   // to the depth of an 8-symbol sub-block, so the history is read and
@@ -49,17 +53,35 @@ module nnq_bps_search
   localparam int unsigned MaxSumLevels = 4;
   localparam int unsigned SumPad = MaxSumLevels - SumLevels;
   localparam int unsigned HistoryStage = 3 + MaxSumLevels;
-  localparam int unsigned CoreLat = HistoryStage + 1 + WinLevels + MinLevels;
+  localparam int unsigned RefineLat = 6;
+  localparam int unsigned CoreLat = HistoryStage + 1 + WinLevels + MinLevels + RefineLat;
 
   typedef logic [COST_W-1:0] cost_t;
   typedef logic [WinW-1:0] win_t;
+  typedef logic signed [WinCorrW-1:0] win_corr_t;
   typedef logic [IndexW-1:0] index_t;
-  typedef cost_t [TESTS-1:0] phase_cost_t;
+
+  // Cost and decision correlation of one sub-block and test phase
+  typedef struct packed {
+    cost_t                    cost;
+    logic signed [CORR_W-1:0] re;
+    logic signed [CORR_W-1:0] im;
+  } entry_t;
+
+  typedef entry_t [TESTS-1:0] phase_cost_t;
   typedef phase_cost_t [NUM_SUB-1:0] beat_cost_t;
 
   typedef struct packed {
-    win_t   cost;
-    index_t index;
+    win_t      cost;
+    win_corr_t re;
+    win_corr_t im;
+  } win_entry_t;
+
+  typedef struct packed {
+    win_t      cost;
+    index_t    index;
+    win_corr_t re;
+    win_corr_t im;
   } best_t;
 
   // ---------------------------------------------------------------------------
@@ -89,7 +111,16 @@ module nnq_bps_search
   // Search history
   // ---------------------------------------------------------------------------
 
+  beat_cost_t beat_cost;
   beat_cost_t beat_cost_late;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUB; s++) begin
+      for (int i = 0; i < TESTS; i++) begin
+        beat_cost[s][i] = '{cost: cost_i[s][i], re: corr_re_i[s][i], im: corr_im_i[s][i]};
+      end
+    end
+  end
 
   nnq_carrier_delay #(
       .data_t(beat_cost_t),
@@ -97,7 +128,7 @@ module nnq_bps_search
   ) u_sum_pad (
       .clk   (clk),
       .rst_n (rst_n),
-      .data_i(cost_i),
+      .data_i(beat_cost),
       .data_o(beat_cost_late)
   );
 
@@ -139,13 +170,21 @@ module nnq_bps_search
   // Entry j of level l sums the 2^l sequence entries from j, and is zero
   // where they run past the end, so entry s of the last level is the window
   // of sub-block s
-  win_t win_q[1:WinLevels][SeqLen][TESTS];
+  win_entry_t win_q[1:WinLevels][SeqLen][TESTS];
+
+  function automatic win_entry_t widen(entry_t entry);
+    return '{cost: WinW'(entry.cost), re: WinCorrW'(entry.re), im: WinCorrW'(entry.im)};
+  endfunction
+
+  function automatic win_entry_t add_entries(win_entry_t a, win_entry_t b);
+    return '{cost: a.cost + b.cost, re: a.re + b.re, im: a.im + b.im};
+  endfunction
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < SeqLen; j++) begin
       for (int i = 0; i < TESTS; i++) begin
         if (j + 1 < SeqLen) begin
-          win_q[1][j][i] <= WinW'(seq_q[j][i]) + WinW'(seq_q[j+1][i]);
+          win_q[1][j][i] <= add_entries(widen(seq_q[j][i]), widen(seq_q[j+1][i]));
         end else begin
           win_q[1][j][i] <= '0;
         end
@@ -156,7 +195,7 @@ module nnq_bps_search
       for (int j = 0; j < SeqLen; j++) begin
         for (int i = 0; i < TESTS; i++) begin
           if (j + (2 ** l) <= SeqLen) begin
-            win_q[l][j][i] <= win_q[l-1][j][i] + win_q[l-1][j+(2**(l-1))][i];
+            win_q[l][j][i] <= add_entries(win_q[l-1][j][i], win_q[l-1][j+(2**(l-1))][i]);
           end else begin
             win_q[l][j][i] <= '0;
           end
@@ -173,13 +212,17 @@ module nnq_bps_search
   // so a tie goes to the lower test phase
   best_t best_q[1:MinLevels][NUM_SUB][TESTS/2];
 
+  function automatic best_t as_best(win_entry_t entry, index_t index);
+    return '{cost: entry.cost, index: index, re: entry.re, im: entry.im};
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SUB; s++) begin
       for (int k = 0; k < TESTS / 2; k++) begin
-        if (win_q[WinLevels][s][2*k+1] < win_q[WinLevels][s][2*k]) begin
-          best_q[1][s][k] <= '{cost: win_q[WinLevels][s][2*k+1], index: index_t'(2 * k + 1)};
+        if (win_q[WinLevels][s][2*k+1].cost < win_q[WinLevels][s][2*k].cost) begin
+          best_q[1][s][k] <= as_best(win_q[WinLevels][s][2*k+1], index_t'(2 * k + 1));
         end else begin
-          best_q[1][s][k] <= '{cost: win_q[WinLevels][s][2*k], index: index_t'(2 * k)};
+          best_q[1][s][k] <= as_best(win_q[WinLevels][s][2*k], index_t'(2 * k));
         end
       end
     end
@@ -198,33 +241,43 @@ module nnq_bps_search
   end
 
   // ---------------------------------------------------------------------------
-  // Estimate
+  // Refinement
   // ---------------------------------------------------------------------------
 
-  logic [NUM_SUB-1:0][IndexW-1:0] index_d;
-  logic [NUM_SUB-1:0][IndexW-1:0] index_late;
+  logic [NUM_SUB-1:0][THETA_W-1:0] theta_d;
+  logic [NUM_SUB-1:0][THETA_W-1:0] theta_late;
 
-  always_comb begin
-    for (int s = 0; s < NUM_SUB; s++) begin
-      index_d[s] = best_q[MinLevels][s][0].index;
-    end
+  for (genvar s = 0; s < NUM_SUB; s++) begin : g_refine
+    index_t               index;
+    logic   [THETA_W-1:0] start;
+
+    // Test phase (i - 8) * 1024 as a quarter angle
+    assign index = best_q[MinLevels][s][0].index;
+    assign start = {~index[IndexW-1], index[IndexW-2:0], IndexLsb'(0)};
+
+    nnq_bps_refine #(
+        .IN_W(WinCorrW)
+    ) u_refine (
+        .clk    (clk),
+        .re_i   (best_q[MinLevels][s][0].re),
+        .im_i   (best_q[MinLevels][s][0].im),
+        .start_i(start),
+        .theta_o(theta_d[s])
+    );
   end
 
   nnq_carrier_delay #(
-      .data_t(logic [NUM_SUB-1:0][IndexW-1:0]),
+      .data_t(logic [NUM_SUB-1:0][THETA_W-1:0]),
       .DEPTH (LATENCY - CoreLat),
       .RESET (1'b0)
   ) u_pad (
       .clk   (clk),
       .rst_n (rst_n),
-      .data_i(index_d),
-      .data_o(index_late)
+      .data_i(theta_d),
+      .data_o(theta_late)
   );
 
-  // Test phase (i - 8) * 1024 as a quarter angle
-  for (genvar s = 0; s < NUM_SUB; s++) begin : g_theta
-    assign theta_o[s] = {~index_late[s][IndexW-1], index_late[s][IndexW-2:0], IndexLsb'(0)};
-  end
+  assign theta_o = theta_late;
 
   // ---------------------------------------------------------------------------
   // Assertions

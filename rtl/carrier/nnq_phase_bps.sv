@@ -28,6 +28,7 @@ module nnq_phase_bps
   localparam int unsigned B = CFG.SUBBLOCK;
   localparam int unsigned Tests = 16;
   localparam int unsigned CostW = 2 * (NNQ_Y_W + 1) + $clog2(2 * B);
+  localparam int unsigned CorrW = NNQ_Y_W + 2 + $clog2(2 * B);
 
   // Four groups keep each cost slice of the layout build small enough to be
   // laid out alone.
@@ -36,6 +37,8 @@ module nnq_phase_bps
 
   typedef logic [NUM_SUB-1:0][GroupTests-1:0][CostW-1:0] group_cost_t;
   typedef logic [NUM_SUB-1:0][Tests-1:0][CostW-1:0] beat_cost_t;
+  typedef logic [NUM_SUB-1:0][GroupTests-1:0][CorrW-1:0] group_corr_t;
+  typedef logic [NUM_SUB-1:0][Tests-1:0][CorrW-1:0] beat_corr_t;
 
   // ---------------------------------------------------------------------------
   // Constellation scale
@@ -54,7 +57,11 @@ module nnq_phase_bps
   // ---------------------------------------------------------------------------
 
   group_cost_t [Groups-1:0] group_cost;
+  group_corr_t [Groups-1:0] group_corr_re;
+  group_corr_t [Groups-1:0] group_corr_im;
   beat_cost_t               beat_cost;
+  beat_corr_t               beat_corr_re;
+  beat_corr_t               beat_corr_im;
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
     nnq_bps_cost #(
@@ -62,11 +69,13 @@ module nnq_phase_bps
         .FIRST(g * GroupTests),
         .TESTS(GroupTests)
     ) u_cost (
-        .clk     (clk),
-        .y_i     (y_i),
-        .scale_i (scale_q),
-        .scale3_i(scale3_q),
-        .cost_o  (group_cost[g])
+        .clk      (clk),
+        .y_i      (y_i),
+        .scale_i  (scale_q),
+        .scale3_i (scale3_q),
+        .cost_o   (group_cost[g]),
+        .corr_re_o(group_corr_re[g]),
+        .corr_im_o(group_corr_im[g])
     );
   end
 
@@ -74,7 +83,9 @@ module nnq_phase_bps
     for (int s = 0; s < NUM_SUB; s++) begin
       for (int g = 0; g < Groups; g++) begin
         for (int i = 0; i < GroupTests; i++) begin
-          beat_cost[s][g*GroupTests+i] = group_cost[g][s][i];
+          beat_cost[s][g*GroupTests+i]    = group_cost[g][s][i];
+          beat_corr_re[s][g*GroupTests+i] = group_corr_re[g][s][i];
+          beat_corr_im[s][g*GroupTests+i] = group_corr_im[g][s][i];
         end
       end
     end
@@ -94,6 +105,8 @@ module nnq_phase_bps
       .first_i  (first_i),
       .restart_i(restart_i),
       .cost_i   (beat_cost),
+      .corr_re_i(beat_corr_re),
+      .corr_im_i(beat_corr_im),
       .theta_o  (theta_o)
   );
 

@@ -36,6 +36,9 @@ SEARCH_SPAN = 16
 
 ANGLE_STEPS = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 
+# Iterations of the search refinement
+REFINE_ITERATIONS = range(3, 9)
+
 
 def _check_angle_steps():
     computed = tuple(round(65536 * math.atan(2.0**-i) / (2 * math.pi)) for i in range(14))
@@ -126,31 +129,56 @@ def dist(v, scale):
     return (twice - nearest_point(twice, scale)) ** 2
 
 
+def level(v, scale):
+    """Level -3, -1, 1 or 3 of the point nearest to 2v, by the same compares
+    as nearest_point, so that it also holds for a scale of 0."""
+    x = 2 * np.asarray(v, dtype=np.int64)
+    return np.where(x >= 2 * scale, 3, np.where(x >= 0, 1, np.where(x >= -2 * scale, -1, -3)))
+
+
 def search_costs(y1r, y1i, subblock, scale):
-    """16QAM cost D of every test phase and sub-block of one beat, shape
-    (test phases, pols, sub-blocks)."""
+    """16QAM cost D and decision correlation C (real and imaginary part) of
+    every test phase and sub-block of one beat, shape
+    (3, test phases, pols, sub-blocks)."""
     pols, syms = y1r.shape
-    costs = np.zeros((TEST_PHASES, pols, syms // subblock), dtype=np.int64)
+    shape = (pols, syms // subblock, subblock)
+    out = np.zeros((3, TEST_PHASES, pols, syms // subblock), dtype=np.int64)
     for i in range(TEST_PHASES):
         ur, ui = rot(y1r, y1i, (i - 8) * 1024)
-        d = dist(ur, scale) + dist(ui, scale)
-        costs[i] = d.reshape(pols, syms // subblock, subblock).sum(axis=2)
-    return costs
+        lr, li = level(ur, scale), level(ui, scale)
+        out[0, i] = (dist(ur, scale) + dist(ui, scale)).reshape(shape).sum(axis=2)
+        out[1, i] = (ur * lr + ui * li).reshape(shape).sum(axis=2)
+        out[2, i] = (ui * lr - ur * li).reshape(shape).sum(axis=2)
+    return out
+
+
+def refine(x, v, a):
+    """Iterations 3 to 8 of the angle recipe from angle a, without the fold.
+    v = 0 leaves every value as it is."""
+    x, v, a = int(x), int(v), int(a)
+    for i in REFINE_ITERATIONS:
+        if v > 0:
+            x, v, a = x + (v >> i), v - (x >> i), a + ANGLE_STEPS[i]
+        elif v < 0:
+            x, v, a = x - (v >> i), v + (x >> i), a - ANGLE_STEPS[i]
+    return a
 
 
 def phase_search(history, costs):
     """16QAM sub-block phases of one beat, shape (pols, sub-blocks), from the
     window sums of each sub-block and the ones before it. history holds the
-    costs of the earlier sub-blocks of the window, oldest first."""
-    pols, n_sub = costs.shape[1], costs.shape[2]
-    earlier = history.shape[2]
-    full = np.concatenate([history, costs], axis=2)
+    sums of the earlier sub-blocks of the window, oldest first."""
+    pols, n_sub = costs.shape[2], costs.shape[3]
+    earlier = history.shape[3]
+    full = np.concatenate([history, costs], axis=3)
     theta = np.zeros((pols, n_sub), dtype=np.int64)
     for pol in range(pols):
         for s in range(n_sub):
-            window = full[:, pol, s : s + earlier + 1].sum(axis=1)
+            window = full[:, :, pol, s : s + earlier + 1].sum(axis=2)
             # argmin returns the first of equal minima, the lowest test phase
-            theta[pol, s] = (int(np.argmin(window)) - 8) * 1024
+            best = int(np.argmin(window[0]))
+            a = refine(window[1, best], window[2, best], (best - 8) * 1024)
+            theta[pol, s] = int(wrapq(a))
     return theta
 
 
@@ -297,7 +325,7 @@ class CarrierRef:
         # first beat after a gap reads it as zero.
         if self.en_16qam:
             earlier = SEARCH_SPAN // b - 1
-            kept = np.zeros((TEST_PHASES, 2, earlier), dtype=np.int64)
+            kept = np.zeros((3, TEST_PHASES, 2, earlier), dtype=np.int64)
             for event, c in cycle_order(valid, restart, SEARCH_OFFSET - INPUT_OFFSET):
                 if event == "restart":
                     kept[:] = 0
@@ -308,7 +336,7 @@ class CarrierRef:
                 if stim.fmt[c] == FMT_16QAM:
                     theta[c] = phase_search(kept, costs)
                 if earlier:
-                    kept = np.concatenate([kept, costs], axis=2)[:, :, -earlier:]
+                    kept = np.concatenate([kept, costs], axis=3)[..., -earlier:]
 
         # Unwrap
         psi = np.zeros((n_cycles, 2, n_sub), dtype=np.int64)

@@ -16,9 +16,11 @@ from carrier_ref import (
     SLIP_REPEAT,
     SLIP_SKIP,
     SOFT_W,
+    UNWRAP_OFFSET,
     Y_W,
     CarrierRef,
     rot,
+    wrapq,
 )
 
 POLS = 2
@@ -453,8 +455,10 @@ async def test_16qam_random(dut):
 @cocotb.test()
 async def test_16qam_fixed_phase(dut):
     """Clean 16QAM at a fixed phase offset on each test phase in turn, with
-    a restart between offsets. The search must return exactly the offset
-    for every sub-block, and every symbol must land on its own point."""
+    a restart between offsets. The refined search must return the offset
+    within one step of the rotation table (64 units) for every sub-block,
+    and every symbol must land on its own point, up to one quarter turn per
+    unwrap anchor at the offset of -45 degrees."""
     bench = Bench(dut)
     await bench.start()
     if not bench.en_16qam:
@@ -485,16 +489,33 @@ async def test_16qam_fixed_phase(dut):
     await bench.run_segment(stim, name="16qam fixed phase")
     bench.finish()
 
-    # Neighbouring offsets differ by less than an eighth of a turn, so the
-    # unwrap passes every estimate through unchanged
     checked = stim.valid
     theta = bench.ref.theta[checked]
-    assert np.all(theta == expected_theta[checked][:, None, None]), "search missed the offset"
+    miss = wrapq(theta - expected_theta[checked][:, None, None])
+    assert np.all(np.abs(miss) < 64), f"search missed the offset by up to {np.abs(miss).max()} units"
+
+    # The refined estimate of the -45 degree offset can open on either side
+    # of the quarter-turn boundary. The unwrap then carries that quarter turn
+    # until a restart re-anchors it, from the beat that reaches the unwrap
+    # after the restart's cycle, so a span between anchors that holds beats
+    # of that offset may be turned by one quarter on each polarization.
     soft_r, soft_i = bench.last_expected
-    got_r, got_i = nearest_qam16(soft_r[checked], soft_i[checked], scale)
-    assert np.array_equal(got_r, sent_r[checked]) and np.array_equal(got_i, sent_i[checked]), (
-        "recovered 16QAM symbols are off their points"
-    )
+    anchors = [r - (UNWRAP_OFFSET - INPUT_OFFSET) + 1 for r in np.flatnonzero(stim.restart)]
+    edges = [0] + [a for a in anchors if 0 < a < stim.n] + [stim.n]
+    for first, last in zip(edges, edges[1:]):
+        seg = np.zeros(stim.n, dtype=bool)
+        seg[first:last] = True
+        seg &= checked
+        boundary = first < offsets.index(-8) * per_offset + per_offset
+        for pol in range(POLS):
+            args = (soft_r[seg, pol], soft_i[seg, pol], sent_r[seg, pol], sent_i[seg, pol])
+            if boundary:
+                hits = symbols_on_points(*args, scale)
+            else:
+                got_r, got_i = nearest_qam16(args[0], args[1], scale)
+                hits = (got_r == args[2]) & (got_i == args[3])
+            assert hits.all(), (f"beats {first} to {last - 1}, polarization {pol}: "
+                                f"{int((~hits).sum())} recovered symbols off their points")
 
 
 @cocotb.test()
@@ -604,7 +625,9 @@ async def test_16qam_middle_ring_sub_blocks(dut):
     with runs of 8 symbols from one class of the middle ring in every
     sub-block position. An 8-symbol search picks the image for those runs,
     so the estimate must come from the 16-symbol window: every sub-block at
-    the test phase next to the carrier and every symbol on its point."""
+    the test phase next to the carrier, refined to within one step of the
+    rotation table (64 units) of the carrier, and every symbol on its
+    point."""
     bench = Bench(dut)
     await bench.start()
     if not bench.en_16qam:
@@ -613,7 +636,6 @@ async def test_16qam_middle_ring_sub_blocks(dut):
     rng = np.random.default_rng(1111)
     scale = 57
     carrier = 1593
-    expected = 2048
     stim = Stimulus(bench.p, 40 if bench.p > 8 else 400, rng)
     stim.freq_en[:] = False
     stim.fmt[:] = FMT_16QAM
@@ -627,8 +649,8 @@ async def test_16qam_middle_ring_sub_blocks(dut):
     bench.finish()
 
     theta = bench.ref.theta[stim.valid]
-    wrong = np.argwhere(theta != expected)
-    assert wrong.size == 0, f"{len(wrong)} sub-block estimates off {expected}, first at {wrong[0]}"
+    wrong = np.argwhere(np.abs(wrapq(theta - carrier)) >= 64)
+    assert wrong.size == 0, f"{len(wrong)} sub-block estimates off {carrier}, first at {wrong[0]}"
     soft_r = np.concatenate([exp_r[c] for c in range(stim.n)], axis=1)
     soft_i = np.concatenate([exp_i[c] for c in range(stim.n)], axis=1)
     got_r, got_i = nearest_qam16(soft_r, soft_i, scale)
