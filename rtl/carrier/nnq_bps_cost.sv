@@ -139,18 +139,22 @@ module nnq_bps_cost
     return DistW'(result);
   endfunction
 
-  // Index of the point that distance() subtracts, with the same compares
+  // Index of the point that distance() subtracts, with the same compares. The
+  // arms assign rather than return, so that coverage counts them.
   function automatic level_t level(logic signed [NNQ_Y_W-1:0] value, logic [SCALE_W-1:0] scale);
     logic signed [DistW:0] point;
+    level_t                result;
     point = signed'((DistW + 1)'(scale));
     if ((DistW + 1)'(value) >= point) begin
-      return level_t'(3);
+      result = level_t'(3);
     end else if (value >= 0) begin
-      return level_t'(1);
+      result = level_t'(1);
     end else if ((DistW + 1)'(value) >= -point) begin
-      return level_t'(-1);
+      result = level_t'(-1);
+    end else begin
+      result = level_t'(-3);
     end
-    return level_t'(-3);
+    return result;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -9,6 +9,10 @@ module nnq_bps_refine
     localparam int unsigned THETA_W = NNQ_PH_W - 2
 ) (
     input  logic                      clk,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions' disable iff reads the asynchronous reset
+    input  logic                      rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic signed [   IN_W-1:0] re_i,
     input  logic signed [   IN_W-1:0] im_i,
     input  logic        [THETA_W-1:0] start_i,
@@ -83,30 +87,49 @@ module nnq_bps_refine
 
 `ifndef SYNTHESIS
   // verilog_format: off
-  // Checked without a reset because the refinement holds no state
+  // Checked without a reset, since the refinement holds no control state
   a_theta_known : assert property (
     @(posedge clk)
     !$isunknown({re_i, im_i, start_i}) |-> ##Steps !$isunknown(theta_o)
   );
 
-  // The correction stays within the sum of the six steps
-  angle_t                    start_q   [Steps];
-  logic signed [THETA_W-1:0] correction;
+  // The correction stays within the sum of the six steps, taken as a
+  // difference of quarter angles once the stages hold values from after reset
+  localparam int unsigned AgeW = $clog2(Steps + 1);
+
+  logic        [   AgeW-1:0] age_q;
+  angle_t                     start_q   [Steps];
+  logic                       known_q   [Steps];
+  logic signed [THETA_W-1:0]  correction;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (age_q != AgeW'(Steps)) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     start_q[0] <= start_i;
+    known_q[0] <= !$isunknown({re_i, im_i, start_i});
     for (int k = 1; k < Steps; k++) begin
       start_q[k] <= start_q[k-1];
+      known_q[k] <= known_q[k-1];
     end
   end
 
   assign correction = theta_o - start_q[Steps-1];
 
   a_correction_bounded : assert property (
-    @(posedge clk)
-    !$isunknown(start_q[Steps-1]) |-> correction inside {[-2559 : 2559]}
+    @(posedge clk) disable iff (!rst_n)
+    age_q == AgeW'(Steps) && known_q[Steps-1] |-> correction >= -2559 && correction <= 2559
   );
   // verilog_format: on
+`else
+  logic unused_rst_n;
+
+  assign unused_rst_n = rst_n;
 `endif
 
 endmodule

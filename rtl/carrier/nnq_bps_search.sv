@@ -259,6 +259,7 @@ module nnq_bps_search
         .IN_W(WinCorrW)
     ) u_refine (
         .clk    (clk),
+        .rst_n  (rst_n),
         .re_i   (best_q[MinLevels][s][0].re),
         .im_i   (best_q[MinLevels][s][0].im),
         .start_i(start),
