@@ -40,6 +40,19 @@ top_regs_no16qam          unit_regs_no16qam, top_model_no16qam (register map and
                           path of the build without 16QAM)
 top_regs_noprbs           unit_regs_noprbs, top_model_noprbs (the same for the build
                           without the PRBS checker)
+top_regs                  top_regs_p4 (the same register tests in the layout build),
+                          unit_regs (the register file of the default build)
+top_frozen                top_frozen_p4 (frozen taps at P = 4), top_model (every
+                          output of the default build bit-exact)
+top_update                top_update_p4 (the gradient against an independent sum at
+                          P = 4), unit_tap_update (the tap update of the default build)
+top_gap                   top_gap_p4, top_corner_dropout and top_qam_gap (gaps in the
+                          default build)
+top_reset                 top_reset_p4 (every reset test, these two included)
+top_corner_dead           top_corner_dead_p4 (the same dead-input case at P = 4)
+top_cma_p4                top_cma (CMA convergence and no bit error at 20 dB, default
+                          build), top_step10_p4 under Verilator (lock of the layout
+                          build from a blind start)
 unit_carrier_wander_p4,   none: both are known failures (the wander bound of the 16QAM
 unit_carrier_wander_p48   frequency estimate), so a CI run of them gates nothing; the
                           estimator's values are checked bit-exact by unit_carrier_p4
@@ -156,6 +169,20 @@ The datapath rules are checked as follows.
        top_los_p4, top_los_weak_p4 (3 LSB rms, no loss), the model
        self-test test_loss_of_signal_by_hand
      -
+   * - Detector at unit level: set and release after LOS_COUNT beats, a
+       run in one lane, a gap inside a run, LOS_COUNT 0 and 3, LOS_FLOOR 0,
+       the hold and loss tags, DC and gain held per lane and under a loss,
+       every beat against the reference of the unit (6.1)
+     - unit_ingest_p4, unit_ingest_p48 (test_loss_of_signal, and the other
+       tests with the detector at its reset values)
+     -
+   * - A low beat without the loss is held from the loops but counted by
+       the supervisor, so the windows do not move (6.1, 6.8)
+     - unit_ingest_p4, unit_ingest_p48 (test_loss_of_signal), unit_supervisor,
+       unit_supervisor_p4 (test_loss_of_signal), the model self-test
+       test_low_beat_keeps_the_windows, top_cover_sup_p4 (about 1 % of its
+       beats are low)
+     -
    * - Skew set used from t_a + 128, one set for all lanes, a second commit
        abandons the first computation (6.1)
      - unit_ingest_p4, top_model (two commits in quick succession),
@@ -178,6 +205,10 @@ The datapath rules are checked as follows.
      - top_update, top_update_p4 (against an independent gradient),
        unit_tap_update_p4
      - c_acc_xx_high to c_acc_yy_low (both limits of each filter)
+   * - A held beat writes no update, and updates resume with the next beat
+       that is not held (6.1, 6.4)
+     - unit_tap_update, unit_tap_update_p4 (hold)
+     -
    * - Software load, snapshot, restart, rebuild and re-center, and their
        order when they meet (6.4)
      - unit_tap_update_p4 (actions_meet), top_model, top_cover_sup_p4,
@@ -207,6 +238,11 @@ The datapath rules are checked as follows.
    * - Noiseless 16QAM in the layout build, four phases and a 1 GHz
        offset, no bit error after settling (6.5, 7.3)
      - top_qam_phase_p4
+     -
+   * - 16QAM at 22 dB through the PMD channel in the layout build, bit
+       error ratio at most 1e-3 from 10,000 symbols after lock, no restart
+       (6.5, 6.6)
+     - top_qam_noise_p4
      -
    * - Search refinement by the window's decision correlation, within
        2,559 units of the test phase, a zero window keeping it (6.5)
@@ -469,6 +505,10 @@ comes 121 cycles after the previous one, so a command can be placed in the
 cycle of the next action. Each placement is tried at the computed cycle and
 one cycle either side.
 
+The loss-of-signal detector runs at its reset values. About 1 % of the beats
+of this stimulus are low in some lane, in runs of at most 2. They never set
+LOS, and the supervisor counts them, so the period stays fixed.
+
 .. list-table:: Directed cover tests
    :header-rows: 1
    :widths: 30 70
@@ -496,3 +536,23 @@ one cycle either side.
    * - cover_registers
      - A write across the reset release, every access type and every error
        case
+
+6 Measurements outside CI
+=========================
+
+The SNR that each format needs for a bit error ratio of 1e-4 is measured on
+the bit-exact model by ``make ber-penalty`` (``dv/model/ber_penalty.py``),
+because the RTL is checked bit-exact against the model by the tests above.
+Every point runs the channel of the acquisition target (10 sections of
+0.03-sample DGD, random rotations) at one SNR on channel seeds 1 and 2, and
+bits are counted from 10,000 symbols after lock (from symbol 40,000 for
+DP-QPSK and 60,000 for DP-16QAM at the earliest), 2,000,000 bits per seed and
+point for DP-QPSK and 2,400,000 for DP-16QAM. The errors and bits of both
+seeds are added per point. The SNR is swept in steps of 0.25 dB from the
+theoretical value up, and the crossing is interpolated linearly in log BER
+between the two points around it. The theory is the exact bit error ratio of
+the differentially decoded format on an AWGN channel with the slicer and bit
+labels of the specification (section 6.6), computed in closed form from the
+Gaussian tail probability of each symbol component. The target writes the
+measured SNR, the theory and their difference (the penalty) for both formats
+to ``build/ber_penalty.txt``.
