@@ -13,8 +13,11 @@ PNR_CONFIG    ?= $(ROOT)/pnr/config.mk
 PNR_STAGE     ?= finish
 EQ_WALL       ?= 3600
 
-# Units and slices laid out by make pnr, with their parameters
-include $(ROOT)/pnr/units.mk
+# Units and slices laid out by make pnr, with their parameters. PNR_BLOCK=cdc
+# (synth.mk) takes the compensator's list, its reduced build and its netlist
+# tests instead of the equalizer's.
+PNR_UNITS_FILE := $(if $(filter cdc,$(PNR_BLOCK)),cdc_units.mk,units.mk)
+include $(ROOT)/pnr/$(PNR_UNITS_FILE)
 
 # -----------------------------------------------------------------------------
 # One unit or slice
@@ -42,7 +45,7 @@ PNR_LAYOUT_TOP = $(if $(PNR_BOXES),$(PNR_NAME),$(PNR_MODULE))
 PNR_LAYOUT_NET = $(if $(PNR_BOXES),$(PNR_GLUE_DIR)/glue.v,$(PNR_NETLIST))
 PNR_BOX_WORD   = $(subst $(space),$(comma),$(PNR_BOXES))
 REF_BOXES      = $(if $(PNR_BOXES),$(addprefix --blackbox ,$(PNR_BOXES)) --boxes-by-parameters)
-REF_RUN        = gatesyn ref --top $(PNR_MODULE) -D NNQ_BUILD=NNQ_CFG_LAYOUT $(addprefix -G ,$(PNR_PARAMS)) \
+REF_RUN        = gatesyn ref --top $(PNR_MODULE) -D $(SYN_MACRO)=$(UNIT_BUILD) $(addprefix -G ,$(PNR_PARAMS)) \
                    $(REF_BOXES) -f $(SYN_FILELIST)
 PNR_WORK       = $(PNR_DIR)/$(PNR_NAME)
 PNR_RESULTS    = $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
@@ -85,9 +88,11 @@ threads: $(PNR_CORES)
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 $(if $(wildcard $(PNR_STAGES)),hints: ['$(PNR_STAGES)'])
-$(if $(filter nnq_top_glue,$(PNR_NAME)),control_rule: off)
+$(if $(filter $(EQ_CONTROL_OFF),$(PNR_NAME)),control_rule: off)
 endef
 export EQ_JOB
+
+EQ_CONTROL_OFF := nnq_top_glue
 
 empty :=
 space := $(empty) $(empty)
@@ -155,14 +160,28 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report || rc=1; exit $$rc
 
 pnr-report:
-	@python3 scripts/pnr_report.py --dir $(PNR_DIR) --gate $(GATE_DIR) --out $(PNR_DIR)/results.md $(PNR_UNITS)
+	@python3 scripts/pnr_report.py --dir $(PNR_DIR) --gate $(GATE_DIR) --gate-tests $(GATE_TESTS) \
+	  --out $(PNR_DIR)/$(PNR_REPORT_NAME) $(PNR_UNITS)
 
 # -----------------------------------------------------------------------------
 # Netlist of the whole layout build in the simulator
 # -----------------------------------------------------------------------------
 
+ifeq ($(PNR_BLOCK),cdc)
+GATE_NETLIST  ?= $(SYN_DIR)/cdc_reduced/nnq_cdc_top.v
+GATE_DIR      ?= $(BUILD_DIR)/cdc-gate
+GATE_SYNTH    := synth-cdc-reduced
+GATE_TESTLIST := dv/cdc/gate/testlist
+GATE_TESTS    := cdc_gate_reset_x,cdc_gate_stream_n32
+PNR_REPORT_NAME := cdc_results.md
+else
 GATE_NETLIST  ?= $(SYN_DIR)/layout/nnq_top.v
 GATE_DIR      ?= $(BUILD_DIR)/gate
+GATE_SYNTH    := synth-layout
+GATE_TESTLIST := dv/gate/testlist
+GATE_TESTS    := gate_reset_x,gate_model_p4
+PNR_REPORT_NAME := results.md
+endif
 
 # One simulation of the layout build's netlist takes about 10 GB, so the
 # tests run one at a time
@@ -172,6 +191,16 @@ GATE_JOBS     ?= 1
 
 # A reset from an unknown state and one top-level test, on the cell models
 pnr-gate:
-	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory synth-layout
+	@test -f $(GATE_NETLIST) || $(MAKE) --no-print-directory $(GATE_SYNTH)
 	@NNQ_GATE_NETLIST=$(GATE_NETLIST) python3 scripts/run_tests.py --sim "$(SIM_RUN)" \
-	  --build $(GATE_DIR) --jobs $(GATE_JOBS) --tier long --timeout 14400 dv/gate/testlist
+	  --build $(GATE_DIR) --jobs $(GATE_JOBS) --tier long --timeout 14400 $(GATE_TESTLIST)
+
+# -----------------------------------------------------------------------------
+# CD compensator
+# -----------------------------------------------------------------------------
+
+.PHONY: cdc-pnr cdc-pnr-unit cdc-pnr-layout cdc-pnr-eq cdc-pnr-gate cdc-pnr-report
+
+# The same targets on the reduced build (N = 32) and pnr/cdc_units.mk
+cdc-pnr cdc-pnr-unit cdc-pnr-layout cdc-pnr-eq cdc-pnr-gate cdc-pnr-report:
+	@$(MAKE) --no-print-directory $(patsubst cdc-%,%,$@) PNR_BLOCK=cdc

@@ -52,11 +52,22 @@ SYN_SLICES_tap_update := nnq_grad_slice nnq_tap_filter
 # above about 4 million cells and says so in this message
 SYN_BORDER_UNKNOWN ?= paths across borders of modules is not known
 
-# One unit or slice module at P = 4, named with or without its prefix
+# One unit or slice module, named with or without its prefix, at P = 4 or,
+# with PNR_BLOCK=cdc, in the compensator's reduced build (N = 32)
+PNR_BLOCK    ?= nnq
 UNIT         ?=
 UNIT_TOP      = $(if $(filter nnq_%,$(UNIT)),$(UNIT),nnq_$(UNIT))
-UNIT_PARAMS  ?= CFG=nnq_pkg::NNQ_CFG_LAYOUT
 UNIT_KEEP    ?= 0
+
+ifeq ($(PNR_BLOCK),cdc)
+SYN_FILELIST := rtl/cdc/cdc.f
+SYN_MACRO    := NNQ_CDC_BUILD
+UNIT_BUILD   := NNQ_CDC_CFG_REDUCED
+UNIT_PARAMS  ?= CFG=nnq_cdc_pkg::NNQ_CDC_CFG_REDUCED
+else
+UNIT_BUILD   := NNQ_CFG_LAYOUT
+UNIT_PARAMS  ?= CFG=nnq_pkg::NNQ_CFG_LAYOUT
+endif
 
 # Synthesis of one build: folder, top, build macro, top parameters, kept
 # modules, least size of other kept modules, modules built once. The reset
@@ -110,7 +121,7 @@ synth-noprbs:
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: name a module, UNIT=ingest"; exit 1; }
-	@$(call SYN_RUN,unit/$(UNIT_TOP),$(UNIT_TOP),NNQ_CFG_LAYOUT,$(UNIT_PARAMS),,$(UNIT_KEEP))
+	@$(call SYN_RUN,unit/$(UNIT_TOP),$(UNIT_TOP),$(UNIT_BUILD),$(UNIT_PARAMS),,$(UNIT_KEEP))
 
 # Each unit alone with its slices built once, one after the other. A run whose
 # estimate does not time the border paths fails.
