@@ -9,7 +9,9 @@ rtl/cdc/nnq_cdc_fft_stage.sv
 rtl/cdc/nnq_cdc_fft.sv
 rtl/cdc/nnq_cdc_engine.sv
 rtl/cdc/nnq_cdc_bank.sv
+rtl/cdc/nnq_cdc_mult_slice.sv
 rtl/cdc/nnq_cdc_mult.sv
+rtl/cdc/nnq_cdc_monitor_slice.sv
 rtl/cdc/nnq_cdc_monitor.sv
 rtl/cdc/nnq_cdc_ifft_stage.sv
 rtl/cdc/nnq_cdc_combine.sv

@@ -43,7 +43,6 @@ module nnq_cdc_monitor
   localparam int unsigned WindowW = (1 << NNQ_CDC_MON_T_W);
   localparam int unsigned Align = NNQ_CDC_LAT_MUL;
 
-  typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [GroupW-1:0] group_t;
   typedef logic signed [ToneW-1:0] tone_t;
   typedef logic signed [ShiftW-1:0] shift_t;
@@ -70,19 +69,6 @@ module nnq_cdc_monitor
     group_t re;
     group_t im;
   } group_c_t;
-
-  // Y[k] conj(Y[k + N/2]) = (a.re b.re + a.im b.im) + j (a.im b.re - a.re b.im)
-  typedef struct packed {
-    prod_t re_re;
-    prod_t im_im;
-    prod_t im_re;
-    prod_t re_im;
-  } partial_t;
-
-  typedef struct packed {
-    nnq_cdc_spec_t low;
-    nnq_cdc_spec_t high;
-  } pair_t;
 
   // Per block: window settings and stamp as they were at the multiply
   typedef struct packed {
@@ -155,37 +141,37 @@ module nnq_cdc_monitor
   assign block_in.log2_blocks = cfg_m.log2_blocks;
   assign block_in.stamp = half_i.tag.stamp;
 
-  pair_t [NNQ_CDC_POLS-1:0][Units-1:0] pair_q;
-  logic                                pair_odd_q;
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NNQ_CDC_POLS; pol++) begin
-      for (int u = 0; u < Units; u++) begin
-        if (unit_sel[u].enable) begin
-          pair_q[pol][u].low  <= half_i.points[pol][{unit_sel[u].pair[PairW-1:0], 1'b0}];
-          pair_q[pol][u].high <= half_i.points[pol][{unit_sel[u].pair[PairW-1:0], 1'b1}];
-        end else begin
-          pair_q[pol][u] <= '0;
-        end
-      end
-    end
-  end
+  logic pair_odd_q;
 
   // ---------------------------------------------------------------------------
-  // Products
+  // Products and group sums
   // ---------------------------------------------------------------------------
 
-  partial_t [NNQ_CDC_POLS-1:0][Units-1:0] prod_q;
-  logic                                   prod_odd_q;
+  // Two slices of four units, laid out alone. Each holds the pair select, the
+  // products and the first level of the adder tree of its units.
+  localparam int unsigned SliceUnits = Units / 2;
+  localparam int unsigned SliceGroups = SliceUnits / 2;
 
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NNQ_CDC_POLS; pol++) begin
-      for (int u = 0; u < Units; u++) begin
-        prod_q[pol][u].re_re <= prod_t'(pair_q[pol][u].low.re) * prod_t'(pair_q[pol][u].high.re);
-        prod_q[pol][u].im_im <= prod_t'(pair_q[pol][u].low.im) * prod_t'(pair_q[pol][u].high.im);
-        prod_q[pol][u].im_re <= prod_t'(pair_q[pol][u].low.im) * prod_t'(pair_q[pol][u].high.re);
-        prod_q[pol][u].re_im <= prod_t'(pair_q[pol][u].low.re) * prod_t'(pair_q[pol][u].high.im);
-      end
+  logic                                    prod_odd_q;
+  logic                                    group_odd_q;
+  group_c_t [NNQ_CDC_POLS-1:0][Groups-1:0] group_q;
+  tone_c_t  [NNQ_CDC_POLS-1:0]             tone_q;
+
+  for (genvar slice = 0; slice < 2; slice++) begin : g_slice
+    group_c_t [NNQ_CDC_POLS-1:0][SliceGroups-1:0] slice_group;
+
+    nnq_cdc_monitor_slice #(
+        .CFG  (CFG),
+        .UNITS(SliceUnits)
+    ) u_slice (
+        .clk       (clk),
+        .points_i  (half_i.points),
+        .unit_sel_i(unit_sel[slice*SliceUnits+:SliceUnits]),
+        .group_o   (slice_group)
+    );
+
+    for (genvar pol = 0; pol < NNQ_CDC_POLS; pol++) begin : g_pol
+      assign group_q[pol][slice*SliceGroups+:SliceGroups] = slice_group[pol];
     end
   end
 
@@ -193,24 +179,8 @@ module nnq_cdc_monitor
   // Adder tree
   // ---------------------------------------------------------------------------
 
-  // Two units per group in the first level. The second level adds the groups
-  // of the odd half to the sum of its even half, so it holds the block's C in
-  // the cycle after the odd half.
-  group_c_t [NNQ_CDC_POLS-1:0][Groups-1:0] group_q;
-  logic                                    group_odd_q;
-  tone_c_t  [NNQ_CDC_POLS-1:0]             tone_q;
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NNQ_CDC_POLS; pol++) begin
-      for (int g = 0; g < Groups; g++) begin
-        group_q[pol][g].re <= group_t'(prod_q[pol][2*g].re_re) + group_t'(prod_q[pol][2*g].im_im)
-            + group_t'(prod_q[pol][2*g+1].re_re) + group_t'(prod_q[pol][2*g+1].im_im);
-        group_q[pol][g].im <= group_t'(prod_q[pol][2*g].im_re) - group_t'(prod_q[pol][2*g].re_im)
-            + group_t'(prod_q[pol][2*g+1].im_re) - group_t'(prod_q[pol][2*g+1].re_im);
-      end
-    end
-  end
-
+  // The second level adds the groups of the odd half to the sum of its even
+  // half, so it holds the block's C in the cycle after the odd half.
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NNQ_CDC_POLS; pol++) begin
       tone_c_t total;

@@ -28,25 +28,17 @@ module nnq_cdc_mult
   // Widths
   // ---------------------------------------------------------------------------
 
+  // Two slices of half the lanes each, so that each can be laid out alone
   localparam int unsigned Stages = $clog2(N) - 1;
-  localparam int unsigned ProdW = NNQ_CDC_SPEC_W + NNQ_CDC_COEF_W;
-  localparam int unsigned SumW = ProdW + 1;
-  localparam int unsigned RoundW = SumW - NNQ_CDC_COEF_FRAC;
+  localparam int unsigned Slices = 2;
+  localparam int unsigned Lanes = H / Slices;
+  localparam int unsigned RoundW = NNQ_CDC_SPEC_W + NNQ_CDC_COEF_W + 1 - NNQ_CDC_COEF_FRAC;
 
-  typedef logic signed [ProdW-1:0] prod_t;
-  typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [RoundW-1:0] round_t;
   typedef logic signed [NNQ_CDC_SPEC_W-1:0] spec_word_t;
   typedef nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][H-1:0] points_t;
+  typedef nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][Lanes-1:0] slice_points_t;
 
-  typedef struct packed {
-    prod_t re_re;
-    prod_t im_im;
-    prod_t re_im;
-    prod_t im_re;
-  } partial_t;
-
-  localparam sum_t RoundHalf = sum_t'(1) << (NNQ_CDC_COEF_FRAC - 1);
   localparam round_t SpecMax = round_t'({1'b0, {(NNQ_CDC_SPEC_W - 1) {1'b1}}});
   localparam round_t SpecMin = -SpecMax - round_t'(1);
 
@@ -58,18 +50,6 @@ module nnq_cdc_mult
       reversed |= ((lane >> b) & 1) << (Stages - 1 - b);
     end
     return 2 * reversed;
-  endfunction
-
-  function automatic spec_word_t saturate(sum_t value);
-    round_t rounded;
-    rounded = round_t'((value + RoundHalf) >>> NNQ_CDC_COEF_FRAC);
-    if (rounded > SpecMax) begin
-      return spec_word_t'(SpecMax);
-    end
-    if (rounded < SpecMin) begin
-      return spec_word_t'(SpecMin);
-    end
-    return spec_word_t'(rounded);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -95,84 +75,80 @@ module nnq_cdc_mult
   end
 
   // ---------------------------------------------------------------------------
-  // Coefficient select (cycle m + 1)
+  // Tag through select, products and sum (cycles m + 1 to m + 3)
   // ---------------------------------------------------------------------------
 
-  nnq_cdc_tag_t          select_tag_q;
-  points_t               select_points_q;
-  nnq_cdc_coef_t [H-1:0] select_coef_q;
+  nnq_cdc_tag_t select_tag_q;
+  nnq_cdc_tag_t prod_tag_q;
+  nnq_cdc_tag_t out_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       select_tag_q <= '0;
+      prod_tag_q   <= '0;
+      out_tag_q    <= '0;
     end else begin
       select_tag_q <= take_tag_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    select_points_q <= take_points_q;
-    for (int i = 0; i < H; i++) begin
-      select_coef_q[i] <= take_tag_q.odd ? active_set_i[even_bin(i)+1] : active_set_i[even_bin(i)];
+      prod_tag_q   <= select_tag_q;
+      out_tag_q    <= prod_tag_q;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Partial products (cycle m + 2)
+  // Coefficients of each lane
   // ---------------------------------------------------------------------------
 
-  nnq_cdc_tag_t                           prod_tag_q;
-  partial_t     [NNQ_CDC_POLS-1:0][H-1:0] prod_q;
+  nnq_cdc_coef_t [H-1:0] even_coef;
+  nnq_cdc_coef_t [H-1:0] odd_coef;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prod_tag_q <= '0;
-    end else begin
-      prod_tag_q <= select_tag_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NNQ_CDC_POLS; pol++) begin
-      for (int i = 0; i < H; i++) begin
-        prod_q[pol][i].re_re <= prod_t'(select_points_q[pol][i].re) * prod_t'(select_coef_q[i].re);
-        prod_q[pol][i].im_im <= prod_t'(select_points_q[pol][i].im) * prod_t'(select_coef_q[i].im);
-        prod_q[pol][i].re_im <= prod_t'(select_points_q[pol][i].re) * prod_t'(select_coef_q[i].im);
-        prod_q[pol][i].im_re <= prod_t'(select_points_q[pol][i].im) * prod_t'(select_coef_q[i].re);
-      end
-    end
+  for (genvar i = 0; i < H; i++) begin : g_coef
+    assign even_coef[i] = active_set_i[even_bin(i)];
+    assign odd_coef[i]  = active_set_i[even_bin(i)+1];
   end
 
   // ---------------------------------------------------------------------------
-  // Sum, rounding and saturation (cycle m + 3)
+  // Slices
   // ---------------------------------------------------------------------------
 
-  nnq_cdc_tag_t out_tag_q;
-  points_t      out_points_q;
+  slice_points_t low_points;
+  slice_points_t high_points;
+  slice_points_t low_product;
+  slice_points_t high_product;
+  points_t       out_points;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_tag_q <= '0;
-    end else begin
-      out_tag_q <= prod_tag_q;
-    end
+  for (genvar pol = 0; pol < NNQ_CDC_POLS; pol++) begin : g_pol
+    assign low_points[pol]            = take_points_q[pol][Lanes-1:0];
+    assign high_points[pol]           = take_points_q[pol][H-1:Lanes];
+    assign out_points[pol][Lanes-1:0] = low_product[pol];
+    assign out_points[pol][H-1:Lanes] = high_product[pol];
   end
 
-  always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NNQ_CDC_POLS; pol++) begin
-      for (int i = 0; i < H; i++) begin
-        out_points_q[pol][i].re <= saturate(
-            sum_t'(prod_q[pol][i].re_re) - sum_t'(prod_q[pol][i].im_im)
-        );
-        out_points_q[pol][i].im <= saturate(
-            sum_t'(prod_q[pol][i].re_im) + sum_t'(prod_q[pol][i].im_re)
-        );
-      end
-    end
-  end
+  nnq_cdc_mult_slice #(
+      .CFG  (CFG),
+      .LANES(Lanes)
+  ) u_low (
+      .clk        (clk),
+      .odd_i      (take_tag_q.odd),
+      .points_i   (low_points),
+      .even_coef_i(even_coef[Lanes-1:0]),
+      .odd_coef_i (odd_coef[Lanes-1:0]),
+      .points_o   (low_product)
+  );
+
+  nnq_cdc_mult_slice #(
+      .CFG  (CFG),
+      .LANES(Lanes)
+  ) u_high (
+      .clk        (clk),
+      .odd_i      (take_tag_q.odd),
+      .points_i   (high_points),
+      .even_coef_i(even_coef[H-1:Lanes]),
+      .odd_coef_i (odd_coef[H-1:Lanes]),
+      .points_o   (high_product)
+  );
 
   assign half_o.tag    = out_tag_q;
-  assign half_o.points = out_points_q;
+  assign half_o.points = out_points;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -56,7 +56,7 @@ bind nnq_cdc_mult nnq_cdc_mult_cover #(
     .clk    (clk),
     .rst_n  (rst_n),
     .valid  (prod_tag_q.valid),
-    .partial(prod_q)
+    .partial({u_high.prod_q, u_low.prod_q})
 );
 
 bind nnq_cdc_monitor nnq_cdc_monitor_cover #(

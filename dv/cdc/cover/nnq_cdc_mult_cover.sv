@@ -6,14 +6,14 @@ module nnq_cdc_mult_cover
   import nnq_cdc_pkg::*;
 #(
     parameter  nnq_cdc_cfg_t CFG   = NNQ_CDC_CFG_DEFAULT,
-    localparam int unsigned  H     = CFG.FFT_SIZE / 2,
+    localparam int unsigned  LANES = CFG.FFT_SIZE / 4,
     localparam int unsigned  ProdW = NNQ_CDC_SPEC_W + NNQ_CDC_COEF_W
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           valid,
-    // Partial products re re, im im, re im and im re of every lane
-    input logic [NNQ_CDC_POLS-1:0][H-1:0][3:0][ProdW-1:0] partial
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    valid,
+    // Partial products re re, im im, re im and im re of every lane, by slice
+    input logic [1:0][NNQ_CDC_POLS-1:0][LANES-1:0][3:0][ProdW-1:0] partial
 );
 
   localparam int unsigned SumW = ProdW + 1;
@@ -40,19 +40,21 @@ module nnq_cdc_mult_cover
   always_comb begin
     for (int pol = 0; pol < NNQ_CDC_POLS; pol++) begin
       saturated[pol] = 1'b0;
-      for (int i = 0; i < H; i++) begin
-        saturated[pol] |= clipped(
-            SumW'($signed(
-                partial[pol][i][PART_RE_RE]
-            )) - SumW'($signed(
-                partial[pol][i][PART_IM_IM]))
-        );
-        saturated[pol] |= clipped(
-            SumW'($signed(
-                partial[pol][i][PART_RE_IM]
-            )) + SumW'($signed(
-                partial[pol][i][PART_IM_RE]))
-        );
+      for (int slice = 0; slice < 2; slice++) begin
+        for (int i = 0; i < LANES; i++) begin
+          saturated[pol] |= clipped(
+              SumW'($signed(
+                  partial[slice][pol][i][PART_RE_RE]
+              )) - SumW'($signed(
+                  partial[slice][pol][i][PART_IM_IM]))
+          );
+          saturated[pol] |= clipped(
+              SumW'($signed(
+                  partial[slice][pol][i][PART_RE_IM]
+              )) + SumW'($signed(
+                  partial[slice][pol][i][PART_IM_RE]))
+          );
+        end
       end
     end
   end
