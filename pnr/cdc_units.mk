@@ -9,6 +9,11 @@ PNR_UNITS ?= cdc_regs cdc_engine cdc_framer cdc_bank cdc_output
 PNR_UNITS += cdc_fft_s1 cdc_fft_s2 cdc_ifft_s1 cdc_ifft_s2 cdc_split \
              cdc_fft_s4 cdc_fft_s8 cdc_ifft_s4 cdc_ifft_s8 cdc_combine
 
+# Slices of the multiply and the monitor, then the own logic of each sliced
+# unit and of the top level
+PNR_UNITS += cdc_monitor_slice cdc_mult_slice
+PNR_UNITS += cdc_mult_glue cdc_monitor_glue cdc_top_glue
+
 # -----------------------------------------------------------------------------
 # Transform stages
 # -----------------------------------------------------------------------------
@@ -33,3 +38,30 @@ PNR_MODULE_nnq_cdc_ifft_s4 = nnq_cdc_ifft_stage
 PNR_PARAMS_nnq_cdc_ifft_s4 = $(CDC_REDUCED) SPAN=4
 PNR_MODULE_nnq_cdc_ifft_s8 = nnq_cdc_ifft_stage
 PNR_PARAMS_nnq_cdc_ifft_s8 = $(CDC_REDUCED) SPAN=8
+
+# -----------------------------------------------------------------------------
+# Slices and glue
+# -----------------------------------------------------------------------------
+
+# Half the lanes of the multiply, and four of the monitor's eight units. The
+# two instances of each are alike, so one layout stands for both.
+PNR_PARAMS_nnq_cdc_mult_slice    = $(CDC_REDUCED) LANES=8
+PNR_PARAMS_nnq_cdc_monitor_slice = $(CDC_REDUCED) UNITS=4
+
+# The multiply keeps its take stage and tag, the monitor its settings,
+# adder tree, squares and windows
+PNR_MODULE_nnq_cdc_mult_glue     = nnq_cdc_mult
+PNR_BOXES_nnq_cdc_mult_glue      = nnq_cdc_mult_slice
+
+PNR_MODULE_nnq_cdc_monitor_glue  = nnq_cdc_monitor
+PNR_BOXES_nnq_cdc_monitor_glue   = nnq_cdc_monitor_slice
+
+# The reset synchronizer and the ready flop. Units with type parameters
+# cannot be boxes and are kept as modules, with the slices inside them as
+# boxes. The transform stages have type parameters too, so the kept
+# transforms go to the proof whole.
+PNR_MODULE_nnq_cdc_top_glue      = nnq_cdc_top
+PNR_BOXES_nnq_cdc_top_glue       = nnq_cdc_engine nnq_cdc_bank nnq_cdc_mult_slice \
+                                   nnq_cdc_monitor_slice
+PNR_KEEP_nnq_cdc_top_glue        = nnq_cdc_regs nnq_cdc_framer nnq_cdc_fft nnq_cdc_mult \
+                                   nnq_cdc_monitor nnq_cdc_ifft nnq_cdc_output

@@ -42,16 +42,24 @@ GLUE_UTILIZATION_nnq_sup_taps_glue    = 35
 GLUE_UTILIZATION_nnq_butterfly_glue   = 20
 GLUE_UTILIZATION_nnq_tap_update_glue  = 18
 GLUE_UTILIZATION_nnq_supervisor_glue  = 2
+GLUE_UTILIZATION_nnq_cdc_mult_glue    = 25
+
+# The compensator's output stage and combine carry a pin for every bit of
+# a time block, more than their cells' edges hold at the usual density
+GLUE_UTILIZATION_nnq_cdc_output       = 35
+GLUE_UTILIZATION_nnq_cdc_combine      = 35
 
 export CORE_UTILIZATION       ?= $(or $(GLUE_UTILIZATION_$(PNR_NAME)),45)
 export CORE_ASPECT_RATIO      ?= 1
 export CORE_MARGIN            ?= 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
-# The gradient select, the supervisor's state machine and the glue layouts
-# have more pins than every second track of their edges holds, so their
-# pins take every track
-ifneq ($(filter nnq_grad_select nnq_sup_fsm %_glue,$(PNR_NAME)),)
+# The gradient select, the supervisor's state machine, the compensator's
+# transform stages, multiply slices and output, and the glue layouts have
+# more pins than every second track of their edges holds, so their pins take
+# every track
+ifneq ($(filter nnq_grad_select nnq_sup_fsm nnq_cdc_fft_s% nnq_cdc_ifft_s% nnq_cdc_split \
+                nnq_cdc_combine nnq_cdc_mult_% nnq_cdc_output %_glue,$(PNR_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
