@@ -31,13 +31,13 @@ module nnq_cdc_fft
   // Split stage
   // ---------------------------------------------------------------------------
 
-  // Halves between the stages, spans N/4 down to 1
+  // Halves between the stages, spans N/4 down to 1. The stages take their
+  // types from CFG, which lays them out as the block's own, because a stage
+  // given a type cannot be a black box in a layout of the block.
   spec_half_t stage_half[L+1];
 
   nnq_cdc_split #(
-      .CFG         (CFG),
-      .frame_half_t(frame_half_t),
-      .spec_half_t (spec_half_t)
+      .CFG(CFG)
   ) u_split (
       .clk   (clk),
       .rst_n (rst_n),
@@ -52,9 +52,8 @@ module nnq_cdc_fft
   // In-place stages leave element i at bin rev(i) of each half
   for (genvar stage = 0; stage < L; stage++) begin : g_stage
     nnq_cdc_fft_stage #(
-        .CFG        (CFG),
-        .SPAN       (N / 4 >> stage),
-        .spec_half_t(spec_half_t)
+        .CFG (CFG),
+        .SPAN(N / 4 >> stage)
     ) u_stage (
         .clk   (clk),
         .rst_n (rst_n),

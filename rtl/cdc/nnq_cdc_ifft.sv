@@ -32,16 +32,16 @@ module nnq_cdc_ifft
   // ---------------------------------------------------------------------------
 
   // Halves between the stages, spans 1 up to N/4. Bit-reversed lanes come in
-  // and natural order leaves.
+  // and natural order leaves. The stages take their types from CFG, as in
+  // the forward transform.
   spec_half_t stage_half[L+1];
 
   assign stage_half[0] = half_i;
 
   for (genvar stage = 0; stage < L; stage++) begin : g_stage
     nnq_cdc_ifft_stage #(
-        .CFG        (CFG),
-        .SPAN       (1 << stage),
-        .spec_half_t(spec_half_t)
+        .CFG (CFG),
+        .SPAN(1 << stage)
     ) u_stage (
         .clk   (clk),
         .rst_n (rst_n),
@@ -55,9 +55,7 @@ module nnq_cdc_ifft
   // ---------------------------------------------------------------------------
 
   nnq_cdc_combine #(
-      .CFG         (CFG),
-      .spec_half_t (spec_half_t),
-      .time_block_t(time_block_t)
+      .CFG(CFG)
   ) u_combine (
       .clk    (clk),
       .rst_n  (rst_n),
