@@ -56,12 +56,12 @@ PNR_BOXES_nnq_cdc_mult_glue      = nnq_cdc_mult_slice
 PNR_MODULE_nnq_cdc_monitor_glue  = nnq_cdc_monitor
 PNR_BOXES_nnq_cdc_monitor_glue   = nnq_cdc_monitor_slice
 
-# The reset synchronizer and the ready flop. Units with type parameters
-# cannot be boxes and are kept as modules, with the slices inside them as
-# boxes. The transform stages have type parameters too, so the kept
-# transforms go to the proof whole.
+# The reset synchronizer and the ready flop. Units given types by the top
+# level cannot be boxes and are kept as modules, with the stages and slices
+# inside them as boxes.
 PNR_MODULE_nnq_cdc_top_glue      = nnq_cdc_top
-PNR_BOXES_nnq_cdc_top_glue       = nnq_cdc_engine nnq_cdc_bank nnq_cdc_mult_slice \
-                                   nnq_cdc_monitor_slice
+PNR_BOXES_nnq_cdc_top_glue       = nnq_cdc_engine nnq_cdc_bank nnq_cdc_split nnq_cdc_fft_stage \
+                                   nnq_cdc_mult_slice nnq_cdc_monitor_slice nnq_cdc_ifft_stage \
+                                   nnq_cdc_combine
 PNR_KEEP_nnq_cdc_top_glue        = nnq_cdc_regs nnq_cdc_framer nnq_cdc_fft nnq_cdc_mult \
                                    nnq_cdc_monitor nnq_cdc_ifft nnq_cdc_output

@@ -37,12 +37,14 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # A glue layout has a pin for every net between the unit's own cells and
 # its slices, several thousand for the larger units, so its core is sized
 # for the pins on its edges rather than for its cells. The supervisor's glue
-# holds a few cells only, and its core is kept wide enough for the power grid.
+# and the compensator's top-level glue hold a few cells only, and their cores
+# are kept wide enough for the power grid.
 GLUE_UTILIZATION_nnq_sup_taps_glue    = 35
 GLUE_UTILIZATION_nnq_butterfly_glue   = 20
 GLUE_UTILIZATION_nnq_tap_update_glue  = 18
 GLUE_UTILIZATION_nnq_supervisor_glue  = 2
 GLUE_UTILIZATION_nnq_cdc_mult_glue    = 25
+GLUE_UTILIZATION_nnq_cdc_top_glue     = 2
 
 # The compensator's output stage and combine carry a pin for every bit of
 # a time block, more than their cells' edges hold at the usual density
