@@ -82,6 +82,27 @@ side by side on six cores.
    cdc_top_random_n32_long     32     long   55        random_mix, eight times longer
    ==========================  =====  =====  ========  ====================================
 
+2.1 Netlist tests
+-----------------
+
+The synthesized netlist of the reduced build (``make synth-cdc-reduced``)
+runs on the platform's cell models in the simulator, without timing, by the
+runs of ``dv/cdc/gate/testlist``. ``make cdc-pnr-gate`` starts them, and
+``make cdc-pnr`` runs them after the layouts. They are listed below.
+
+.. table:: Netlist runs
+
+   ====================  =========================================================
+   Run                   Check
+   ====================  =========================================================
+   cdc_gate_reset_x      Every register and data input starts unknown and both
+                         ports are idle. out_valid_o, pready_o, pslverr_o and
+                         irq_o must be known in reset and in each of the 200
+                         cycles after its release.
+   cdc_gate_stream_n32   stream_continuous and stream_gaps of cdc_top_stream_n32,
+                         bit-exact against the model
+   ====================  =========================================================
+
 3 Features and rules
 ====================
 
