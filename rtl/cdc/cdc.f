@@ -14,6 +14,7 @@ rtl/cdc/nnq_cdc_mult.sv
 rtl/cdc/nnq_cdc_monitor_slice.sv
 rtl/cdc/nnq_cdc_monitor.sv
 rtl/cdc/nnq_cdc_ifft_stage.sv
+rtl/cdc/nnq_cdc_combine_slice.sv
 rtl/cdc/nnq_cdc_combine.sv
 rtl/cdc/nnq_cdc_ifft.sv
 rtl/cdc/nnq_cdc_output.sv

@@ -28,34 +28,6 @@ module nnq_cdc_combine
 );
 
   // ---------------------------------------------------------------------------
-  // Widths
-  // ---------------------------------------------------------------------------
-
-  // t = rnd(o conj(T), 14) stays below 2^16 in magnitude, so 17 bits hold it
-  localparam int unsigned SpecW = NNQ_CDC_SPEC_W;
-  localparam int unsigned TwW = NNQ_CDC_TW_W;
-  localparam int unsigned TermW = SpecW + 1;
-  localparam int unsigned SumW = SpecW + 2;
-  localparam int unsigned ProdW = SpecW + TwW + 1;
-  localparam int unsigned Shift = NNQ_CDC_TW_FRAC;
-
-  localparam logic signed [ProdW-1:0] Round = ProdW'(1) <<< (Shift - 1);
-
-  typedef struct packed {
-    logic signed [TermW-1:0] re;
-    logic signed [TermW-1:0] im;
-  } term_t;
-
-  function automatic logic signed [SpecW-1:0] sat(logic signed [SumW-1:0] value);
-    logic [SumW-SpecW:0] upper;
-    upper = value[SumW-1:SpecW-1];
-    if (upper == '0 || upper == '1) begin
-      return value[SpecW-1:0];
-    end
-    return {value[SumW-1], {(SpecW - 1) {~value[SumW-1]}}};
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
 
@@ -85,49 +57,40 @@ module nnq_cdc_combine
   assign block_o.tag = tag_q;
 
   // ---------------------------------------------------------------------------
-  // Butterflies
+  // Slices
   // ---------------------------------------------------------------------------
 
-  nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][N-1:0] points_q;
+  // Two slices of half the lanes each, so that each can be laid out and
+  // proved alone
+  localparam int unsigned Lanes = H / 2;
 
-  for (genvar pol = 0; pol < NNQ_CDC_POLS; pol++) begin : g_pol
-    for (genvar lane = 0; lane < H; lane++) begin : g_lane
-      localparam nnq_cdc_tw_t Tw = cdc_twiddle(N, lane);
+  nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][N-1:0] points;
 
-      nnq_cdc_spec_t             odd;
-      logic signed   [ProdW-1:0] prod_re;
-      logic signed   [ProdW-1:0] prod_im;
-      nnq_cdc_spec_t             even_q;
-      term_t                     t_q;
+  for (genvar slice = 0; slice < 2; slice++) begin : g_slice
+    nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][Lanes-1:0] odd;
+    nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][Lanes-1:0] low;
+    nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][Lanes-1:0] high;
 
-      assign odd = half_i.points[pol][lane];
-
-      // The even half waits one cycle for its odd half
-      always_ff @(posedge clk) begin
-        if (take_even) begin
-          even_q <= half_i.points[pol][lane];
-        end
-      end
-
-      // Conjugate twiddle with its rounding in one tree
-      assign prod_re = ProdW'(odd.re) * ProdW'(Tw.re) + ProdW'(odd.im) * ProdW'(Tw.im) + Round;
-      assign prod_im = ProdW'(odd.im) * ProdW'(Tw.re) - ProdW'(odd.re) * ProdW'(Tw.im) + Round;
-
-      always_ff @(posedge clk) begin
-        t_q.re <= TermW'(prod_re >>> Shift);
-        t_q.im <= TermW'(prod_im >>> Shift);
-      end
-
-      always_ff @(posedge clk) begin
-        points_q[pol][lane].re   <= sat(SumW'(even_q.re) + SumW'(t_q.re));
-        points_q[pol][lane].im   <= sat(SumW'(even_q.im) + SumW'(t_q.im));
-        points_q[pol][lane+H].re <= sat(SumW'(even_q.re) - SumW'(t_q.re));
-        points_q[pol][lane+H].im <= sat(SumW'(even_q.im) - SumW'(t_q.im));
-      end
+    for (genvar pol = 0; pol < NNQ_CDC_POLS; pol++) begin : g_pol
+      assign odd[pol]                          = half_i.points[pol][slice*Lanes+:Lanes];
+      assign points[pol][slice*Lanes+:Lanes]   = low[pol];
+      assign points[pol][H+slice*Lanes+:Lanes] = high[pol];
     end
+
+    nnq_cdc_combine_slice #(
+        .CFG  (CFG),
+        .FIRST(slice * Lanes),
+        .LANES(Lanes)
+    ) u_slice (
+        .clk        (clk),
+        .take_even_i(take_even),
+        .points_i   (odd),
+        .low_o      (low),
+        .high_o     (high)
+    );
   end
 
-  assign block_o.points = points_q;
+  assign block_o.points = points;
 
   // ---------------------------------------------------------------------------
   // Assertions
