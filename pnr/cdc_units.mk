@@ -7,12 +7,12 @@ CDC_REDUCED := CFG=nnq_cdc_pkg::NNQ_CDC_CFG_REDUCED
 # Whole units, smallest first, then the stages of both transforms
 PNR_UNITS ?= cdc_regs cdc_engine cdc_framer cdc_bank cdc_output
 PNR_UNITS += cdc_fft_s1 cdc_fft_s2 cdc_ifft_s1 cdc_ifft_s2 cdc_split \
-             cdc_fft_s4 cdc_fft_s8 cdc_ifft_s4 cdc_ifft_s8 cdc_combine
+             cdc_fft_s4 cdc_fft_s8 cdc_ifft_s4 cdc_ifft_s8
 
 # Slices of the multiply and the monitor, then the own logic of each sliced
 # unit and of the top level
-PNR_UNITS += cdc_monitor_slice cdc_mult_slice
-PNR_UNITS += cdc_mult_glue cdc_monitor_glue cdc_top_glue
+PNR_UNITS += cdc_combine_low cdc_combine_high cdc_monitor_slice cdc_mult_slice
+PNR_UNITS += cdc_combine_glue cdc_mult_glue cdc_monitor_glue cdc_top_glue
 
 # -----------------------------------------------------------------------------
 # Transform stages
@@ -43,13 +43,22 @@ PNR_PARAMS_nnq_cdc_ifft_s8 = $(CDC_REDUCED) SPAN=8
 # Slices and glue
 # -----------------------------------------------------------------------------
 
+# Lanes 0 to 7 and 8 to 15 of the combine, whose twiddles differ
+PNR_MODULE_nnq_cdc_combine_low   = nnq_cdc_combine_slice
+PNR_PARAMS_nnq_cdc_combine_low   = $(CDC_REDUCED) FIRST=0 LANES=8
+PNR_MODULE_nnq_cdc_combine_high  = nnq_cdc_combine_slice
+PNR_PARAMS_nnq_cdc_combine_high  = $(CDC_REDUCED) FIRST=8 LANES=8
+
 # Half the lanes of the multiply, and four of the monitor's eight units. The
 # two instances of each are alike, so one layout stands for both.
 PNR_PARAMS_nnq_cdc_mult_slice    = $(CDC_REDUCED) LANES=8
 PNR_PARAMS_nnq_cdc_monitor_slice = $(CDC_REDUCED) UNITS=4
 
-# The multiply keeps its take stage and tag, the monitor its settings,
-# adder tree, squares and windows
+# The combine keeps its tag, the multiply its take stage and tag, the
+# monitor its settings, adder tree, squares and windows
+PNR_MODULE_nnq_cdc_combine_glue  = nnq_cdc_combine
+PNR_BOXES_nnq_cdc_combine_glue   = nnq_cdc_combine_slice
+
 PNR_MODULE_nnq_cdc_mult_glue     = nnq_cdc_mult
 PNR_BOXES_nnq_cdc_mult_glue      = nnq_cdc_mult_slice
 
@@ -62,6 +71,6 @@ PNR_BOXES_nnq_cdc_monitor_glue   = nnq_cdc_monitor_slice
 PNR_MODULE_nnq_cdc_top_glue      = nnq_cdc_top
 PNR_BOXES_nnq_cdc_top_glue       = nnq_cdc_engine nnq_cdc_bank nnq_cdc_split nnq_cdc_fft_stage \
                                    nnq_cdc_mult_slice nnq_cdc_monitor_slice nnq_cdc_ifft_stage \
-                                   nnq_cdc_combine
+                                   nnq_cdc_combine_slice
 PNR_KEEP_nnq_cdc_top_glue        = nnq_cdc_regs nnq_cdc_framer nnq_cdc_fft nnq_cdc_mult \
                                    nnq_cdc_monitor nnq_cdc_ifft nnq_cdc_output

@@ -37,19 +37,19 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # A glue layout has a pin for every net between the unit's own cells and
 # its slices, several thousand for the larger units, so its core is sized
 # for the pins on its edges rather than for its cells. The supervisor's glue
-# and the compensator's top-level glue hold a few cells only, and their cores
-# are kept wide enough for the power grid.
+# and the compensator's top-level and combine glue hold a few cells only, and
+# their cores are kept wide enough for the power grid.
 GLUE_UTILIZATION_nnq_sup_taps_glue    = 35
 GLUE_UTILIZATION_nnq_butterfly_glue   = 20
 GLUE_UTILIZATION_nnq_tap_update_glue  = 18
 GLUE_UTILIZATION_nnq_supervisor_glue  = 2
 GLUE_UTILIZATION_nnq_cdc_mult_glue    = 25
 GLUE_UTILIZATION_nnq_cdc_top_glue     = 2
+GLUE_UTILIZATION_nnq_cdc_combine_glue = 2
 
-# The compensator's output stage and combine carry a pin for every bit of
-# a time block, more than their cells' edges hold at the usual density
+# The compensator's output stage carries a pin for every bit of a time
+# block, more than its cells' edges hold at the usual density
 GLUE_UTILIZATION_nnq_cdc_output       = 35
-GLUE_UTILIZATION_nnq_cdc_combine      = 35
 
 export CORE_UTILIZATION       ?= $(or $(GLUE_UTILIZATION_$(PNR_NAME)),45)
 export CORE_ASPECT_RATIO      ?= 1
@@ -57,11 +57,11 @@ export CORE_MARGIN            ?= 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
 # The gradient select, the supervisor's state machine, the compensator's
-# transform stages, multiply slices and output, and the glue layouts have
+# transform stages, slices and output, and the glue layouts have
 # more pins than every second track of their edges holds, so their pins take
 # every track
 ifneq ($(filter nnq_grad_select nnq_sup_fsm nnq_cdc_fft_s% nnq_cdc_ifft_s% nnq_cdc_split \
-                nnq_cdc_combine nnq_cdc_mult_% nnq_cdc_output %_glue,$(PNR_NAME)),)
+                nnq_cdc_combine_% nnq_cdc_mult_% nnq_cdc_output %_glue,$(PNR_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
