@@ -67,11 +67,12 @@ PNR_FLOW = cd $(PNR_WORK) && env -u MAKEFLAGS -u MAKELEVEL \
     -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 # Reference of the RTL and job of the equivalence check. The top level's
-# glue holds the reset synchronizer, whose second flop drives every clear of
-# the block. eqcheck finds no partner of its own for that flop in the
-# reference (control-hazard, exit 2), also with the glue written into the
-# wrapper under the names of the reference and with controls: plain, so its
-# job drops the control rule, and pulses on the clears go unchecked there.
+# glue of either block holds the reset synchronizer, whose second flop
+# drives every clear of the block. eqcheck finds no partner of its own for
+# that flop in the reference (control-hazard, exit 2), also with the glue
+# written into the wrapper under the names of the reference and with
+# controls: plain, so its job drops the control rule, and pulses on the
+# clears go unchecked there. The compensator's top glue ends the same way.
 define EQ_JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -92,7 +93,7 @@ $(if $(filter $(EQ_CONTROL_OFF),$(PNR_NAME)),control_rule: off)
 endef
 export EQ_JOB
 
-EQ_CONTROL_OFF := nnq_top_glue
+EQ_CONTROL_OFF := nnq_top_glue nnq_cdc_top_glue
 
 empty :=
 space := $(empty) $(empty)
