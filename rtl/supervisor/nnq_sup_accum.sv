@@ -24,7 +24,6 @@ module nnq_sup_accum
 
     // Beat sums (the error tag arrives two cycles ahead of them)
     input logic                                   e_valid_i,
-    input logic                                   e_hold_i,
     input logic                                   e_los_i,
     input logic [NNQ_ERRPOW_W-1:0]                err_pow_i,
     input logic [    BeatPowW-1:0]                px_i,
@@ -80,17 +79,14 @@ module nnq_sup_accum
   // ---------------------------------------------------------------------------
 
   logic [ErrPowDelay-1:0] e_valid_q;
-  logic [ErrPowDelay-1:0] e_hold_q;
   logic [ErrPowDelay-1:0] e_los_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_valid_q <= '0;
-      e_hold_q  <= '0;
       e_los_q   <= '0;
     end else begin
       e_valid_q <= {e_valid_q[ErrPowDelay-2:0], e_valid_i};
-      e_hold_q  <= {e_hold_q[ErrPowDelay-2:0], e_valid_i && e_hold_i};
       e_los_q   <= {e_los_q[ErrPowDelay-2:0], e_valid_i && e_los_i};
     end
   end
@@ -116,7 +112,7 @@ module nnq_sup_accum
   assign win_log2   = (win_log2_i < 4'(MinWinLog2)) ? 4'(MinWinLog2) : win_log2_i;
   assign last_index = CountW'((1 << win_log2) - 1);
   assign blocked    = act_i || (skip_q != '0);
-  assign count_beat = e_valid_q[ErrPowDelay-1] && !e_hold_q[ErrPowDelay-1] && !blocked;
+  assign count_beat = e_valid_q[ErrPowDelay-1] && !los_o && !blocked;
   assign first      = (count_q == '0);
   // A window already past a length lowered in its course closes at once
   assign last       = (count_q >= last_index);
@@ -295,7 +291,7 @@ module nnq_sup_accum
   assert property (@(posedge clk) disable iff (!rst_n) act_i || los_o |=> count_q == '0);
 
   a_held_not_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) e_hold_q[ErrPowDelay-1] |-> !count_beat);
+  assert property (@(posedge clk) disable iff (!rst_n) los_o |-> !count_beat);
 
   a_close_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) close_q |-> !close);

@@ -117,9 +117,8 @@ module nnq_supervisor
       .clk          (clk),
       .rst_n        (rst_n),
       .e_valid_i    (e_tag_i.valid),
-      // A beat that is low without a loss of signal is still counted, so the
-      // window boundaries do not move with chance lows of a live signal
-      .e_hold_i     (e_tag_i.los),
+      // Only a beat under loss of signal is left out of the window, so chance
+      // low beats of a live signal do not move the window boundaries
       .e_los_i      (e_tag_i.los),
       .err_pow_i    (err_pow_i),
       .px_i         (beat_px),
