@@ -759,6 +759,39 @@ its review, which found no fault.
        core.
      - Lint and elaboration of the four builds.
 
+1.11 Chance low beats of a live signal
+--------------------------------------
+
+The directed cover runs found one more case once they ran with the
+loss-of-signal detector at its reset values. It was fixed in the
+specification, the model and the supervisor, and no reviewer outside the
+change worked cases through the fix.
+
+.. list-table:: Chance low beat findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 57
+     - Live QPSK at P = 4 with 2 LSB of noise. About 1% of beats are low in
+       some lane by chance (eight samples near plus or minus 30), runs of
+       at most 2 beats, so the loss of signal is never set. Every such beat
+       was held and left out of the supervisor's window count, which moved
+       every later window boundary by one cycle, so commands and gaps timed
+       on the window period missed the re-center they aimed at.
+     - medium
+     - The supervisor counts every valid beat that does not carry the loss
+       of signal. A low beat is still held from the DC, gain, tap and
+       frequency updates (listed in the known issues).
+     - top_cover_sup_p4 and top_cover_misc_p4 with the detector on
+       (c_commit_at_recenter, c_gap_at_skip), model self-test
+       test_low_beat_keeps_the_windows, unit_supervisor, top_corner_dead,
+       top_corner_dead_p4, top_corner_dead_stuck_p4.
+
 2 CD compensator
 ================
 

@@ -7,15 +7,18 @@ per clock, and delivers 48 symbols per polarization per clock with soft values
 and differentially decoded hard bits, at a fixed latency of 53 clocks and with
 no backpressure.
 
-The equalizer reached release 1.0 on an earlier revision. This revision
-adds a loss-of-signal detector in the ingest, programmable limits of the lock
-test, a 16QAM frequency estimate on the inner and outer rings, and frequency
-loop settings that follow the build. The features below are built and tested
-at the top level, every target of the requirements stands beside its
-measured figure and the make target that measured it, and the known issues
-are listed at the end of the equalizer's part. The layout and netlist figures
-were measured on the RTL of release 1.0, and the known issues name the units
-changed since.
+The equalizer reached release 1.0 on an earlier revision. Later revisions
+added a loss-of-signal detector in the ingest, programmable limits of the
+lock test and frequency loop settings that follow the build. This revision
+adds a second stage to the 16QAM phase search, a 16QAM frequency term from
+the fourth powers of sub-block sums after the NCO, 16QAM step values under
+which the equalizer has converged before the search decides, and one APB4
+slave port shared by the register files of both blocks. The features below
+are built and tested at the top level, every target of the requirements
+stands beside its measured figure and the make target that measured it, and
+the known issues are listed at the end of the equalizer's part. The layout
+and netlist figures were measured on the RTL of release 1.0, and the known
+issues name the units changed since.
 
 The repository also holds the first companion block, the chromatic-dispersion
 compensator `nnq_cdc_top` ([CD compensator](#cd-compensator)), which can run
@@ -56,11 +59,11 @@ there.
 | Error | CMA error with R2 per format, radius-directed error for 16QAM, gradient positions carried in the beat tag, error power per beat |
 | Tap update | Block gradient over the gradient positions, 20-bit accumulators, power-of-two step from acquisition to tracking, leakage, freeze, software tap load, restart, rebuild and re-center with stale updates discarded, loop delay of 16 clocks |
 | Supervisor | Lock from the error power with hysteresis and from the dispersion ratio of each output, singularity from the X-Y correlation and the tap determinant, divergence from the tap norm, walk from the energy centroid of the in-band taps, recovery actions, event counters and interrupts, lock limits in a register, reset values that meet the QPSK targets |
-| Carrier recovery | Fourth-power frequency estimate (for 16QAM on pairs of inner and outer ring symbols) and NCO with slip compensation, Viterbi-Viterbi (QPSK) per sub-block and 16-phase blind phase search (16QAM) over a 16-symbol window, unwrap across beats, second rotation |
+| Carrier recovery | Fourth-power frequency estimate and NCO with slip compensation; for 16QAM the estimate acquires on pairs of inner and outer ring symbols and, once lock has held, follows the phase steps between sub-block sums of the fourth powers of those rings after the NCO; Viterbi-Viterbi (QPSK) per sub-block and 16-phase blind phase search (16QAM) over a 16-symbol window, the chosen phase refined by the angle of the window's correlation with its decisions; unwrap across beats, second rotation |
 | Decision | QPSK and 16QAM slicers, differential quadrant decoding across beats, rotation-invariant inner bits |
 | Monitors | EVM-based SNR estimate per polarization in 1/256 dB, PRBS checker (PRBS7 to PRBS31) with sync and error counters |
 | Timing | Gardner detector on the ingest output with a PI loop filter and the 16-bit timing-error word, reset gains that settle a 200 ppm offset through the synthesizer |
-| Registers | APB4 slave, shadow, staging and active configuration, commit at a beat boundary, tap snapshot and load buffer, interrupts |
+| Registers | APB4 slave (the port module of `rtl/common`, shared with the CD compensator), shadow, staging and active configuration, commit at a beat boundary, tap snapshot and load buffer, interrupts |
 
 The block specification, with every port, register, number format, loop
 timing and rule, is [doc/interface.rst](doc/interface.rst). The design review
@@ -107,49 +110,36 @@ of one build share its model, and every model shares one build of
 Verilator's run-time library. The mutant runner takes the run of each of its
 tests without a fault from the `make test` of the same `make ci`. That run
 counts only when the same row of `dv/testlist` ran there on the same sources
-and simulator and passed.
+and simulator and passed. The run of a faulty copy stops at its first failed
+test case, which already catches the fault.
 
 The times below were measured by running `.ci/run` on a clean clone with an
-empty HOME and `CI=true`. The 2-CPU runs were pinned to two CPUs of an 8-core
-machine (`taskset -c 0,1`) on revision 0e0b8ac, twice, while other work kept
-the remaining six CPUs busy. The two runs differ only in that other work, so
-their spread shows how much it slows the two CPUs. The 8-CPU run had the whole
-machine but for a netlist simulation in its first four minutes, on revision
-dd16aac. These three revisions hold the equalizer's steps only. On two CPUs,
-revision 5d615a7, the last one before the changes of the CI scripts, took
-35.7 minutes, with 853 s for `make test`, 747 s for `make coverage` and 358 s
-for `make mutants`.
+empty HOME and `CI=true`. The 2-CPU run was pinned to two CPUs of the 8-core
+machine (`taskset -c 0,1`) on revision 10cb20e, while other work kept the
+remaining six CPUs busy. That revision holds every CI row of the equalizer's
+test list as it stands now, but not the phase search refinement, the
+sub-block frequency term, the pipelined skew engine and the slices of the
+compensator. The last run was pinned to the other six CPUs
+(`taskset -c 2-7`) on revision 560fb0c, which holds the RTL and tests of this
+revision, while a long 16QAM unit test ran beside it. A 2-CPU run of that
+revision has not been measured.
 
-| Step | 2 CPUs, first run | 2 CPUs, second run | 8 CPUs (dd16aac) |
-|---|---|---|---|
-| System and Python packages, tool check | 11 s | 17 s | 16 s |
-| `make lint-elab` (lint and elaboration of the four builds) | 91 s | 125 s | 62 s |
-| `make test` (67 tests of the CI tier and the 112 model self-tests) | 987 s | 1172 s | 416 s |
-| `make coverage` (33 tests under Verilator) | 562 s | 590 s | 405 s |
-| `make formal` | 115 s | 206 s | 140 s |
-| `make mutants` (46 rows, and at dd16aac 13 runs without a fault) | 395 s | 391 s | 246 s |
-| Whole run | 36.0 min | 41.7 min | 21.4 min |
-
-On this revision the CI tier of the equalizer holds 70 tests and 119 model
-self-tests, and the compensator's steps follow. `.ci/run` ran on a clean
-clone of revision add0fef with an empty HOME and `CI=true` on the whole
-8-core machine, with nothing else running, and passed in 17.4 minutes of
-`make ci` (18 minutes in all). A run of this revision on two CPUs alone has
-not been measured.
-
-| Step | 8 CPUs (add0fef) |
-|---|---|
-| System and Python packages, tool check | 11 s |
-| `make lint-elab` | 50 s |
-| `make test` (70 tests and 119 model self-tests) | 359 s |
-| `make coverage` (33 tests under Verilator) | 204 s |
-| `make formal` | 51 s |
-| `make mutants` (47 rows) | 159 s |
-| `make cdc-lint-elab` | 25 s |
-| `make cdc-test` (19 tests and 66 model self-tests) | 49 s |
-| `make cdc-coverage` (8 runs under Verilator) | 64 s |
-| `make cdc-formal` | 22 s |
-| `make cdc-mutants` (30 rows) | 40 s |
+| Step | 2 CPUs (10cb20e) | 6 CPUs (560fb0c) |
+|---|---|---|
+| System and Python packages, tool check | 10 s | 15 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 116 s | 80 s |
+| `make test` (64 tests of the CI tier and the model self-tests) | 1,059 s | 427 s |
+| `make coverage` (33 tests under Verilator) | 617 s | 256 s |
+| `make formal` | 74 s | 137 s |
+| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 321 s | 194 s |
+| The equalizer's steps | 36.5 min | 18.2 min |
+| `make cdc-lint-elab` | 22 s | 22 s |
+| `make cdc-test` (19 tests and the model self-tests) | 89 s | 47 s |
+| `make cdc-coverage` (8 runs under Verilator) | 213 s | 92 s |
+| `make cdc-formal` | 31 s | 18 s |
+| `make cdc-mutants` (30 rows) | 100 s | 27 s |
+| The compensator's steps | 7.6 min | 3.4 min |
+| `make ci` | 44.0 min | 21.7 min |
 
 | Target | What it runs |
 |---|---|
@@ -189,18 +179,20 @@ load), so they measure the register reset values.
 | Lock on programmed supervisor values (window 2^6, LOCK_COUNT 4, STEP_ACQ 7) | within 100,000 symbols | 18,432 symbols | `make test` (top_target_programmed) |
 | 45-degree equal-power coupling, DP-QPSK at 12 dB | lock within 100,000 symbols, never on mixed outputs | lock at 33,792, 39,936, 58,368 and 46,080 symbols on seeds 1 to 4, none on a mixed output, bit error ratio 1.5e-4 to 2.8e-4 after lock | `make test TIER=long` (top_corner_coupling45, _s2 to _s4) |
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
-| 16QAM without noise, four fixed phases and a 1 GHz carrier offset | no bit error (test) | no bit error after 30,000 symbols | `make test` (top_qam_phase) |
+| 16QAM without noise, four fixed phases and a 1 GHz carrier offset, P = 48 | no bit error (test) | no bit error after 30,000 symbols on seeds 1 to 4; the model gives none on seeds 1 to 8 | `make test TIER=long` (top_qam_phase, _s2 to _s4) |
 | 16QAM without noise, 26-degree carrier step during an input gap | no bit error after the fill of the gap (the sub-blocks whose search window holds outputs formed before the gap, 16 symbols here), but bits 1 and 0 of the next symbol (specification section 6.5) | 5 symbols in error in the fill, none elsewhere (seed 1); 7 in the fill and bits 1 and 0 of the next symbol (seed 4) | `make test` (top_qam_gap), `make test TIER=long` (top_qam_gap_s4) |
-| 16QAM at 22 dB with STEP_ACQ 8, bit error ratio from symbol 60,000 | test bound 1e-3 | 1.0e-5, 2.1e-6, 2.1e-6 and 2.9e-5 on seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
+| 16QAM at 22 dB with the 16QAM step values (STEP_ACQ 7, STEP_TRK 9), bit error ratio from symbol 60,000 | test bound 1e-3 | no bit error in 480,000 bits on each of seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
+| 16QAM at 22 dB in the layout build (P = 4), bits from 10,000 symbols after lock | test bound 1e-3 | no bit error in 151,072 bits (seed 1) | `make test` (top_qam_noise_p4), `make test TIER=long` (_s2, _s3) |
+| SNR for a bit error ratio of 1e-4 after convergence, channel of target 2 (seeds 1 and 2 pooled), against the exact bit error ratio of the differentially decoded format with the block's slicer | 16QAM's penalty at most 1 dB above QPSK's | DP-QPSK 12.33 dB against 11.80 dB (penalty 0.53 dB), DP-16QAM 19.14 dB against 18.53 dB (penalty 0.62 dB), so 0.09 dB apart; before the phase refinement and the 16QAM step values, 16QAM needed 19.63 dB (penalty 1.10 dB) | `make ber-penalty` (on the bit-exact model, outside CI) |
 | 16QAM without noise in the layout build (P = 4), 0.30 rad and a 1 GHz carrier offset | no bit error (test) | no bit error in 144,000 bits after 30,000 symbols, in each case | `make test` (top_qam_phase_p4) |
 | The same at four fixed phases and the 1 GHz offset, and QPSK at the four phases (P = 4) | no bit error (test) | no bit error after settling in any case | `make test TIER=long` (top_qam_phase_all_p4) |
-| Wander of the frequency estimate, 16QAM against QPSK at 22 dB, 0 and 1 GHz, the build's FREQ_SHIFT, peak after settling in 2^-16 turn per symbol | 16QAM at most twice QPSK (test bound) | P = 48: 21.0 against 2.0 (0 Hz), 21.4 against 1.6 (1 GHz). P = 4: 14.0 against 2.0, 25.4 against 1.4. Missed, listed in the known issues | `make test` (unit_carrier_wander_p48, unit_carrier_wander_p4, both known) |
+| Wander of the frequency estimate, 16QAM against QPSK at 22 dB, 0 and 1 GHz, the build's FREQ_SHIFT, peak after settling in 2^-16 turn per symbol | 16QAM at most twice QPSK (test bound) | P = 48: 1.0 against 1.0 (0 Hz), 0.6 against 0.6 (1 GHz). P = 4: 2.0 against 2.0, 2.4 against 2.4. Before the sub-block term: 36.0 against 1.0, 18.4 against 0.6, 14.0 against 2.0 and 14.6 against 2.4 | `make test TIER=long` (unit_carrier_wander_p48, unit_carrier_wander_p4) |
 | Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.2 samples of drift after lock, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
 | Closed timing loop at +200 and -200 ppm, reset gains | settles within the stated time and residual (specification section 6.7.4) | P = 4: settled at beats 341 and 335, 0.035 samples rms (limits 1,000 beats, 0.08). P = 48: beats 1,145 and 1,186, 0.012 and 0.013 samples rms (limits 2,000 beats, 0.02) | `make test` (top_timing_loop_p4), `make test TIER=long` (top_timing_loop) |
-| Relock after a dead input (1,536 beats of constant codes after lock, ACQ_TIMEOUT 8) | within 50,000 symbols after the signal returns, no clipped ingest output sample | 22,224 symbols on seeds 1 and 2 and with lanes stuck at -128 and +100 (seed 3); loss of signal set 19 beats after the input went dead and released 19 beats after it returned; gain, DC, taps and frequency estimate unchanged across the loss; no restart; no clipped sample; P = 4: 1,852 symbols | `make test` (top_corner_dead, top_corner_dead_p4, top_corner_dead_stuck_p4), `make test TIER=long` (top_corner_dead_s2, top_corner_dead_stuck) |
-| Lock under programmed dispersion limits | lock follows DISP_LIM | limits of 64 (below the 72 to 73 of separated outputs): no lock; reset limits: lock 384 beats after the commit; 64 under lock: lock lost 128 beats later with no action; 255: lock 384 beats later; the same at P = 4 | `make test` (top_corner_limits, top_corner_limits_p4) |
+| Relock after a dead input (1,536 beats of constant codes after lock, ACQ_TIMEOUT 8) | within 50,000 symbols after the signal returns, no clipped ingest output sample | 22,224 symbols on seeds 1 and 2 and with lanes stuck at -128 and +100 (seed 3); loss of signal set 19 beats after the input went dead and released 19 beats after it returned; gain, DC, taps and frequency estimate unchanged across the loss; no restart; no clipped sample; P = 4: 1,852 symbols | `make test` (top_corner_dead_p4, top_corner_dead_stuck_p4), `make test TIER=long` (top_corner_dead, top_corner_dead_s2, top_corner_dead_stuck) |
+| Lock under programmed dispersion limits | lock follows DISP_LIM | limits of 64 (below the 72 to 73 of separated outputs): no lock; reset limits: lock 384 beats after the commit; 64 under lock: lock lost 128 beats later with no action; 255: lock 384 beats later; the same at P = 4 | `make test` (top_corner_limits_p4), `make test TIER=long` (top_corner_limits) |
 | 3 LSB rms input at P = 4, reset LOS_FLOOR | no loss of signal | none in 4,000 beats, gain from 1.0 to 1.89 | `make test` (top_los_weak_p4) |
-| Line and branch coverage | 90% | 99.1% of lines and 98.9% of branches, with the reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
+| Line and branch coverage | 90% | 99.2% of lines (3,053 of 3,079) and 98.9% of branches (845 of 854), with the 20 reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 85 of 85 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 47 rows, 24 of them in control logic: 38 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
@@ -370,20 +362,18 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 
 | Item | State |
 |---|---|
-| Timing of the P = 48 builds | After two rounds of fixes the default build misses 1875 ps by 17 ps by the estimate (high effort), and the builds without 16QAM and without the PRBS checker by 15 and 23 ps (medium effort). Every remaining path crosses the border of a kept unit: the status outputs of the SNR estimate, supervisor and timing loop into the register file (-10 to -23 ps), and the configuration outputs of the register file into the timing loop, supervisor, ingest lanes and tap filters (-2 to -10 ps). The fix needs a register on the far side of each crossing, in those units. The layout build (P = 4) meets 1875 ps. |
-| Slice borders at P = 48 | In the ingest and the tap update built alone, the border paths meet their share of the period, but the rebuild path between two tap filters misses by 6 ps, and the units as a whole miss by 91 ps (skew engine) and 33 ps (gradient slice sum) by the estimate of those builds. |
+| Timing of the P = 48 builds | After two rounds of fixes the default build misses 1875 ps by 17 ps by the estimate (high effort), and the builds without 16QAM and without the PRBS checker by 15 and 23 ps (medium effort). Every remaining path crosses the border of a kept unit: the status outputs of the SNR estimate, supervisor and timing loop into the register file (-10 to -23 ps), and the configuration outputs of the register file into the timing loop, supervisor, ingest lanes and tap filters (-2 to -10 ps). The fix needs a register on the far side of each crossing, in those units. The layout build (P = 4) meets 1875 ps. A further round registered every status word inside the register file, registered the configuration at the input of the ingest lanes, timing loop, tap update and supervisor (each field read one cycle earlier), and moved the rebuild to the last select of the accumulators. On that RTL the default build missed by 19 ps (6,045,956 cells, high effort): the ingest lane's low flag of the loss-of-signal detector (-18.7 ps), the lane's coefficient fan-out into the fractional-delay products (-13.2 ps), configuration into the timing loop (-9.2 ps), the status select in front of the read data (-7.5 ps), the active set into the configuration outputs (-6.4 ps) and the rebuild between two tap filters (-5.8 ps). Because that round moved visible cycles without closing timing, only its pipelined skew engine, which moves none, is part of this revision. |
+| Slice borders at P = 48 | In the tap update built alone the rebuild path between two tap filters missed by 6 ps and the gradient slice sum by 33 ps. The skew engine is now pipelined (operand split into two half products, three coefficients interleaved, a run still done well before the swap at t_a + 128): alone at P = 4 it meets with 208 ps to spare (`make synth-unit UNIT=skew_engine`, medium effort). The ingest alone at P = 48 was not synthesized again on this RTL. With the configuration registers of the second round it missed by 8 ps (was 91), on the fan-out of the lane's gain register into its multiply. The tap update alone was not synthesized again. |
 | Proof of the top level's glue | The equivalence checker finds no partner for the reset synchronizer's second flop and gives no answer under its rule against pulses on clears, so that one proof runs without the rule and does not check pulses on the reset net. |
-| top_qam_gap_still_s22 (long tier) | The noiseless 16QAM gap channel (2 sections, random angles) has not converged after the 30,000 settling symbols on seeds 17, 22, 24, 29, 31 and 35 of 1 to 40, with or without the phase step. These six channels couple 0.43 to 0.59 of the power across, near equal-power coupling. At STEP_ACQ 8 the model locks at 46,080 to 58,368 symbols, and on seed 35 at 110,256 after a rebuild at 89,088. No requirement sets a 16QAM acquisition time. |
-| 16QAM frequency estimate (unit_carrier_wander_p4, unit_carrier_wander_p48, known) | The 16QAM term keeps only the pairs of inner and outer ring symbols, which removes the middle ring's self-noise, but at 22 dB the 16QAM estimate still wanders 7 to 18 times as far as the QPSK one (peak 14 to 25.4 units against 1.4 to 2.0), against a test bound of twice. The kept pairs are about a quarter of all, and they break the runs over which the noise of consecutive differences cancels. The 16QAM tests pass with the estimate. |
-| 16QAM without noise, seed 2 | On the model at P = 48, noiseless 16QAM of the seed-2 channel ends with 4 to 19 bit errors, with the former and with the present frequency estimate. The CI runs seed 1. Its cause is not yet known. |
-| 16QAM with noise at P = 4 | Not tested. The layout build's 16QAM tests run without noise. |
-| Loss-of-signal detector at unit level | unit_ingest runs with the detector off, so the detector is checked at the top level and in a model self-test only, and unit_tap_update does not drive the hold bit. |
-| Layout and netlist of the changed units | `make pnr` and the netlist tests ran on the RTL of release 1.0. Since then the ingest lane and its glue (detector), nnq_sup_accum and nnq_sup_fsm (loss of signal, lock limits), nnq_regs, the tap update's glue, nnq_freq_est and the carrier's and top level's glue have changed, and `make synth-layout` was not run again. nnq_freq_est alone was laid out again on its new RTL: 25,951 cells, setup 108.8 ps at WC, hold 12.9 ps at BC, equivalent. |
+| Noiseless 16QAM gap channel, slow seeds | With the 16QAM step values the gap case of seed 22 now passes (top_qam_gap_still_s22, long tier). Of the seeds that had not converged after the 30,000 settling symbols, 24 and 35 still give 2 and 76 bit errors on the model before their lock. These channels couple 0.43 to 0.59 of the power across, near equal-power coupling, and no requirement sets a 16QAM acquisition time. They have no row in the test list. |
+| 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
+| Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
+| Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
+| Layout and netlist of the changed units | `make pnr` and the netlist tests ran on the RTL of release 1.0. Since then the ingest lane and its glue (detector), nnq_sup_accum and nnq_sup_fsm (loss of signal, lock limits), nnq_regs, the tap update's glue, nnq_freq_est, the phase search (nnq_bps_cost, nnq_bps_search and the new nnq_bps_refine), the skew engine, the new port module nnq_apb_slave, and the carrier's and top level's glue have changed, and `make synth-layout` was not run again. The frequency estimate has been redesigned since its last layout. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
-| Long tier | Not run in full on this revision. Of the long tier, top_qam, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_corner_dead_s2 and top_corner_dead_stuck ran on the RTL of this revision and passed; the other rows of the results table that name the long tier were measured on earlier revisions. |
-| CI time on two CPUs | Not measured on this revision. The equalizer's steps took 36.0 and 41.7 minutes on two CPUs at revision 0e0b8ac. Since then the CI tier gained the loss-of-signal, lock-limit and 16QAM tests and lost six runs to the long tier (test plan, section 1), and the compensator's steps were added (3.3 minutes on eight CPUs). |
-| Supervisor cover runs and the loss-of-signal detector | The directed supervisor cover runs (top_cover_sup_p4, top_cover_misc_p4) turn the detector off. With it on at its reset values, the commands and gaps timed on the window period missed the re-center they aim at, and c_commit_at_recenter and c_gap_at_skip were not hit. Why the detector changes the supervisor's timing on that stimulus is not yet known. |
+| Long tier | Not run in full on this revision. On its RTL, before the pipelined skew engine and the supervisor accumulator's single loss-of-signal input, top_qam, _s2 to _s4, top_qam_phase_s2 to _s4, top_qam_gap_still_s22 and unit_carrier_wander_p48 ran and passed; on the RTL of the 16QAM changes before they were merged, top_qam_phase, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2 and unit_carrier_wander_p4 passed, and after the loss-of-signal change top_corner_dead_stuck and top_corner_dead_s2. The other rows of the results table that name the long tier were measured on earlier revisions. |
+| CI time on two CPUs | Measured on revision 10cb20e (Running the checks): the equalizer's steps took 36.5 minutes and the compensator's 7.6 on two CPUs of an 8-core machine. On two CPUs of a slower machine, revision 08de6d6, before the changes of the test list and the mutant runner, took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. The final revision, with the phase search refinement, the sub-block frequency term and a cycle-level carrier reference that lengthens the carrier unit tests, was measured on six CPUs only. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## CD compensator
@@ -420,12 +410,12 @@ The units below are built, wired into `nnq_cdc_top` and tested there.
 |---|---|
 | Framer | Input register, half-blocks A and B of N/2 points per polarization, the overlap of M = N/4 samples and the S/3 carried samples, one half-block per valid beat |
 | Forward transform | Split stage that holds half-block A across input gaps, then a fully parallel N/2-point decimation-in-frequency FFT per polarization with constant twiddles, every stage halving, bit-reversed output |
-| Spectral multiply | One complex multiply per lane by the coefficient of its even or odd bin, the swap count stamped into each half-block's tag |
+| Spectral multiply | One complex multiply per lane by the coefficient of its even or odd bin, the swap count stamped into each half-block's tag, built from two slices of half the lanes |
 | Coefficient bank | Active and staging sets of N coefficients in flops, one-clock swap at a block boundary, refusal of software access while the engine runs or a swap is pending |
 | Coefficient engine | H(k) = G exp(j 2 pi (beta k^2 - k/8)) for every signed bin from a quarter-wave table, one coefficient per clock, N + 8 clocks per commit, restart on a new commit |
-| Inverse transform | N/2-point decimation-in-time inverse FFT per half and the combine stage, saturating |
+| Inverse transform | N/2-point decimation-in-time inverse FFT per half and the combine stage (two slices of half the lanes), saturating |
 | Output | Overlap drop, two beats of S per block, rounding and saturation to 8 bits, saturation counters per polarization |
-| Dispersion monitor | Up to 8 programmed bin pairs per half-block, the block's coherent tone per polarization, its power summed over 2^T blocks in windows that a swap or a settings write ends |
+| Dispersion monitor | Up to 8 programmed bin pairs per half-block, the block's coherent tone per polarization, its power summed over 2^T blocks in windows that a swap or a settings write ends, built from two slices |
 | Registers | APB4 slave with beta, gain and commit, staging writes and active readback, monitor settings and results, counters, status and interrupts |
 
 The specification, with every port, register, number format, timing rule
@@ -460,6 +450,9 @@ listed below.
 | `make cdc-mutants` | The block's rows of the mutant table (deliberate test bugs) |
 | `make synth-cdc` | Synthesis of the default build (a long run outside CI) |
 | `make synth-cdc-reduced` | Synthesis of the reduced build |
+| `make cdc-pnr` | Layout and equivalence of every unit and slice of `pnr/cdc_units.mk` (reduced build), netlist tests, results table (a long run outside CI) |
+| `make cdc-pnr-unit UNIT=NAME` | Synthesis, layout and equivalence of one of them |
+| `make cdc-pnr-gate` | Netlist tests of `dv/cdc/gate/testlist` |
 
 ### Measured results
 
@@ -475,23 +468,25 @@ of the plan.
 | Output error against the floating-point overlap-save twin, noiseless DP-QPSK, 11 dispersions from -2,500 to +2,500 ps/nm, N = 256 | at least 30 dB below the signal | at least 40.3 dB below the signal at every dispersion, both polarizations | `make cdc-test TIER=long` (cdc_top_targets_long); `make cdc-test` checks -2,500, 0 and +2,500 ps/nm (cdc_top_targets) |
 | Engine time from a commit to a complete staging set | within N + 64 clocks | N + 8 (264 clocks at N = 256) | `make cdc-test` (cdc_top_targets, unit_cdc_engine_n32, unit_cdc_engine_n256) |
 | Compensator in front of the equalizer, both default builds, DP-QPSK at 12 dB, the equalizer's lock channel with +2,000 and -2,000 ps/nm | lock within 100,000 symbols, bit error ratio at most 1e-3 after convergence, SNR estimate within 0.3 dB of the chain with the floating-point compensator | lock after 27,648 symbols at both, bit error ratio 2.5e-4 and 2.6e-4, SNR estimate within 0.043 and 0.039 dB of the twin chain, every equalizer output beat equal to the bit-exact model chain | `make cdc-test TIER=long` (system_cdc_eq_p2000, system_cdc_eq_m2000) |
-| Monitor sweep in steps of 100 ps/nm, 12 dB, 20 ppm sampling-clock offset, T = 11 | largest result within 300 ps/nm of the channel's dispersion, across the range | largest result at -2,200, -1,200, -100, +1,100 and +2,400 ps/nm for channels of -2,500, -1,300, 0, +1,200 and +2,500 ps/nm, so within 300 ps/nm at each, the -2,500 ps/nm channel exactly at the limit; 51 minutes on the model | `make cdc-test TIER=long` (dv/cdc/model/test_search_target.py on the bit-exact model); the RTL equals the model on three sweep points (top_cdc_search_m2500, _p1200, _p2500) and on a short point in CI (top_cdc_search_short) |
-| Line and branch coverage of `rtl/cdc` | 90% | 100% of lines (717) and branches (168) with the 15 reasoned exclusions of `dv/cdc/coverage_exclusions.txt`, 92.3% and 95.2% without them | `make cdc-coverage` |
+| Monitor sweep in steps of 100 ps/nm, 12 dB, 20 ppm sampling-clock offset, T = 11, each swept value committed at the block window's peak offset (specification section 8.4) | largest result within 300 ps/nm of the channel's dispersion, across the range | for channels of -2,500, -1,300, 0, +1,200 and +2,500 ps/nm, largest result at -2,500, -1,200, -100, +1,300 and +2,400 (seed 1), -2,500, -1,400, +100, +1,200 and +2,500 (seed 2), -2,400, -1,200, -100, +1,200 and +2,500 (seed 3), so within 100 ps/nm on every channel and seed; about 53 minutes a seed on the model with three seeds at once | `make cdc-test TIER=long` (dv/cdc/model/test_search_target.py on the bit-exact model); the RTL equals the model on three sweep points (top_cdc_search_m2500, _p1200, _p2500) and on a short point in CI (top_cdc_search_short) |
+| Line and branch coverage of `rtl/cdc` and `rtl/common` | 90% | 100% of lines (716) and branches (166) with the 15 reasoned exclusions of `dv/cdc/coverage_exclusions.txt` (119 points) | `make cdc-coverage` |
 | Cover points of the test plan | every one hit | 59 of 59 | `make cdc-coverage` |
 | Formal properties at N = 32 | proved | staging owner, swap only with an even half and one stamp per block, two output beats per block at the fixed latency, blocks in flight bounded, engine done within N + 8 clocks; all unbounded | `make cdc-formal` |
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
-| Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, RTL of the first complete build, before the later changes of the bank, engine, framer and output) | `make synth-cdc` |
-| Synthesis of the reduced build | synthesizes | 220,501 cells, met with 3 ps to spare by the estimate (medium effort) | `make synth-cdc-reduced SYN_EFFORT=medium` |
+| Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, 335,387 registers, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, on the RTL before the multiply, monitor and combine were cut into slices and before the shared APB4 port) | `make synth-cdc` |
+| Synthesis of the reduced build | synthesizes | 215,338 cells, met with 6 ps to spare by the estimate (RTL of this revision but for the shared APB4 port) | `make synth-cdc-reduced` |
+| Layout of the reduced build, unit by unit and slice by slice | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | 2 of the 24 layouts of `pnr/cdc_units.mk`: nnq_cdc_regs (1,708 cells, setup 129.8 ps at WC, hold 10.3 ps at BC, before the shared APB4 port) and nnq_cdc_engine (2,315 cells, 188.4 ps, 10.3 ps), each routed with no router DRC and proved equal; the others not laid out | `make cdc-pnr-unit UNIT=NAME` |
+| Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
 
 ### Known issues
 
 | Item | State |
 |---|---|
-| Layout | `make pnr` does not lay out the compensator yet. The reduced build has 220,501 cells, so it must be laid out unit by unit, and the multiply, the monitor and both transforms need slices. |
-| Timing on the final RTL | The default build was synthesized once, on the RTL of its first complete revision. It has not been synthesized again since the later changes of the bank, the engine, the framer and the output. |
-| Netlist tests | Not run. |
-| Margin of the dispersion search | The monitor's result falls by only 1 to 2% within 300 ps/nm of its peak, about the noise between windows at T = 11, and the sweep ran on one seed. The channel at -2,500 ps/nm came out exactly at the 300 ps/nm limit, and the peaks of the other channels sit 100 ps/nm off. |
-| cdc_top_random_long (long tier) | The long random run at N = 256 compares every output and register read with the model without a difference, but its stimulus never lets a swap become pending in the cycle just before an even half, which the test requires, so it is marked known. The place is hit by cdc_top_bank_n32 and the CI random run at N = 32. |
+| Layout | The block's layout flow (`make cdc-pnr`, `PNR_BLOCK=cdc` in `tools/`) lays out the reduced build from `pnr/cdc_units.mk`: the framer, bank, engine, output, split and registers whole, the four stages of each transform, the multiply, monitor and combine as two slices each and a glue layout of each, and the top level's glue. Only the registers and the engine have been laid out. The netlists of the others are synthesized, and the top, combine, monitor and multiply glue and the monitor and multiply slices were proved equal to their RTL on the synthesized netlists, not the routed ones. |
+| Proof of the combine | The equivalence proof of the combine ends without an answer, whole (4,081 compare points undecided in 1,800 s) and as its lower slice (488 undecided in 1,800 s), with the synthesis stages as hints. The undecided points are the registers after the constant twiddle multiply, some of whose bits synthesis merged. |
+| Timing of the units alone | Built alone under the port budgets of the SDC, the bank misses by 33 ps on paths that run straight from its inputs to its outputs (take tag to stamp, active address to active data), and the split, the combine slices and the monitor glue meet by 0 to 9 ps. Their layouts may fail setup at WC. |
+| Timing on the final RTL | `make synth-cdc` has not run on this revision's RTL. The slicing moves logic into submodules that synthesis flattens, but a rerun is needed to show it. |
+| Margin of the dispersion search | Each sweep point's result varies by 1.3% (one standard deviation) at T = 11, against a fall of 0.8 to 2.7% within 300 ps/nm of the peak, and the data (PRBS15) repeats about six times in a window, so a single noiseless record moves the peak by about 60 ps/nm. The peak offsets of the search hold for N = 256 and a roll-off of 0.1 only. Fifteen channel and seed results are a small sample. |
 | Random initial state under coverage | cdc_top_random_init_n32 runs on the simulator only. Under Verilator's random start the synchronized reset can start low and its flops keep random values until the first clock edge. |
 
 ## Repository
@@ -500,9 +495,11 @@ of the plan.
 |---|---|
 | `rtl/` | RTL of the equalizer, one folder per unit, file list `rtl/nnq.f` |
 | `rtl/cdc/` | RTL of the CD compensator, file list `rtl/cdc/cdc.f` |
+| `rtl/common/` | APB4 slave port and reset synchronizer of both blocks |
 | `dv/cdc/` | The compensator's models, testbench, unit benches, system test, cover points and test lists |
 | `dv/model/` | Bit-exact reference model, floating-point twin, channel generator |
 | `dv/tb/` | Top-level cocotb testbench and tests |
+| `dv/common/` | Test environment base shared by the testbenches of both blocks |
 | `dv/unit/` | Unit testbenches of the units |
 | `dv/mutants/` | Table of deliberate test bugs |
 | `dv/cover/` | Cover points of the test plan, bound into the units |
