@@ -372,7 +372,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Layout and netlist of the changed units | `make pnr` and the netlist tests ran on the RTL of release 1.0. Since then the ingest lane and its glue (detector), nnq_sup_accum and nnq_sup_fsm (loss of signal, lock limits), nnq_regs, the tap update's glue, nnq_freq_est, the phase search (nnq_bps_cost, nnq_bps_search and the new nnq_bps_refine), the skew engine, the new port module nnq_apb_slave, and the carrier's and top level's glue have changed, and `make synth-layout` was not run again. The frequency estimate has been redesigned since its last layout. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
-| Long tier | Not run in full on this revision. On its RTL, before the pipelined skew engine and the supervisor accumulator's single loss-of-signal input, top_qam, _s2 to _s4, top_qam_phase_s2 to _s4, top_qam_gap_still_s22 and unit_carrier_wander_p48 ran and passed; on the RTL of the 16QAM changes before they were merged, top_qam_phase, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2 and unit_carrier_wander_p4 passed, and after the loss-of-signal change top_corner_dead_stuck and top_corner_dead_s2. The other rows of the results table that name the long tier were measured on earlier revisions. |
+| Long tier | Not run in full on this revision. On its RTL, before the pipelined skew engine and the supervisor accumulator's single loss-of-signal input, top_qam, _s2 to _s4, top_qam_phase_s2 to _s4, top_qam_gap_still_s22, unit_carrier_wander_p4 and unit_carrier_wander_p48 ran and passed; on the RTL of the 16QAM changes before they were merged, top_qam_phase, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3 and top_corner_switch_s2 passed, and after the loss-of-signal change top_corner_dead_stuck and top_corner_dead_s2. The other rows of the results table that name the long tier were measured on earlier revisions. |
 | CI time on two CPUs | Measured on revision 10cb20e (Running the checks): the equalizer's steps took 36.5 minutes and the compensator's 7.6 on two CPUs of an 8-core machine. On two CPUs of a slower machine, revision 08de6d6, before the changes of the test list and the mutant runner, took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. The final revision, with the phase search refinement, the sub-block frequency term and a cycle-level carrier reference that lengthens the carrier unit tests, was measured on six CPUs only. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
