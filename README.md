@@ -474,17 +474,57 @@ of the plan.
 | Formal properties at N = 32 | proved | staging owner, swap only with an even half and one stamp per block, two output beats per block at the fixed latency, blocks in flight bounded, engine done within N + 8 clocks; all unbounded | `make cdc-formal` |
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
 | Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, 335,387 registers, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, on the RTL before the multiply, monitor and combine were cut into slices and before the shared APB4 port) | `make synth-cdc` |
-| Synthesis of the reduced build | synthesizes | 215,338 cells, met with 6 ps to spare by the estimate (RTL of this revision but for the shared APB4 port) | `make synth-cdc-reduced` |
-| Layout of the reduced build, unit by unit and slice by slice | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | 2 of the 24 layouts of `pnr/cdc_units.mk`: nnq_cdc_regs (1,708 cells, setup 129.8 ps at WC, hold 10.3 ps at BC, before the shared APB4 port) and nnq_cdc_engine (2,315 cells, 188.4 ps, 10.3 ps), each routed with no router DRC and proved equal; the others not laid out | `make cdc-pnr-unit UNIT=NAME` |
-| Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
+| Synthesis of the reduced build | synthesizes | 215,338 cells, 34,074 registers, met with 6 ps to spare by the estimate (RTL of this revision) | `make synth-cdc-reduced` |
+| Layout of the reduced build, unit by unit and slice by slice | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | 22 layouts (section Layout below): every net routed, no router DRC and no negative setup at WC in any; hold at BC negative in nnq_cdc_mult_glue (-1.4 ps); 20 proved equal, the proof of nnq_cdc_combine_high without an answer | `make cdc-pnr-unit UNIT=NAME` for each, `make cdc-pnr-report` |
+| Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, on the netlist of this revision: cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
+
+### Layout
+
+The reduced build (N = 32) has 215,338 cells, far more than one layout may
+hold, so `make cdc-pnr` lays it out unit by unit from `pnr/cdc_units.mk`,
+with the project's one layout config (`pnr/config.mk`) and the block's
+constraints, in the same way as the equalizer (section Layout of the
+equalizer). The framer, bank, engine, output, split and registers are laid
+out whole, and so is each stage of both transforms. The multiply, the
+monitor and the combine are built from two slices of half their lanes, each
+laid out once for both places, and their own logic and that of the top level
+are glue layouts. Each row below was run by `make cdc-pnr-unit UNIT=NAME`
+(its synthesis, the layout and the equivalence proof) on the RTL of this
+revision, and the table was written by `make cdc-pnr-report`. `make cdc-pnr`
+was not run as one command. The figures are those of the routed design with
+extracted parasitics at 1875 ps.
+
+| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Unrouted nets | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| nnq_cdc_regs | 1,709 | 117.6 | 10.8 | 226.8 | 70.7 | 0 | 0 | equivalent |
+| nnq_cdc_engine | 2,315 | 188.4 | 10.3 | 928.4 | 47.2 | 0 | 0 | equivalent |
+| nnq_cdc_framer | 4,900 | 842.4 | 5.5 | 956.9 | 66.8 | 0 | 0 | equivalent |
+| nnq_cdc_bank | 6,725 | 0.9 | 28.1 | 164.7 | 70.7 | 0 | 0 | equivalent |
+| nnq_cdc_output | 6,963 | 368.6 | 22.6 | 744.7 | 54.9 | 0 | 0 | equivalent |
+| nnq_cdc_fft_s1 | 7,296 | 222.5 | 3.2 | 679.3 | 85.6 | 0 | 0 | equivalent |
+| nnq_cdc_fft_s2 | 7,303 | 220.2 | 5.1 | 674.6 | 83.6 | 0 | 0 | equivalent |
+| nnq_cdc_ifft_s1 | 7,346 | 198.1 | 3.5 | 657.7 | 86.5 | 0 | 0 | equivalent |
+| nnq_cdc_ifft_s2 | 7,363 | 205.1 | 1.2 | 659.2 | 84.5 | 0 | 0 | equivalent |
+| nnq_cdc_split | 17,516 | 142.9 | 18.6 | 886.0 | 39.9 | 0 | 0 | equivalent |
+| nnq_cdc_fft_s4 | 12,665 | 72.7 | 11.8 | 689.0 | 41.3 | 0 | 0 | equivalent |
+| nnq_cdc_fft_s8 | 13,936 | 139.5 | 13.7 | 696.0 | 27.9 | 0 | 0 | equivalent |
+| nnq_cdc_ifft_s4 | 13,866 | 125.0 | 19.2 | 628.7 | 40.0 | 0 | 0 | equivalent |
+| nnq_cdc_ifft_s8 | 15,170 | 63.8 | 16.8 | 602.3 | 50.0 | 0 | 0 | equivalent |
+| nnq_cdc_combine_low | 17,283 | 95.3 | 27.9 | 609.5 | 41.6 | 0 | 0 | equivalent |
+| nnq_cdc_combine_high | 17,259 | 104.5 | 29.6 | 613.5 | 33.4 | 0 | 0 | inconclusive |
+| nnq_cdc_monitor_slice | 22,637 | 125.5 | 29.3 | 877.1 | 75.9 | 0 | 0 | equivalent |
+| nnq_cdc_mult_slice | 30,200 | 137.2 | 32.7 | 904.5 | 35.7 | 0 | 0 | equivalent |
+| nnq_cdc_combine_glue | 69 | 277.9 | 8.9 | 307.5 | 59.1 | 0 | 0 | equivalent |
+| nnq_cdc_mult_glue | 3,179 | 826.7 | -1.4 | 954.5 | 45.3 | 0 | 0 | equivalent |
+| nnq_cdc_monitor_glue | 6,490 | 117.6 | 14.9 | 241.1 | 29.8 | 0 | 0 | equivalent |
+| nnq_cdc_top_glue | 19 | 288.6 | 11.0 | 312.9 | 57.9 | 0 | 0 | equivalent |
 
 ### Known issues
 
 | Item | State |
 |---|---|
-| Layout | The block's layout flow (`make cdc-pnr`, `PNR_BLOCK=cdc` in `tools/`) lays out the reduced build from `pnr/cdc_units.mk`: the framer, bank, engine, output, split and registers whole, the four stages of each transform, the multiply, monitor and combine as two slices each and a glue layout of each, and the top level's glue. Only the registers and the engine have been laid out. The netlists of the others are synthesized, and the top, combine, monitor and multiply glue and the monitor and multiply slices were proved equal to their RTL on the synthesized netlists, not the routed ones. |
-| Proof of the combine | The equivalence proof of the combine ends without an answer, whole (4,081 compare points undecided in 1,800 s) and as its lower slice (488 undecided in 1,800 s), with the synthesis stages as hints. The undecided points are the registers after the constant twiddle multiply, some of whose bits synthesis merged. |
-| Timing of the units alone | Built alone under the port budgets of the SDC, the bank misses by 33 ps on paths that run straight from its inputs to its outputs (take tag to stamp, active address to active data), and the split, the combine slices and the monitor glue meet by 0 to 9 ps. Their layouts may fail setup at WC. |
+| Layout | Of the 22 layouts, nnq_cdc_mult_glue misses hold at BC by 1.4 ps, and the proof of nnq_cdc_combine_high gave no answer (its twin nnq_cdc_combine_low was proved equal). The lower combine slice had also ended without an answer on an earlier run, with the synthesis stages as hints and the same budget, so the proof of these slices is near the checker's limit. nnq_cdc_top_glue is proved with the checker's control rule off, for the same reason as the equalizer's top glue. The undecided points are the registers after the constant twiddle multiply, some of whose bits synthesis merged. |
+| Timing of the units alone | Built alone under the port budgets of the SDC, the bank's estimate missed by 33 ps on paths that run straight from its inputs to its outputs; routed, it met setup at WC with 0.9 ps to spare. The split, the combine slices and the monitor glue also met their estimates by 0 to 9 ps only. |
 | Timing on the final RTL | `make synth-cdc` has not run on this revision's RTL. The slicing moves logic into submodules that synthesis flattens, but a rerun is needed to show it. |
 | Margin of the dispersion search | Each sweep point's result varies by 1.3% (one standard deviation) at T = 11, against a fall of 0.8 to 2.7% within 300 ps/nm of the peak, and the data (PRBS15) repeats about six times in a window, so a single noiseless record moves the peak by about 60 ps/nm. The peak offsets of the search hold for N = 256 and a roll-off of 0.1 only. Fifteen channel and seed results are a small sample. |
 | Random initial state under coverage | cdc_top_random_init_n32 runs on the simulator only. Under Verilator's random start the synchronized reset can start low and its flops keep random values until the first clock edge. |
@@ -496,7 +536,7 @@ of the plan.
 | `rtl/` | RTL of the equalizer, one folder per unit, file list `rtl/nnq.f` |
 | `rtl/cdc/` | RTL of the CD compensator, file list `rtl/cdc/cdc.f` |
 | `rtl/common/` | APB4 slave port and reset synchronizer of both blocks |
-| `dv/cdc/` | The compensator's models, testbench, unit benches, system test, cover points and test lists |
+| `dv/cdc/` | The compensator's models, testbench, unit benches, system test, netlist tests, cover points and test lists |
 | `dv/model/` | Bit-exact reference model, floating-point twin, channel generator |
 | `dv/tb/` | Top-level cocotb testbench and tests |
 | `dv/common/` | Test environment base shared by the testbenches of both blocks |
