@@ -523,7 +523,7 @@ extracted parasitics at 1875 ps.
 
 | Item | State |
 |---|---|
-| Layout | Of the 22 layouts, nnq_cdc_mult_glue misses hold at BC by 1.4 ps, and the proof of nnq_cdc_combine_high gave no answer (its twin nnq_cdc_combine_low was proved equal). The lower combine slice had also ended without an answer on an earlier run, with the synthesis stages as hints and the same budget, so the proof of these slices is near the checker's limit. nnq_cdc_top_glue is proved with the checker's control rule off, for the same reason as the equalizer's top glue. The undecided points are the registers after the constant twiddle multiply, some of whose bits synthesis merged. |
+| Layout | Of the 22 layouts, nnq_cdc_mult_glue misses hold at BC by 1.4 ps (a run with a hold margin of 20 ps in its repair, instead of 5, missed by 5.1 ps, so the margin was left at 5), and the proof of nnq_cdc_combine_high gave no answer (its twin nnq_cdc_combine_low was proved equal). The lower combine slice had also ended without an answer on an earlier run, with the synthesis stages as hints and the same budget, so the proof of these slices is near the checker's limit. nnq_cdc_top_glue is proved with the checker's control rule off, for the same reason as the equalizer's top glue. The undecided points are the registers after the constant twiddle multiply, some of whose bits synthesis merged. |
 | Timing of the units alone | Built alone under the port budgets of the SDC, the bank's estimate missed by 33 ps on paths that run straight from its inputs to its outputs; routed, it met setup at WC with 0.9 ps to spare. The split, the combine slices and the monitor glue also met their estimates by 0 to 9 ps only. |
 | Timing on the final RTL | `make synth-cdc` has not run on this revision's RTL. The slicing moves logic into submodules that synthesis flattens, but a rerun is needed to show it. |
 | Margin of the dispersion search | Each sweep point's result varies by 1.3% (one standard deviation) at T = 11, against a fall of 0.8 to 2.7% within 300 ps/nm of the peak, and the data (PRBS15) repeats about six times in a window, so a single noiseless record moves the peak by about 60 ps/nm. The peak offsets of the search hold for N = 256 and a roll-off of 0.1 only. Fifteen channel and seed results are a small sample. |
