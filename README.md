@@ -114,32 +114,32 @@ and simulator and passed. The run of a faulty copy stops at its first failed
 test case, which already catches the fault.
 
 The times below were measured by running `.ci/run` on a clean clone with an
-empty HOME and `CI=true`. The 2-CPU run was pinned to two CPUs of the 8-core
-machine (`taskset -c 0,1`) on revision 10cb20e, while other work kept the
-remaining six CPUs busy. That revision holds every CI row of the equalizer's
-test list as it stands now, but not the phase search refinement, the
-sub-block frequency term, the pipelined skew engine and the slices of the
-compensator. The last run was pinned to the other six CPUs
-(`taskset -c 2-7`) on revision 560fb0c, which holds the RTL and tests of this
-revision, while a long 16QAM unit test ran beside it. A 2-CPU run of that
-revision has not been measured.
+empty HOME and `CI=true`, each run pinned to some CPUs of one 8-core machine.
+Revision e1b6e4a, whose RTL and tests are those of this revision, ran on two
+CPUs (`taskset -c 0,1`) while layouts, netlist simulations and an
+equivalence proof kept the other six CPUs busy. Revision 560fb0c, with the
+same RTL and tests, ran on the other six CPUs (`taskset -c 2-7`) while a long
+16QAM unit test ran beside it. Revision 10cb20e ran on two CPUs while other
+work kept the other six busy. It holds every CI row of the equalizer's test
+list as it stands now, but not the phase search refinement, the sub-block
+frequency term, the pipelined skew engine and the compensator's slices.
 
-| Step | 2 CPUs (10cb20e) | 6 CPUs (560fb0c) |
-|---|---|---|
-| System and Python packages, tool check | 10 s | 15 s |
-| `make lint-elab` (lint and elaboration of the four builds) | 116 s | 80 s |
-| `make test` (64 tests of the CI tier and the model self-tests) | 1,059 s | 427 s |
-| `make coverage` (33 tests under Verilator) | 617 s | 256 s |
-| `make formal` | 74 s | 137 s |
-| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 321 s | 194 s |
-| The equalizer's steps | 36.5 min | 18.2 min |
-| `make cdc-lint-elab` | 22 s | 22 s |
-| `make cdc-test` (19 tests and the model self-tests) | 89 s | 47 s |
-| `make cdc-coverage` (8 runs under Verilator) | 213 s | 92 s |
-| `make cdc-formal` | 31 s | 18 s |
-| `make cdc-mutants` (30 rows) | 100 s | 27 s |
-| The compensator's steps | 7.6 min | 3.4 min |
-| `make ci` | 44.0 min | 21.7 min |
+| Step | 2 CPUs (e1b6e4a) | 6 CPUs (560fb0c) | 2 CPUs (10cb20e) |
+|---|---|---|---|
+| System and Python packages, tool check | 10 s | 15 s | 10 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 106 s | 80 s | 116 s |
+| `make test` (64 tests of the CI tier and the model self-tests) | 1,127 s | 427 s | 1,059 s |
+| `make coverage` (33 tests under Verilator) | 483 s | 256 s | 617 s |
+| `make formal` | 123 s | 137 s | 74 s |
+| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 398 s | 194 s | 321 s |
+| The equalizer's steps | 37.3 min | 18.2 min | 36.5 min |
+| `make cdc-lint-elab` | 19 s | 22 s | 22 s |
+| `make cdc-test` (19 tests and the model self-tests) | 72 s | 47 s | 89 s |
+| `make cdc-coverage` (8 runs under Verilator) | 129 s | 92 s | 213 s |
+| `make cdc-formal` | 24 s | 18 s | 31 s |
+| `make cdc-mutants` (30 rows) | 58 s | 27 s | 100 s |
+| The compensator's steps | 5.0 min | 3.4 min | 7.6 min |
+| `make ci` | 42.3 min | 21.7 min | 44.0 min |
 
 | Target | What it runs |
 |---|---|
@@ -373,7 +373,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run in full on this revision. On its RTL, before the pipelined skew engine and the supervisor accumulator's single loss-of-signal input, top_qam, _s2 to _s4, top_qam_phase_s2 to _s4, top_qam_gap_still_s22, unit_carrier_wander_p4 and unit_carrier_wander_p48 ran and passed; on the RTL of the 16QAM changes before they were merged, top_qam_phase, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3 and top_corner_switch_s2 passed, and after the loss-of-signal change top_corner_dead_stuck and top_corner_dead_s2. The other rows of the results table that name the long tier were measured on earlier revisions. |
-| CI time on two CPUs | Measured on revision 10cb20e (Running the checks): the equalizer's steps took 36.5 minutes and the compensator's 7.6 on two CPUs of an 8-core machine. On two CPUs of a slower machine, revision 08de6d6, before the changes of the test list and the mutant runner, took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. The final revision, with the phase search refinement, the sub-block frequency term and a cycle-level carrier reference that lengthens the carrier unit tests, was measured on six CPUs only. |
+| CI time on two CPUs | On two CPUs of an 8-core machine the equalizer's steps of this revision took 37.3 minutes and the compensator's 5.0 (Running the checks). On two CPUs of a slower machine, revision 08de6d6, before the changes of the test list and the mutant runner, took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## CD compensator
@@ -475,7 +475,7 @@ of the plan.
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
 | Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, 335,387 registers, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, on the RTL before the multiply, monitor and combine were cut into slices and before the shared APB4 port) | `make synth-cdc` |
 | Synthesis of the reduced build | synthesizes | 215,338 cells, 34,074 registers, met with 6 ps to spare by the estimate (RTL of this revision) | `make synth-cdc-reduced` |
-| Layout of the reduced build, unit by unit and slice by slice | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | 22 layouts (section Layout below): every net routed, no router DRC and no negative setup at WC in any; hold at BC negative in nnq_cdc_mult_glue (-1.4 ps); 20 proved equal, the proof of nnq_cdc_combine_high without an answer | `make cdc-pnr-unit UNIT=NAME` for each, `make cdc-pnr-report` |
+| Layout of the reduced build, unit by unit and slice by slice | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | 22 layouts (section Layout below): every net routed, no router DRC and no negative setup at WC in any; hold at BC negative in nnq_cdc_mult_glue (-1.4 ps); 20 proved equal, the proof of nnq_cdc_combine_high unfinished | `make cdc-pnr-unit UNIT=NAME` for each, `make cdc-pnr-report` |
 | Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, on the netlist of this revision: cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
 
 ### Layout
@@ -523,7 +523,7 @@ extracted parasitics at 1875 ps.
 
 | Item | State |
 |---|---|
-| Layout | Of the 22 layouts, nnq_cdc_mult_glue misses hold at BC by 1.4 ps (a run with a hold margin of 20 ps in its repair, instead of 5, missed by 5.1 ps, so the margin was left at 5), and the proof of nnq_cdc_combine_high gave no answer (its twin nnq_cdc_combine_low was proved equal). The lower combine slice had also ended without an answer on an earlier run, with the synthesis stages as hints and the same budget, so the proof of these slices is near the checker's limit. nnq_cdc_top_glue is proved with the checker's control rule off, for the same reason as the equalizer's top glue. The undecided points are the registers after the constant twiddle multiply, some of whose bits synthesis merged. |
+| Layout | Of the 22 layouts, nnq_cdc_mult_glue misses hold at BC by 1.4 ps (a run with a hold margin of 20 ps in its repair, instead of 5, missed by 5.1 ps, so the margin was left at 5), and the proof of nnq_cdc_combine_high had not ended after 30 minutes of its one-hour budget, so the table shows it as inconclusive (its twin nnq_cdc_combine_low was proved equal). The lower combine slice had also ended without an answer on an earlier run, with the synthesis stages as hints and the same budget, so the proof of these slices is near the checker's limit. nnq_cdc_top_glue is proved with the checker's control rule off, for the same reason as the equalizer's top glue. The undecided points are the registers after the constant twiddle multiply, some of whose bits synthesis merged. |
 | Timing of the units alone | Built alone under the port budgets of the SDC, the bank's estimate missed by 33 ps on paths that run straight from its inputs to its outputs; routed, it met setup at WC with 0.9 ps to spare. The split, the combine slices and the monitor glue also met their estimates by 0 to 9 ps only. |
 | Timing on the final RTL | `make synth-cdc` has not run on this revision's RTL. The slicing moves logic into submodules that synthesis flattens, but a rerun is needed to show it. |
 | Margin of the dispersion search | Each sweep point's result varies by 1.3% (one standard deviation) at T = 11, against a fall of 0.8 to 2.7% within 300 ps/nm of the peak, and the data (PRBS15) repeats about six times in a window, so a single noiseless record moves the peak by about 60 ps/nm. The peak offsets of the search hold for N = 256 and a roll-off of 0.1 only. Fifteen channel and seed results are a small sample. |
