@@ -504,15 +504,7 @@ def run_one(row, options, claims):
             proof.result()
         if "TIMEOUT" in result.stdout:
             status = "SURVIVED (time-out)"
-        elif stopped:
-            caught = f"caught by {stopped} (the run stops at its first failed case)"
-            if proof is None:
-                return row, "KILLED", caught
-            passed, note = proof.result()
-            if passed:
-                return row, "CONFLICT", f"{caught}, yet proof: {note}"
-            return row, "KILLED", f"{caught}, proof: {note}"
-        elif not os.path.exists(results):
+        elif not stopped and not os.path.exists(results):
             # Only the fault may stop the build, so the clean copy must still run
             with open(path, "w") as handle:
                 handle.writelines(original)
@@ -521,7 +513,10 @@ def run_one(row, options, claims):
                 return row, "ERROR", "the test does not run without the fault either"
             return row, "NO-BUILD", ""
         elif result.returncode != 0:
-            caught = f"caught by {failure_note(result, results)}"
+            if stopped:
+                caught = f"caught by {stopped} (the run stops at its first failed case)"
+            else:
+                caught = f"caught by {failure_note(result, results)}"
             if proof is None:
                 return row, "KILLED", caught
             # A fault proved harmless cannot fail a sound test, so one of the two is wrong
