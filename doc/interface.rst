@@ -182,6 +182,8 @@ uses the value active in cycle t_b + offset.
    DISP_LIM                                     closes
    ACQ_TIMEOUT, LOCK_TH, UNLOCK_TH,     63      Threshold compares of the window that
    NORM_MAX, NORM_MIN, PWR_MIN                  beat b closes
+   DEC_LIM                              61      Decision error test of the window that
+                                                beat b closes
    TED_EN, KP_SHIFT, KI_SHIFT           13      Loop filter of beat b
    QAM_SCALE                            51      SNR decision levels of beat b
    SNR_LOG2                             56      Length of the window that beat b opens
@@ -852,6 +854,11 @@ E           Sum of the beats' error powers (section 6.3), then ``E >>> W``
 PX, PY      Sum of ``|yx[n]|^2`` and of ``|yy[n]|^2``
 QX, QY      Sum of ``(|yx[n]|^2 >> 5)^2`` and of ``(|yy[n]|^2 >> 5)^2``
 Q16         Set when any beat of the window carries the 16QAM format in its tag
+Q16_ALL     Set when every beat of the window carries the 16QAM format
+DX, DY      Sum of the 16QAM decision power D_b (section 6.9.1) of output X and
+            of output Y
+EX, EY      Sum of the 16QAM error power E_b (section 6.9.1) of output X and
+            of output Y
 C_l         Sum of ``yx[n] * conj(yy[n + l])`` for l = -2 to 2, the terms
             with n + l outside 0 to P - 1 left out
 H_f         Sum over k of the taps w_f[k] of one filter (complex)
@@ -903,6 +910,23 @@ below 256. QX and QY hold 48 bits at W = 15, so no sum wraps. An output power wh
 ``|y|^2`` stays below 32 has Q = 0 and counts as not mixed, which lies far
 below PWR_MIN at its reset value.
 
+**Decision error.** A 16QAM output can converge to a wrong combination of
+the inputs whose points still lie near the three rings, for instance after a
+polarization step under lock. Its radius-directed error power then stays
+below LOCK_TH and its dispersion count below DISP_KEEP, while 10 to 15% of
+its bits are wrong. A window with Q16_ALL set is therefore also tested on the
+carrier-recovered symbols, by the decision and error powers D_b and E_b of
+the SNR estimate. The sums of beat b reach the supervisor in cycle t_b + 56,
+and DX, EX, DY and EY sum them over the beats of the window, which are the
+beats that E sums. Per output, the pair (E, D) of that output is shifted as
+above (s from the larger of the two), and the output is off the grid when
+``1024 * E' > DEC_GOOD * D'`` and far off the grid when ``1024 * E' >
+DEC_KEEP * D'``, with DEC_GOOD and DEC_KEEP from DEC_LIM as active in cycle
+t_bN + 61. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 48
+lie at -15.1 and -13.3 dB. A window with a QPSK beat is not tested, so no
+decision rests on sums taken across a format switch. DX to EY hold 42 bits
+at W = 15, so no sum wraps. A build without 16QAM has no such window.
+
 S1 / S0 is the walk centroid, in taps from the center, and SX1 / SX0 the
 centroid of the X filters. Both are taken on b, the taps smoothed by
 [1 2 1], because the receive filter leaves the band from
@@ -931,8 +955,11 @@ walked         ``16 * |S1| > T_WALK * S0``, toward the side of the sign of S1
 quiet          ``PX >>> W < PWR_MIN`` or ``PY >>> W < PWR_MIN``
 mixed          ``D > DISP_GOOD`` of the window's format
 mixed_keep     ``D > DISP_KEEP`` of the window's format
-good           ``E < LOCK_TH``, not quiet, not singular, not mixed
-bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep
+off_grid       Q16_ALL and, for X or Y, ``1024 * E' > DEC_GOOD * D'``
+off_grid_keep  Q16_ALL and, for X or Y, ``1024 * E' > DEC_KEEP * D'``
+good           ``E < LOCK_TH``, not quiet, not singular, not mixed, not
+               off_grid
+bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep, or off_grid_keep
 =============  ================================================================
 
 **Decisions.** The decision of a window is made in cycle t_bN + 64 with the
@@ -1059,7 +1086,8 @@ QS is QAM_SCALE as active in cycle t_b + 51::
    D_b  = sum of l(v)^2
    E_b  = sum of (2 |v| - l(v))^2
 
-A_b and Q_b serve QPSK, and D_b and E_b serve 16QAM. l(v) is twice the level
+A_b and Q_b serve QPSK, and D_b and E_b serve 16QAM and the decision error
+test of the supervisor (section 6.8). l(v) is twice the level
 of the nearest 16QAM point, whose levels are QS/2 and 3QS/2 (section 6.5), so
 D_b and E_b are four times the decision and error powers. All four sums are
 formed for every beat, whatever its format. A build without 16QAM forms only
@@ -1284,6 +1312,7 @@ write of any value clearing it.
    0x0D0       CNT_RST_DIV   RC    [15:0] restarts on divergence
    0x0D4       CNT_RST_TMO   RC    [15:0] restarts on acquisition timeout
    0x0D8       CNT_RST_SW    RC    [15:0] restarts by software
+   0x0DC       DEC_LIM       RW    [7:0] DEC_GOOD, [15:8] DEC_KEEP (1/1024)
    0x0E0       SUP_ERR       RO    [31:0] E of the last decided window, saturated
    0x100       SNR_CTRL      RW    [3:0] SNR_LOG2 (6 to 15, lower values act as 6)
    0x104       SNR_X         RO    [15:0] SNR of X in 1/256 dB, two's complement,
@@ -1343,6 +1372,7 @@ NORM_MIN        32768
 PWR_MIN         16384
 DISP_LIM        (100 << 24) | (94 << 16)         DISP_KEEP 100 and DISP_GOOD 94
                 | (84 << 8) | 77                 (16QAM), 84 and 77 (QPSK)
+DEC_LIM         (48 << 8) | 32                   DEC_KEEP 48, DEC_GOOD 32
 SNR_CTRL        10                               Windows of 1024 valid beats
 TED_CTRL        7 << 16                          Open loop, KP_SHIFT 0, KI_SHIFT 7
 PRBS_CTRL       3                                PRBS31, not inverted
@@ -1382,9 +1412,10 @@ else).
 DP-16QAM acquires with a smaller step than the QPSK reset value and tracks
 with a larger one. The STEP value below is written with FMT = 1 in CTRL and
 taken by the same commit, and STEP is written back with FMT = 0 on a return to
-QPSK. Every other value holds for both formats, and the lock test of the
+QPSK. Every other value holds for both formats. The lock test of the
 supervisor uses its 16QAM dispersion limits (section 6.8) for every window
-that holds a 16QAM beat.
+that holds a 16QAM beat, and tests the decision error of every window whose
+beats are all 16QAM.
 
 ==============  ===============================  ===================================
 Format          STEP                             Meaning
@@ -1419,8 +1450,8 @@ time, lock included, of at most 58,368 symbols at 45-degree equal-power coupling
 7.4 Shadowed configuration
 --------------------------
 
-Writes to the RW registers from CTRL to DISP_LIM, and to SNR_CTRL, TED_CTRL
-and PRBS_CTRL, land in shadow registers, and
+Writes to the RW registers from CTRL to DISP_LIM, and to DEC_LIM, SNR_CTRL,
+TED_CTRL and PRBS_CTRL, land in shadow registers, and
 reads return the shadow values. A COMMIT copies every shadow into a staging
 set in the clock of the write and sets COMMIT_PENDING. The staging set becomes
 active with the first valid beat that arrives in a cycle after the commit's
