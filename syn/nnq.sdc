@@ -19,18 +19,28 @@ set_clock_uncertainty -hold  $clk_hold_uncertainty  [get_clocks clk]
 # Port budgets
 # -----------------------------------------------------------------------------
 
-# The sending flop and its route take 10% to 40% of the period
-set in_max_share     0.40
-set in_min_share     0.10
+# Every unit and slice is laid out alone under these budgets, so a path that
+# crosses from one layout to the next is timed in two parts: the sender from
+# its flop to its output port, the receiver from its input port to its flop.
+# The parts compose when the two budgets together leave the period, less the
+# setup uncertainty counted once, plus the wiring between the layouts and the
+# clock skew between them:
+#   out_max + in_max >= period - setup uncertainty + wire + skew
+# Both budgets are set equal, which leaves each side 842.5 ps.
+set border_wire            100.0
+set border_skew             50.0
+set border_max [expr {($clk_period - $clk_setup_uncertainty + $border_wire + $border_skew) / 2.0}]
 
-# The receiver needs 40% of the period for its route and setup, and the data
-# must hold for 5% of the period after the edge
-set out_max_share    0.40
+set in_max          $border_max
+set out_max         $border_max
+
+# Hold composes the same way: the sender holds its outputs for -out_min past
+# the edge plus the hold uncertainty, and the receiver takes its inputs as
+# changing right at the edge, which leaves the skew between the layouts
+# covered when
+#   -out_min + hold uncertainty - in_min >= skew
 set out_min_share   -0.05
-
-set in_max          [expr {$in_max_share  * $clk_period}]
-set in_min          [expr {$in_min_share  * $clk_period}]
-set out_max         [expr {$out_max_share * $clk_period}]
+set in_min           0.0
 set out_min         [expr {$out_min_share * $clk_period}]
 
 set data_inputs     [all_inputs -no_clocks]
