@@ -76,14 +76,9 @@ endif
 # Repair
 # -----------------------------------------------------------------------------
 
-# Setup is repaired on every late end, not on the worst few. The tap
-# update's glue fans the load request out to every action input of the tap
-# bank, and repair is asked for 20 ps more there, so that the buffer tree of
-# that select is built for the whole port budget.
-GLUE_SETUP_MARGIN_nnq_tap_update_glue = 20
-
+# Setup is repaired on every late end, not on the worst few
 export TNS_END_PERCENT     = 100
-export SETUP_SLACK_MARGIN ?= $(or $(GLUE_SETUP_MARGIN_$(PNR_NAME)),0)
+export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN  ?= 5
 
 # -----------------------------------------------------------------------------

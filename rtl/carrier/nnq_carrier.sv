@@ -111,7 +111,7 @@ module nnq_carrier
       .first_i     (tag_i.first),
       .index4_i    (nco_index4),
       .restart_i   (restart_i),
-      .track_i     (sup_state_i == NNQ_SUP_TRACK),
+      .sup_state_i (sup_state_i),
       .freq_en_i   (rcfg_i.freq_en),
       .freq_shift_i(rcfg_i.freq_shift),
       .dphi_o      (dphi)

@@ -23,7 +23,7 @@ module nnq_freq_est
     input  logic                                    qam_i,
     input  logic        [NNQ_R2_W-1:0]              th12_i,
     input  logic        [NNQ_R2_W-1:0]              th23_i,
-    input  logic                                    track_i,
+    input  nnq_sup_state_e                          sup_state_i,
     input  logic                                    first_i,
     input  logic        [       P-1:0][INDEX_W-1:0] index4_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -832,13 +832,18 @@ module nnq_freq_est
 
   // Updates since F was last cleared with the supervisor in TRACK in the
   // cycle before, so 16QAM waits for an F that settled on equalized symbols.
-  // The state is registered first, because it comes from another unit.
+  // The state is registered first, because it comes from another unit, and
+  // decoded here, so that no logic sits between the two layouts.
+  logic track;
+
+  assign track = sup_state_i == NNQ_SUP_TRACK;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_q <= 1'b0;
       count_q <= '0;
     end else begin
-      track_q <= track_i;
+      track_q <= track;
       count_q <= count_next;
     end
   end
@@ -854,7 +859,7 @@ module nnq_freq_est
 
   // Settled for the update of the next cycle, with its FREQ_SHIFT
   assign low_mask_next = ~({CountW{1'b1}} << freq_shift_i);
-  assign settled_next  = track_i && |(count_next & ~low_mask_next);
+  assign settled_next  = track && |(count_next & ~low_mask_next);
 
   // ---------------------------------------------------------------------------
   // Angle

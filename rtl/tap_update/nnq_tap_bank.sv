@@ -28,15 +28,13 @@ module nnq_tap_bank
     input logic                                                leak_en_i,
     input logic [NNQ_SHIFT_W-1:0]                              leak_shift_i,
 
-    // Gradient write
-    input logic grad_we_i,
-    input logic track_i,
+    // Gradient write and supervisor state
+    input logic           grad_we_i,
+    input nnq_sup_state_e state_i,
 
     output nnq_tap_set_t  bank_o,
     output nnq_tap_dist_t dist_o
 );
-
-  localparam int unsigned LastTap = NNQ_NUM_TAPS - 1;
 
   typedef logic signed [NNQ_ACC_W-1:0] acc_t;
   typedef acc_t [NNQ_NUM_TAPS-1:0] acc_row_t;
@@ -45,8 +43,9 @@ module nnq_tap_bank
   // Action decode
   // ---------------------------------------------------------------------------
 
-  // Restart, then software load, then rebuild, then re-center. A rebuild
-  // writes only the Y filters, and the X filters hold.
+  // Restart, then software load, then rebuild, then re-center. Each filter
+  // decodes the actions for its own accumulators, and this decode steps the
+  // sample phase.
   logic restart;
   logic rebuild;
   logic recenter;
@@ -61,10 +60,6 @@ module nnq_tap_bank
 
   acc_row_t      [NNQ_FILTERS-1:0] acc_re;
   acc_row_t      [NNQ_FILTERS-1:0] acc_im;
-  acc_row_t      [NNQ_FILTERS-1:0] act_re;
-  acc_row_t      [NNQ_FILTERS-1:0] act_im;
-  logic          [NNQ_FILTERS-1:0] act_we;
-  logic          [NNQ_FILTERS-1:0] rebuild_we;
   acc_row_t      [NNQ_FILTERS-1:0] source_re;
   acc_row_t      [NNQ_FILTERS-1:0] source_im;
   nnq_tap_bank_t                   bank_taps;
@@ -78,13 +73,11 @@ module nnq_tap_bank
     ) u_filter (
         .clk             (clk),
         .rst_n           (rst_n),
-        .restart_i       (restart),
-        .act_i           (act_we[f]),
-        .act_re_i        (act_re[f]),
-        .act_im_i        (act_im[f]),
-        .rebuild_i       (rebuild_we[f]),
+        .act_i           (act_i),
+        .load_i          (load_i),
+        .load_taps_i     (load_set_i.taps[f]),
+        .rebuild_en_i    (f == NNQ_W_YX || f == NNQ_W_YY),
         .rebuild_negate_i(f == NNQ_W_YX),
-        .rebuild_r_i     (act_i.rebuild_r),
         .source_re_i     (source_re[f]),
         .source_im_i     (source_im[f]),
         .g_re_i          (g_re_i[f]),
@@ -94,7 +87,7 @@ module nnq_tap_bank
         .leak_en_i       (leak_en_i),
         .leak_shift_i    (leak_shift_i),
         .grad_we_i       (grad_we_i),
-        .track_i         (track_i),
+        .state_i         (state_i),
         .acc_re_o        (acc_re[f]),
         .acc_im_o        (acc_im[f]),
         .taps_o          (bank_taps[f]),
@@ -103,62 +96,19 @@ module nnq_tap_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Rebuild
+  // Rebuild source
   // ---------------------------------------------------------------------------
 
   // wyy is rebuilt from wxx and wyx from wxy inside the receiving filter, to
   // keep logic off the path between two filters. The X filters are not
   // rebuilt, and their source inputs are tied to zero.
   always_comb begin
-    for (int f = 0; f < NNQ_FILTERS; f++) begin
-      rebuild_we[f] = rebuild && (f == int'(NNQ_W_YX) || f == int'(NNQ_W_YY));
-      source_re[f]  = '0;
-      source_im[f]  = '0;
-    end
+    source_re           = '0;
+    source_im           = '0;
     source_re[NNQ_W_YY] = acc_re[NNQ_W_XX];
     source_im[NNQ_W_YY] = acc_im[NNQ_W_XX];
     source_re[NNQ_W_YX] = acc_re[NNQ_W_XY];
     source_im[NNQ_W_YX] = acc_im[NNQ_W_XY];
-  end
-
-  // ---------------------------------------------------------------------------
-  // Re-center
-  // ---------------------------------------------------------------------------
-
-  acc_row_t [NNQ_FILTERS-1:0] shift_re;
-  acc_row_t [NNQ_FILTERS-1:0] shift_im;
-
-  always_comb begin
-    for (int f = 0; f < NNQ_FILTERS; f++) begin
-      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-        if (act_i.recenter_up) begin
-          shift_re[f][k] = (k == 0) ? '0 : acc_re[f][k-1];
-          shift_im[f][k] = (k == 0) ? '0 : acc_im[f][k-1];
-        end else begin
-          shift_re[f][k] = (k == LastTap) ? '0 : acc_re[f][k+1];
-          shift_im[f][k] = (k == LastTap) ? '0 : acc_im[f][k+1];
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Action values
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    for (int f = 0; f < NNQ_FILTERS; f++) begin
-      act_we[f] = load_i || recenter;
-      for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-        if (load_i) begin
-          act_re[f][k] = {load_set_i.taps[f][k].re, NNQ_ACC_FRAC_W'(0)};
-          act_im[f][k] = {load_set_i.taps[f][k].im, NNQ_ACC_FRAC_W'(0)};
-        end else begin
-          act_re[f][k] = shift_re[f][k];
-          act_im[f][k] = shift_im[f][k];
-        end
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------

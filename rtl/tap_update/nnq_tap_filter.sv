@@ -17,15 +17,13 @@ module nnq_tap_filter
     // verilator lint_on SYNCASYNCNET
 
     // Tap write actions
-    input logic                                   restart_i,
-    input logic                                   act_i,
-    input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_re_i,
-    input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] act_im_i,
+    input nnq_sup_act_t                    act_i,
+    input logic                            load_i,
+    input nnq_tap_t     [NNQ_NUM_TAPS-1:0] load_taps_i,
 
-    // Rebuild source and reversal point
-    input logic                                   rebuild_i,
+    // Rebuild source
+    input logic                                   rebuild_en_i,
     input logic                                   rebuild_negate_i,
-    input logic [   NNQ_REV_W-1:0]                rebuild_r_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_re_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_im_i,
 
@@ -37,9 +35,9 @@ module nnq_tap_filter
     input logic                               leak_en_i,
     input logic [ NNQ_SHIFT_W-1:0]            leak_shift_i,
 
-    // Gradient write
-    input logic grad_we_i,
-    input logic track_i,
+    // Gradient write and supervisor state
+    input logic           grad_we_i,
+    input nnq_sup_state_e state_i,
 
     output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] acc_re_o,
     output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] acc_im_o,
@@ -207,12 +205,32 @@ module nnq_tap_filter
   end
 
   // ---------------------------------------------------------------------------
+  // Action decode
+  // ---------------------------------------------------------------------------
+
+  // Restart, then software load, then rebuild, then re-center. Every filter
+  // decodes the raw actions itself, so the action ports reach the
+  // accumulators without logic between two layouts. A rebuild writes only
+  // the filters with rebuild_en_i set, and the others hold.
+  logic action;
+  logic rebuild;
+  logic recenter;
+  logic track;
+
+  assign action   = act_i.restart || load_i || act_i.rebuild || act_i.recenter;
+  assign rebuild  = rebuild_en_i && !load_i && act_i.rebuild;
+  assign recenter = !load_i && !act_i.rebuild && act_i.recenter;
+  assign track    = state_i == NNQ_SUP_TRACK;
+
+  // ---------------------------------------------------------------------------
   // Rebuild
   // ---------------------------------------------------------------------------
 
   // w[k] = conj(s[r - k]), or -conj(s[r - k]) with rebuild_negate_i, on the
   // full accumulators of the source filter s. Taps outside the filter are
   // taken as zero.
+  acc_row_t acc_re;
+  acc_row_t acc_im;
   acc_row_t source_re;
   acc_row_t source_im;
   acc_row_t rebuild_re;
@@ -230,7 +248,7 @@ module nnq_tap_filter
     rebuild_im = '0;
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
       for (int r = RevMin; r <= RevMax; r++) begin
-        if (r - k >= 0 && r - k <= LastTap && rebuild_r_i == NNQ_REV_W'(r)) begin
+        if (r - k >= 0 && r - k <= LastTap && act_i.rebuild_r == NNQ_REV_W'(r)) begin
           rebuild_re[k] = source_re[r-k];
           rebuild_im[k] = source_im[r-k];
         end
@@ -239,11 +257,32 @@ module nnq_tap_filter
   end
 
   // ---------------------------------------------------------------------------
+  // Load and re-center values
+  // ---------------------------------------------------------------------------
+
+  acc_row_t load_re;
+  acc_row_t load_im;
+  acc_row_t shift_re;
+  acc_row_t shift_im;
+
+  always_comb begin
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      load_re[k] = {load_taps_i[k].re, NNQ_ACC_FRAC_W'(0)};
+      load_im[k] = {load_taps_i[k].im, NNQ_ACC_FRAC_W'(0)};
+      if (act_i.recenter_up) begin
+        shift_re[k] = (k == 0) ? '0 : acc_re[k-1];
+        shift_im[k] = (k == 0) ? '0 : acc_im[k-1];
+      end else begin
+        shift_re[k] = (k == LastTap) ? '0 : acc_re[k+1];
+        shift_im[k] = (k == LastTap) ? '0 : acc_im[k+1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
 
-  acc_row_t acc_re;
-  acc_row_t acc_im;
   sum_row_t leak_re;
   sum_row_t leak_im;
   sum_row_t sum_acq_re;
@@ -264,28 +303,33 @@ module nnq_tap_filter
       sum_acq_im[k] = loop_sum(acc_im[k], leak_im[k], acq_im_q[k]);
       sum_trk_re[k] = loop_sum(acc_re[k], leak_re[k], trk_re_q[k]);
       sum_trk_im[k] = loop_sum(acc_im[k], leak_im[k], trk_im_q[k]);
-      next_re[k]    = track_i ? saturate(sum_trk_re[k]) : saturate(sum_acq_re[k]);
-      next_im[k]    = track_i ? saturate(sum_trk_im[k]) : saturate(sum_acq_im[k]);
+      next_re[k]    = track ? saturate(sum_trk_re[k]) : saturate(sum_acq_re[k]);
+      next_im[k]    = track ? saturate(sum_trk_im[k]) : saturate(sum_acq_im[k]);
     end
   end
 
-  // A bank action and a rebuild never come together. The two are merged
-  // ahead of the gradient write to keep the rebuild select off the loop.
-  assign write    = act_i || rebuild_i;
-  assign write_re = act_i ? act_re_i : rebuild_re;
-  assign write_im = act_i ? act_im_i : rebuild_im;
+  // The action values are merged ahead of the gradient write to keep their
+  // selects off the loop, with the rebuild row last because it arrives
+  // latest. Any action stops the gradient write of its cycle, also in a
+  // filter that it leaves as it is.
+  logic take_rebuild;
+
+  assign take_rebuild = !load_i && act_i.rebuild;
+  assign write        = load_i || rebuild || recenter;
+  assign write_re     = take_rebuild ? rebuild_re : (load_i ? load_re : shift_re);
+  assign write_im     = take_rebuild ? rebuild_im : (load_i ? load_im : shift_im);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_re <= StartAcc;
       acc_im <= '0;
-    end else if (restart_i) begin
+    end else if (act_i.restart) begin
       acc_re <= StartAcc;
       acc_im <= '0;
     end else if (write) begin
       acc_re <= write_re;
       acc_im <= write_im;
-    end else if (grad_we_i) begin
+    end else if (grad_we_i && !action) begin
       acc_re <= next_re;
       acc_im <= next_im;
     end
@@ -325,7 +369,7 @@ module nnq_tap_filter
   sum_row_t sum_re_q;
   sum_row_t sum_im_q;
 
-  assign grad_lands = grad_we_i && !restart_i && !write;
+  assign grad_lands = grad_we_i && !action;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,8 +380,8 @@ module nnq_tap_filter
   end
 
   always_ff @(posedge clk) begin
-    sum_re_q <= track_i ? sum_trk_re : sum_acq_re;
-    sum_im_q <= track_i ? sum_trk_im : sum_acq_im;
+    sum_re_q <= track ? sum_trk_re : sum_acq_re;
+    sum_im_q <= track ? sum_trk_im : sum_acq_im;
   end
 
   initial begin
@@ -345,13 +389,13 @@ module nnq_tap_filter
     else $fatal(1, "gradient width %0d exceeds the rounding range", GradW);
   end
 
-  a_rebuild_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(act_i && rebuild_i));
+  a_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({load_i, rebuild, recenter}));
 
   a_rebuild_point :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    rebuild_i |-> rebuild_r_i >= NNQ_REV_W'(RevMin) && rebuild_r_i <= NNQ_REV_W'(RevMax)
+    rebuild && !act_i.restart |-> act_i.rebuild_r >= NNQ_REV_W'(RevMin) && act_i.rebuild_r <= NNQ_REV_W'(RevMax)
   );
 
   for (genvar k = 0; k < NNQ_NUM_TAPS; k++) begin : g_assert_tap

@@ -168,8 +168,8 @@ module nnq_tap_update
   // Tap write actions
   // ---------------------------------------------------------------------------
 
-  // The bank sorts out the priority among the actions. Any of them stops the
-  // gradient write of its own cycle.
+  // The filters sort out the priority among the actions, and any of them
+  // stops the gradient write of its own cycle there.
   logic act_any;
 
   assign act_any = act_i.restart || load_req_i || act_i.rebuild || act_i.recenter;
@@ -179,7 +179,9 @@ module nnq_tap_update
   // ---------------------------------------------------------------------------
 
   // Every gradient written within NNQ_D_UPD cycles of an action, the action's
-  // own cycle included, comes from a beat filtered with the old taps.
+  // own cycle included, comes from a beat filtered with the old taps. The
+  // filters drop the gradient of the action's own cycle themselves, so the
+  // write enable below comes from registers alone.
   logic [DiscardW-1:0] discard_cnt;
   logic                discard;
 
@@ -193,7 +195,7 @@ module nnq_tap_update
     end
   end
 
-  assign discard = act_any || (discard_cnt != '0);
+  assign discard = discard_cnt != '0;
 
   // ---------------------------------------------------------------------------
   // Gradient write
@@ -201,10 +203,9 @@ module nnq_tap_update
 
   // FREEZE, the steps and the leak are taken one cycle ahead of the write,
   // in the cycle the gradient is scaled. The supervisor state is taken in the
-  // write cycle itself.
+  // write cycle itself, inside each filter.
   logic freeze_q;
   logic grad_we;
-  logic track;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +216,6 @@ module nnq_tap_update
   end
 
   assign grad_we = valid_q[ValidDelay-1] && !freeze_q && !discard;
-  assign track   = sup_state_i == NNQ_SUP_TRACK;
 
   nnq_tap_bank #(
       .CFG(CFG)
@@ -232,7 +232,7 @@ module nnq_tap_update
       .leak_en_i   (rcfg_i.leak_en),
       .leak_shift_i(rcfg_i.leak_shift),
       .grad_we_i   (grad_we),
-      .track_i     (track),
+      .state_i     (sup_state_i),
       .bank_o      (bank_o),
       .dist_o      (dist_o)
   );
@@ -301,7 +301,7 @@ module nnq_tap_update
   a_discard_window :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    act_any |-> !grad_we ##1 !grad_we [* NNQ_D_UPD - 1]
+    act_any |=> !grad_we [* NNQ_D_UPD - 1]
   );
 
   a_loop_delay :
