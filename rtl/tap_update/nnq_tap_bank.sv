@@ -60,6 +60,11 @@ module nnq_tap_bank
 
   acc_row_t      [NNQ_FILTERS-1:0] acc_re;
   acc_row_t      [NNQ_FILTERS-1:0] acc_im;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the X filters are sources of a rebuild
+  acc_row_t      [NNQ_FILTERS-1:0] mirror_re;
+  acc_row_t      [NNQ_FILTERS-1:0] mirror_im;
+  // verilator lint_on UNUSEDSIGNAL
   acc_row_t      [NNQ_FILTERS-1:0] source_re;
   acc_row_t      [NNQ_FILTERS-1:0] source_im;
   nnq_tap_bank_t                   bank_taps;
@@ -77,9 +82,9 @@ module nnq_tap_bank
         .load_i          (load_i),
         .load_taps_i     (load_set_i.taps[f]),
         .rebuild_en_i    (f == NNQ_W_YX || f == NNQ_W_YY),
-        .rebuild_negate_i(f == NNQ_W_YX),
         .source_re_i     (source_re[f]),
         .source_im_i     (source_im[f]),
+        .mirror_negate_i (f == NNQ_W_XY),
         .g_re_i          (g_re_i[f]),
         .g_im_i          (g_im_i[f]),
         .step_acq_i      (step_acq_i),
@@ -90,6 +95,8 @@ module nnq_tap_bank
         .state_i         (state_i),
         .acc_re_o        (acc_re[f]),
         .acc_im_o        (acc_im[f]),
+        .mirror_re_o     (mirror_re[f]),
+        .mirror_im_o     (mirror_im[f]),
         .taps_o          (bank_taps[f]),
         .dist_o          (dist_taps[f])
     );
@@ -99,16 +106,17 @@ module nnq_tap_bank
   // Rebuild source
   // ---------------------------------------------------------------------------
 
-  // wyy is rebuilt from wxx and wyx from wxy inside the receiving filter, to
-  // keep logic off the path between two filters. The X filters are not
-  // rebuilt, and their source inputs are tied to zero.
+  // wyy is rebuilt from conj(wxx) and wyx from -conj(wxy). The source
+  // filter mirrors its row and the rebuilt filter reverses it, to keep logic
+  // off the path between two filters. The X filters are not rebuilt, and
+  // their source inputs are tied to zero.
   always_comb begin
     source_re           = '0;
     source_im           = '0;
-    source_re[NNQ_W_YY] = acc_re[NNQ_W_XX];
-    source_im[NNQ_W_YY] = acc_im[NNQ_W_XX];
-    source_re[NNQ_W_YX] = acc_re[NNQ_W_XY];
-    source_im[NNQ_W_YX] = acc_im[NNQ_W_XY];
+    source_re[NNQ_W_YY] = mirror_re[NNQ_W_XX];
+    source_im[NNQ_W_YY] = mirror_im[NNQ_W_XX];
+    source_re[NNQ_W_YX] = mirror_re[NNQ_W_XY];
+    source_im[NNQ_W_YX] = mirror_im[NNQ_W_XY];
   end
 
   // ---------------------------------------------------------------------------

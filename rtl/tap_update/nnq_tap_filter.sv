@@ -21,11 +21,11 @@ module nnq_tap_filter
     input logic                            load_i,
     input nnq_tap_t     [NNQ_NUM_TAPS-1:0] load_taps_i,
 
-    // Rebuild source
+    // Rebuild source, already mirrored by the source filter
     input logic                                   rebuild_en_i,
-    input logic                                   rebuild_negate_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_re_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_im_i,
+    input logic                                   mirror_negate_i,
 
     // Gradient two cycles and configuration one cycle ahead of the write
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_i,
@@ -41,6 +41,8 @@ module nnq_tap_filter
 
     output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] acc_re_o,
     output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] acc_im_o,
+    output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] mirror_re_o,
+    output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] mirror_im_o,
     output nnq_tap_t [NNQ_NUM_TAPS-1:0]                taps_o,
     output nnq_tap_t [NNQ_NUM_TAPS-1:0]                dist_o
 );
@@ -226,22 +228,13 @@ module nnq_tap_filter
   // Rebuild
   // ---------------------------------------------------------------------------
 
-  // w[k] = conj(s[r - k]), or -conj(s[r - k]) with rebuild_negate_i, on the
-  // full accumulators of the source filter s. Taps outside the filter are
-  // taken as zero.
+  // w[k] = m[r - k], where the source filter s sends its mirror row m,
+  // conj(s) or -conj(s), on the full accumulators. Taps outside the filter
+  // are taken as zero.
   acc_row_t acc_re;
   acc_row_t acc_im;
-  acc_row_t source_re;
-  acc_row_t source_im;
   acc_row_t rebuild_re;
   acc_row_t rebuild_im;
-
-  always_comb begin
-    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      source_re[k] = rebuild_negate_i ? negate(source_re_i[k]) : source_re_i[k];
-      source_im[k] = rebuild_negate_i ? source_im_i[k] : negate(source_im_i[k]);
-    end
-  end
 
   always_comb begin
     rebuild_re = '0;
@@ -249,8 +242,8 @@ module nnq_tap_filter
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
       for (int r = RevMin; r <= RevMax; r++) begin
         if (r - k >= 0 && r - k <= LastTap && act_i.rebuild_r == NNQ_REV_W'(r)) begin
-          rebuild_re[k] = source_re[r-k];
-          rebuild_im[k] = source_im[r-k];
+          rebuild_re[k] = source_re_i[r-k];
+          rebuild_im[k] = source_im_i[r-k];
         end
       end
     end
@@ -337,6 +330,21 @@ module nnq_tap_filter
 
   assign acc_re_o = acc_re;
   assign acc_im_o = acc_im;
+
+  // ---------------------------------------------------------------------------
+  // Mirror row
+  // ---------------------------------------------------------------------------
+
+  // The saturating negation of a rebuild is formed here, behind the
+  // accumulator registers, and not in the rebuilt filter. The rebuilt filter
+  // then reads the row from its port without a carry chain in front of its
+  // accumulators, as the port budgets between two layouts require.
+  always_comb begin
+    for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
+      mirror_re_o[k] = mirror_negate_i ? negate(acc_re[k]) : acc_re[k];
+      mirror_im_o[k] = mirror_negate_i ? acc_im[k] : negate(acc_im[k]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tap view and distribution register
