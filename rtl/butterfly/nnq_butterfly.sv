@@ -104,8 +104,7 @@ module nnq_butterfly
     stamped_tag.slip  = window_tag_q.valid ? slip_now : NNQ_SLIP_NONE;
   end
 
-  assign window_o     = window_q;
-  assign window_tag_o = stamped_tag;
+  assign window_o = window_q;
 
   // ---------------------------------------------------------------------------
   // Phase alignment
@@ -184,7 +183,12 @@ module nnq_butterfly
     end
   end
 
-  assign tag_o = tag_q[TAG_STAGES-1];
+  // The window tag leaves from the first tag register, one clock after its
+  // window. The phase and the slip come from the tap bank's registers, so
+  // they would otherwise pass through this unit back to the tap update with
+  // logic on the way.
+  assign window_tag_o = tag_q[0];
+  assign tag_o        = tag_q[TAG_STAGES-1];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -242,11 +246,11 @@ module nnq_butterfly
   // A beat takes its phase and its taps from taps_i in the same clock, and the
   // phase then travels with the beat, so neither can change inside a beat.
   a_phase_stamp :
-  assert property (@(posedge clk) disable iff (checks_off) window_tag_o.phase == taps_i.set.phase);
+  assert property (@(posedge clk) disable iff (checks_off) stamped_tag.phase == taps_i.set.phase);
 
   a_slip_on_valid :
   assert property (@(posedge clk) disable iff (checks_off)
-      window_tag_o.slip != NNQ_SLIP_NONE |-> window_tag_o.valid);
+      stamped_tag.slip != NNQ_SLIP_NONE |-> stamped_tag.valid);
 
   a_slip_kept :
   assert property (@(posedge clk) disable iff (checks_off)

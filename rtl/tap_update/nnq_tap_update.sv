@@ -41,11 +41,13 @@ module nnq_tap_update
   // Error unit depth, t + 14 to t + 18
   localparam int unsigned ErrorLat = 4;
   localparam int unsigned WindowOfs = NNQ_LAT_ING + 1;
+  localparam int unsigned WindowTagOfs = WindowOfs + 1;
   localparam int unsigned ErrorOfs = NNQ_LAT_ING + NNQ_LAT_BF + ErrorLat;
   localparam int unsigned WriteOfs = NNQ_LAT_ING + NNQ_D_UPD - 1;
   localparam int unsigned ScaleOfs = WriteOfs - 1;
   localparam int unsigned WindowDelay = ErrorOfs - WindowOfs;
   localparam int unsigned WindowStages = WindowDelay - 1;
+  localparam int unsigned SelectStages = WindowStages - 1;
   localparam int unsigned GradPad = ScaleOfs - ErrorOfs - 3;
   localparam int unsigned ValidDelay = WriteOfs - ErrorOfs;
   localparam int unsigned DiscardW = $clog2(NNQ_D_UPD);
@@ -73,15 +75,18 @@ module nnq_tap_update
 
   // The raw window is delayed rather than the selected slots, which is the
   // smaller register set in every build. The selector holds the last stage
-  // of the delay.
+  // of the delay. The window tag arrives one clock after its window, so its
+  // delay is one stage shorter.
   window_t window_q[WindowStages];
-  select_t select_q[WindowStages];
+  select_t select_q[SelectStages];
 
   always_ff @(posedge clk) begin
     window_q[0] <= window_i;
     select_q[0] <= '{grad_pos: window_tag_i.grad_pos, phase: window_tag_i.phase};
     for (int i = 1; i < WindowStages; i++) begin
       window_q[i] <= window_q[i-1];
+    end
+    for (int i = 1; i < SelectStages; i++) begin
       select_q[i] <= select_q[i-1];
     end
   end
@@ -93,8 +98,8 @@ module nnq_tap_update
   ) u_select (
       .clk       (clk),
       .window_i  (window_q[WindowStages-1]),
-      .grad_pos_i(select_q[WindowStages-1].grad_pos),
-      .phase_i   (select_q[WindowStages-1].phase),
+      .grad_pos_i(select_q[SelectStages-1].grad_pos),
+      .phase_i   (select_q[SelectStages-1].phase),
       .samples_o (samples)
   );
 
@@ -243,7 +248,7 @@ module nnq_tap_update
 
 `ifndef SYNTHESIS
   initial begin
-    assert (WindowStages >= 1 && ValidDelay >= 2 && ScaleOfs >= ErrorOfs + 3)
+    assert (WindowStages >= 2 && ValidDelay >= 2 && ScaleOfs >= ErrorOfs + 3)
     else $fatal(1, "tap update pipeline does not fit the loop delay %0d", NNQ_D_UPD);
   end
 
@@ -251,7 +256,7 @@ module nnq_tap_update
   assert property (@(posedge clk) disable iff (!rst_n) load_req_i |=> !load_req_i);
 
   // Beat history for the alignment checks
-  localparam int unsigned HistLen = WriteOfs - WindowOfs;
+  localparam int unsigned HistLen = WriteOfs - WindowTagOfs;
 
   logic    [HistLen-1:0] window_valid_hist;
   logic                  act_q;
@@ -285,7 +290,7 @@ module nnq_tap_update
 
   // Selection of the window held in the selector
   always_ff @(posedge clk) begin
-    select_last_q <= select_q[WindowStages-1];
+    select_last_q <= select_q[SelectStages-1];
   end
 
 
@@ -293,7 +298,7 @@ module nnq_tap_update
   assert property (
     @(posedge clk) disable iff (!rst_n)
     e_tag_i.valid
-    |-> window_valid_hist[ErrorOfs-WindowOfs-1]
+    |-> window_valid_hist[ErrorOfs-WindowTagOfs-1]
      && e_tag_i.grad_pos == select_last_q.grad_pos
      && e_tag_i.phase == select_last_q.phase
   );

@@ -149,10 +149,14 @@ class Expected:
 
             self.window[c + 1] = window
             self.y[c + LATENCY] = butterfly_outputs(window, stim.taps[c + 1], phase, syms)
-            if all(stim.rst_n[c:c + 2]):
-                self.window_tag[c + 1] = stamped
+            # The stamped tag leaves through the first tag register, one
+            # clock after its window, and reset clears that register
+            if not all(stim.rst_n[c + 1:c + 3]):
+                self.window_tag[c + 2] = unpack_tag(0)
+            elif all(stim.rst_n[c:c + 2]):
+                self.window_tag[c + 2] = stamped
             else:
-                self.window_tag[c + 1] = dict(unpack_tag(0), phase=phase)
+                self.window_tag[c + 2] = dict(unpack_tag(0), phase=phase)
             if all(stim.rst_n[c:c + LATENCY + 1]):
                 self.tag[c + LATENCY] = stamped
             else:
@@ -290,17 +294,19 @@ async def run(dut, stim):
         dut.tag_i.value = pack_tag(stim.tag[c])
         dut.taps_i.value = pack_dist(stim.taps[c], int(stim.phase[c]), int(stim.slip[c]))
 
-        # Outputs of this cycle, window_tag_o.phase included, settle here
+        # Outputs of this cycle settle here
         await ReadOnly()
 
         if c in expected.window:
             word = read(dut.window_o)
-            tag = read(dut.window_tag_o)
             if word is None or not np.array_equal(unpack_window(word, 2 * syms + HIST), expected.window[c]):
                 errors.append(f"cycle {c}: window_o differs")
+            seen["window"] += 1
+
+        if c in expected.window_tag:
+            tag = read(dut.window_tag_o)
             if tag is None or unpack_tag(tag) != expected.window_tag[c]:
                 errors.append(f"cycle {c}: window_tag_o {tag and unpack_tag(tag)} != {expected.window_tag[c]}")
-            seen["window"] += 1
 
         if c in expected.y:
             word = read(dut.y_o)

@@ -101,13 +101,25 @@ module nnq_tap_update_tb
   assign window = window_i;
   assign e      = e_i;
 
+  // The butterfly sends the window tag from a register, one clock after its
+  // window
+  nnq_tag_t window_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_tag_q <= '0;
+    end else begin
+      window_tag_q <= window_tag;
+    end
+  end
+
   nnq_tap_update #(
       .CFG(CFG)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .window_i    (window),
-      .window_tag_i(window_tag),
+      .window_tag_i(window_tag_q),
       .e_i         (e),
       .e_tag_i     (e_tag),
       .rcfg_i      (rcfg),
