@@ -81,6 +81,12 @@ export TNS_END_PERCENT     = 100
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN  ?= 5
 
+# Hold repair after the clock tree may add buffers up to this share of the
+# cells, above the default of the flow, because every input bit is padded
+# by the delay of the layout's own clock tree
+export HOLD_BUFFER_PERCENT ?= 100
+export POST_CTS_TCL         = $(PNR_ROOT)/pnr/hold.tcl
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
