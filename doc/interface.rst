@@ -298,8 +298,8 @@ the beats of the layout build are low in some lane at LOS_FLOOR 1, in runs
 of at most 3 beats, and 78 % at LOS_FLOOR 4, in runs of up to 28. The reset
 value is 1. The skew filter, the sample histories, the NCO phase and the
 timing loop run on as for any beat. STATUS.LOS shows the state, and the
-loss-of-signal event (interrupt bit 8) pulses in the cycle in which LOS is
-set.
+loss-of-signal event (interrupt bit 8) pulses in cycle t_b + 5, the first
+cycle in which LOS is in force.
 
 **Skew.** Each lane has a skew value with a 5-bit integer part I (0 to 31)
 and an 8-bit fraction u (0 to 255). The lane is delayed by I + 2 + u/256
@@ -374,6 +374,9 @@ QPSK        any                  R2_QPSK
                                  else RDE_R2 if m < RDE_TH23, else RDE_R3
 ==========  ===================  =========================================
 
+The state that selects R is the supervisor state of cycle t_b + 14, so a
+16QAM beat that meets an action cycle there takes R2_16QAM.
+
 The error power of a beat is the sum over both polarizations and all j of
 ``er^2 + ei^2``, where the error used is the CMA error for QPSK and the
 radius-directed error for 16QAM, in every supervisor state, so the lock
@@ -426,7 +429,8 @@ a) is in force for W(t) from t = a - 7, and the updates of beats that
 arrived before a - 7 are discarded, in the same way as a software load made
 in cycle a. When actions meet in one cycle, restart wins over software load,
 which wins over rebuild, which wins over re-center, and every action wins
-over a gradient update.
+over a gradient update. An action that loses is not made and raises no
+event.
 
 * Restart loads the reset set: the center spike and d = 0.
 * Rebuild keeps the X filters and d and writes the Y filters from the X
@@ -781,8 +785,8 @@ The word w_b is presented on ``ted_o`` in cycle t_b + 17 with ``ted_valid_o``
 high for that one cycle. Every valid beat gives one word, also with TED_EN at 0.
 In every other cycle ``ted_valid_o`` is low and ``ted_o`` keeps the last word,
 so an input gap holds both the integrator and the word. ``ted_o`` is 0 after
-reset. TED_WORD reads ``ted_o`` and TED_INTEG reads I, both as in the cycle
-before the access phase (section 7.1).
+reset. TED_WORD reads ``ted_o`` and TED_INTEG reads I, as any register is
+read (section 7.1).
 
 6.7.4 Loop gains
 ~~~~~~~~~~~~~~~~
@@ -797,11 +801,15 @@ beats (17 in the block and 2 in the synthesizer). A clock offset then gives a
 steady word of ``-S * ppm * 10^-6 * 2^12`` (about -79 at P = 48 and +200 ppm).
 
 The detector gain was measured on the test channel (DP-QPSK, roll-off 0.1,
-10 PMD sections, 20 dB SNR) at the AGC target of 1024. The loop figures at the
-reset values are listed below. A sampling-phase error is counted in samples
+root-raised-cosine filters at both ends of the line, 10 PMD sections, 20 dB
+SNR) at the AGC target of 1024. Without the receive filter the gain is about
+2.6 times as high, and the loop gains must then be lowered. The loop figures
+at the reset values are listed below. A sampling-phase error is counted in samples
 from the symbol center. The loop has settled when that error, averaged over
 256 beats, stays within 0.05 samples. The residual error is the rms of the
-per-beat error from that beat on. The loop was run closed through the
+per-beat error from that beat to the end of a run of 3,000 beats at P = 48
+and 6,000 beats at P = 4, and the limits of the table hold for runs of that
+length. The figure falls as a run grows. The loop was run closed through the
 synthesizer model of the testbench at +200 and -200 ppm, with a start error of
 0.5 samples.
 
@@ -834,7 +842,9 @@ WIN_LOG2, and makes one decision per window.
 **Windows.** Beats are counted when their error power is formed, in cycle
 t_b + 20. A beat that carries the loss (section 6.1) is not counted, and a
 beat that is only low is counted. A window closes with its 2^W-th valid
-beat, using W as active in that cycle, and the next window starts with the next valid beat. A tap write
+beat, using W as active in that cycle, and the next window starts with the next valid beat.
+A window whose count is already past 2^W when WIN_LOG2 is lowered closes
+with its next counted beat. A tap write
 other than a gradient update (restart, software load, rebuild, re-center)
 made in cycle a aborts the window in progress and any decision not yet made,
 and the next window starts with the first valid beat that arrived in a cycle
@@ -873,9 +883,10 @@ SX0, SX1    Sum of ``|b_xx[k]|^2 + |b_xy[k]|^2``, and the same weighted by k
 
 The tap metrics use the bank in force in cycle t_bN + 20, which is W(t_bN +
 12). A ratio of wide values is tested without division. The values of one
-test are first shifted right by ``s = max(0, L - 15)``, where L is the bit
-length of the largest magnitude among them (for a signed value, the bit
-length of its absolute value), and the products are then formed exactly.
+test are first shifted right arithmetically (``>>>``) by ``s = max(0, L -
+15)``, where L is the bit length of the largest magnitude among them (for a
+signed value, the bit length of its absolute value), and the products are
+then formed exactly.
 
 **Dispersion.** The dispersion ratio of an output, ``kappa = G * 2^W * Q /
 P^2`` scaled by 2^10 for the shift of Q, is near 1.1 for a separated QPSK
@@ -1000,6 +1011,10 @@ lock (LOCK_LOST if it was set), the good count and, after a restart, the
 acquisition count. A software load (section 6.4) acts as an action here
 too. A RESTART command made in cycle c requests a restart in cycle c + 1
 (RESTART_SW), which wins over any action of the supervisor in that cycle.
+For a RESTART or TAP_LOAD command completed in cycle c, LOCK is cleared and
+LOCK_LOST pulses, if lock was set, in cycle c + 2. An action that loses to
+another in its cycle (to a RESTART command, or a rebuild or re-center to a
+load) is not made and raises no event.
 
 For a rebuild, the reversal point r is 12 plus the number of the values r'
 = 12, 13, 14, 15 for which ``4 * SX1 >= (2 r' + 1) * SX0``, so r is twice
@@ -1044,16 +1059,26 @@ decided in cycle t_b + 64, so with LOS_COUNT 16 and no input gap its
 decision is aborted by the beat that sets LOS. With the taps and the ingest loops
 held, the first windows after the return are good, so lock returns
 ``LOCK_COUNT * 2^W * P`` symbols plus LOS_COUNT beats and 64 cycles after
-the signal (about 22,300 symbols at the reset values and P = 48).
+the signal (about 22,300 symbols at the reset values and P = 48), unless a
+recovery action clears the good count first.
 
 **Dead input.** A dead input (any constant code, or noise below LOS_FLOOR)
 sets LOS after LOS_COUNT beats and is handled as above. With LOS_FLOOR 0 the
 detector is off, and a constant input is then removed by the DC estimate, so
-the outputs fall to zero and the first quiet window drops lock. The restart
-(RESTART_TMO) is made in the decision of the ACQ_TIMEOUT-th quiet window, at
-most ``(ACQ_TIMEOUT + 1) * 2^W * P`` symbols plus 64 cycles after the input
-went dead (399,360 symbols at the reset values), and repeats every
-ACQ_TIMEOUT windows. The gain loop then raises the gain (to about 5.4 times
+the outputs fall to zero. While the DC estimate removes the constant, the
+window in progress carries the step on both outputs. It can be decided bad
+on E, which drops lock without counting, and the next windows can be
+singular, each a rebuild whose abort starts the next window at a - 7,
+before quiet windows follow. Every decision in ACQUIRE counts, and so does a
+loss of lock by a quiet window, so the restart (RESTART_TMO) is made at the
+latest in the ACQ_TIMEOUT-th decision after lock is lost, and repeats every
+ACQ_TIMEOUT decisions. With a valid beat in every clock a decision follows
+the one before by 2^W cycles, or by 2^W + 57 cycles after an action, so the
+restart comes at most ``ACQ_TIMEOUT * (2^W + 57)`` cycles after the loss of
+lock. With LOS_FLOOR 0, WIN_LOG2 6, ACQ_TIMEOUT 3 and every lane held at
+code 40 after lock, lock was lost 86 cycles after the input went dead,
+rebuilds followed 150 and 271 cycles after it and the restart 392 cycles
+after it (P = 48). The gain loop then raises the gain (to about 5.4 times
 unity after 1,536 beats), so the returning signal is clipped until the gain
 settles.
 
@@ -1437,8 +1462,9 @@ bit-exact model. ``top_qam``, ``top_qam_phase``, ``top_qam_gap`` and
 ``top_corner_switch`` run 16QAM with these values.
 
 E and the output power means sum over the G gradient positions of a beat,
-so LOCK_TH, UNLOCK_TH and PWR_MIN above hold for G = 8. A build with G = 4
-(the layout build) halves them to keep the same margins. The dispersion test
+so LOCK_TH, UNLOCK_TH and PWR_MIN above hold for G = 8. These reset values
+hold in every build. With G = 4 (the layout build), software writes half of
+them to keep the margins of G = 8. The dispersion test
 takes G into account and needs no change.
 
 The acquisition timeout must exceed the time the equalizer needs to leave
@@ -1474,7 +1500,8 @@ load in the same write snapshot the taps in force before the load.
 
 A write to an event counter clears the bytes that ``pstrb_i`` selects. A
 counter read in the cycle of its increment returns the value before it, and a
-full clear that meets an increment in one clock leaves the counter at 1.
+clear that meets an increment in one clock clears the selected bytes and
+then adds the increment, so a full clear leaves the counter at 1.
 
 7.6 Interrupts
 --------------
