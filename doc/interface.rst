@@ -1070,12 +1070,13 @@ window in progress carries the step on both outputs. It can be decided bad
 on E, which drops lock without counting, and the next windows can be
 singular, each a rebuild whose abort starts the next window at a - 7,
 before quiet windows follow. Every decision in ACQUIRE counts, and so does a
-loss of lock by a quiet window, so the restart (RESTART_TMO) is made at the
-latest in the ACQ_TIMEOUT-th decision after lock is lost, and repeats every
-ACQ_TIMEOUT decisions. With a valid beat in every clock a decision follows
-the one before by 2^W cycles, or by 2^W + 57 cycles after an action, so the
-restart comes at most ``ACQ_TIMEOUT * (2^W + 57)`` cycles after the loss of
-lock. With LOS_FLOOR 0, WIN_LOG2 6, ACQ_TIMEOUT 3 and every lane held at
+loss of lock by a quiet window, so the restart (RESTART_TMO) is made in the
+ACQ_TIMEOUT-th decision after lock is lost, or in the first decision after
+it that takes no other action, and repeats every ACQ_TIMEOUT decisions. With
+a valid beat in every clock a decision follows the one before by 2^W
+cycles, or by 2^W + 57 cycles after an action, so a restart that no other
+action delays comes at most ``ACQ_TIMEOUT * (2^W + 57)`` cycles after the
+loss of lock. With LOS_FLOOR 0, WIN_LOG2 6, ACQ_TIMEOUT 3 and every lane held at
 code 40 after lock, lock was lost 86 cycles after the input went dead,
 rebuilds followed 150 and 271 cycles after it and the restart 392 cycles
 after it (P = 48). The gain loop then raises the gain (to about 5.4 times
