@@ -1070,9 +1070,10 @@ window in progress carries the step on both outputs. It can be decided bad
 on E, which drops lock without counting, and the next windows can be
 singular, each a rebuild whose abort starts the next window at a - 7,
 before quiet windows follow. Every decision in ACQUIRE counts, and so does a
-loss of lock by a quiet window, so the restart (RESTART_TMO) is made in the
-ACQ_TIMEOUT-th decision after lock is lost, or in the first decision after
-it that takes no other action, and repeats every ACQ_TIMEOUT decisions. With
+loss of lock by a quiet window. The restart (RESTART_TMO) is made in the
+decision that brings the count to ACQ_TIMEOUT, at the latest the
+ACQ_TIMEOUT-th decision after lock is lost, or in the first later decision
+that takes no other action, and repeats every ACQ_TIMEOUT decisions. With
 a valid beat in every clock a decision follows the one before by 2^W
 cycles, or by 2^W + 57 cycles after an action, so a restart that no other
 action delays comes at most ``ACQ_TIMEOUT * (2^W + 57)`` cycles after the
