@@ -182,7 +182,7 @@ uses the value active in cycle t_b + offset.
    DISP_LIM                                     closes
    ACQ_TIMEOUT, LOCK_TH, UNLOCK_TH,     63      Threshold compares of the window that
    NORM_MAX, NORM_MIN, PWR_MIN                  beat b closes
-   DEC_LIM                              61      Decision error test of the window that
+   DEC_LIM, CR_BYPASS                   61      Decision error test of the window that
                                                 beat b closes
    TED_EN, KP_SHIFT, KI_SHIFT           13      Loop filter of beat b
    QAM_SCALE                            51      SNR decision levels of beat b
@@ -933,7 +933,8 @@ beats that E sums. Per output, the pair (E, D) of that output is shifted as
 above (s from the larger of the two), and the output is off the grid when
 ``1024 * E' > DEC_GOOD * D'`` and far off the grid when ``1024 * E' >
 DEC_KEEP * D'``, with DEC_GOOD and DEC_KEEP from DEC_LIM as active in cycle
-t_bN + 61. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 48
+t_bN + 61. The test is not made when CR_BYPASS is set in that cycle,
+because the symbols are then not derotated. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 48
 lie at -15.1 and -13.3 dB. A window with a QPSK beat is not tested, so no
 decision rests on sums taken across a format switch. DX to EY hold 42 bits
 at W = 15, so no sum wraps. A build without 16QAM has no such window.
@@ -966,8 +967,10 @@ walked         ``16 * |S1| > T_WALK * S0``, toward the side of the sign of S1
 quiet          ``PX >>> W < PWR_MIN`` or ``PY >>> W < PWR_MIN``
 mixed          ``D > DISP_GOOD`` of the window's format
 mixed_keep     ``D > DISP_KEEP`` of the window's format
-off_grid       Q16_ALL and, for X or Y, ``1024 * E' > DEC_GOOD * D'``
-off_grid_keep  Q16_ALL and, for X or Y, ``1024 * E' > DEC_KEEP * D'``
+off_grid       Q16_ALL, CR_BYPASS 0 and, for X or Y,
+               ``1024 * E' > DEC_GOOD * D'``
+off_grid_keep  Q16_ALL, CR_BYPASS 0 and, for X or Y,
+               ``1024 * E' > DEC_KEEP * D'``
 good           ``E < LOCK_TH``, not quiet, not singular, not mixed, not
                off_grid
 bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep, or off_grid_keep
@@ -976,7 +979,8 @@ bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep, or off_grid_keep
 **Decisions.** The decision of a window is made in cycle t_bN + 64 with the
 configuration of that cycle, except that the compares against LOCK_TH,
 UNLOCK_TH, NORM_MAX, NORM_MIN, PWR_MIN and ACQ_TIMEOUT are registered in cycle
-t_bN + 63 with the configuration of that cycle. When AUTO_EN is 0, only the
+t_bN + 63 with the configuration of that cycle, and the decision error test
+uses DEC_LIM and CR_BYPASS of cycle t_bN + 61. When AUTO_EN is 0, only the
 lock decisions are made and no action is requested. Otherwise the first of
 these that holds is taken:
 
@@ -1014,7 +1018,9 @@ too. A RESTART command made in cycle c requests a restart in cycle c + 1
 For a RESTART or TAP_LOAD command completed in cycle c, LOCK is cleared and
 LOCK_LOST pulses, if lock was set, in cycle c + 2. An action that loses to
 another in its cycle (to a RESTART command, or a rebuild or re-center to a
-load) is not made and raises no event.
+load) is not made and raises no event. A decision made in the cycle of a
+restart or software load does not enter TRACK, because the action clears
+lock and the good count.
 
 For a rebuild, the reversal point r is 12 plus the number of the values r'
 = 12, 13, 14, 15 for which ``4 * SX1 >= (2 r' + 1) * SX0``, so r is twice
