@@ -61,10 +61,29 @@ set_load         4.0 $data_outputs
 
 # At either top level, rst_n only reaches the clear pins of the reset
 # synchronizer. It is asserted at any time and its release is re-timed by the
-# synchronizer's two flops, so no path from the port is timed. A unit built alone sees the
-# synchronizer's output on rst_n, which is timed like any other input.
-if {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) in {nnq_top nnq_cdc_top}} {
+# synchronizer's two flops, so no path from the port is timed. The top glue
+# layouts hold that synchronizer and take the same port.
+set top_designs {nnq_top nnq_cdc_top nnq_top_glue nnq_cdc_top_glue}
+set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "nnq_top"}]
+if {$design in $top_designs} {
   set_false_path -from [get_ports rst_n]
+}
+
+# The synchronized reset leaves the top glue from a flop and fans out to every
+# other layout through a buffer tree of the top level, far longer than a wire
+# between neighbours. Its release gets a budget of its own that composes in
+# the same way, with the tree in place of the wire:
+#   reset_out_max + reset_in_max >= period - setup uncertainty + tree + skew
+# The top glue keeps 235 ps from its flop to the port, and every other layout
+# has 1150 ps for its own tree to the clear pins.
+set reset_tree             400.0
+set reset_out_max         1600.0
+set reset_in_max [expr {$clk_period - $clk_setup_uncertainty + $reset_tree + $border_skew - $reset_out_max}]
+
+if {$design in {nnq_top_glue nnq_cdc_top_glue}} {
+  set_output_delay -clock clk -max $reset_out_max [get_ports -quiet *_rst_n_*]
+} elseif {$design ni $top_designs} {
+  set_input_delay -clock clk -max $reset_in_max [get_ports -quiet rst_n]
 }
 
 # The reset tree is buffered only at placement. Before that, recovery and
