@@ -36,12 +36,16 @@ set out_max         $border_max
 
 # Hold composes the same way: the sender holds its outputs for -out_min past
 # the edge plus the hold uncertainty, and the receiver takes its inputs as
-# changing right at the edge, which leaves the skew between the layouts
-# covered when
+# changing no earlier than in_min after it, which leaves the skew between the
+# layouts covered when
 #   -out_min + hold uncertainty - in_min >= skew
-set out_min_share   -0.05
-set in_min           0.0
-set out_min         [expr {$out_min_share * $clk_period}]
+# A receiver clocks its flops through its own tree, so an in_min below that
+# tree's latency makes it pad every input path. The padding is placed on the
+# sender instead, where each net needs it once and its tree latency already
+# counts toward it.
+set in_min_share     0.10
+set in_min          [expr {$in_min_share * $clk_period}]
+set out_min         [expr {$clk_hold_uncertainty - $border_skew - $in_min}]
 
 set data_inputs     [all_inputs -no_clocks]
 set data_outputs    [all_outputs]
