@@ -864,7 +864,8 @@ E           Sum of the beats' error powers (section 6.3), then ``E >>> W``
 PX, PY      Sum of ``|yx[n]|^2`` and of ``|yy[n]|^2``
 QX, QY      Sum of ``(|yx[n]|^2 >> 5)^2`` and of ``(|yy[n]|^2 >> 5)^2``
 Q16         Set when any beat of the window carries the 16QAM format in its tag
-Q16_ALL     Set when every beat of the window carries the 16QAM format
+Q16_ALL     Set when every beat of the window carries the 16QAM format in its
+            tag
 DX, DY      Sum of the 16QAM decision power D_b (section 6.9.1) of output X and
             of output Y
 EX, EY      Sum of the 16QAM error power E_b (section 6.9.1) of output X and
@@ -929,11 +930,11 @@ its bits are wrong. A window with Q16_ALL set is therefore also tested on the
 carrier-recovered symbols, by the decision and error powers D_b and E_b of
 the SNR estimate. The sums of beat b reach the supervisor in cycle t_b + 56,
 and DX, EX, DY and EY sum them over the beats of the window, which are the
-beats that E sums. Per output, the pair (E, D) of that output is shifted as
-above (s from the larger of the two), and the output is off the grid when
-``1024 * E' > DEC_GOOD * D'`` and far off the grid when ``1024 * E' >
-DEC_KEEP * D'``, with DEC_GOOD and DEC_KEEP from DEC_LIM as active in cycle
-t_bN + 61. The test is not made when CR_BYPASS is set in that cycle,
+beats that E sums. The pairs (EX, DX) and (EY, DY) are each shifted as
+above, with s from the larger value of the pair, and an output is off the
+grid when ``1024 * EX' > DEC_GOOD * DX'`` (for X) and far off the grid when
+``1024 * EX' > DEC_KEEP * DX'``, and likewise for Y. DEC_GOOD and DEC_KEEP
+are taken from DEC_LIM as active in cycle t_bN + 61. The test is not made when CR_BYPASS is set in that cycle,
 because the symbols are then not derotated. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 48
 lie at -15.1 and -13.3 dB. A window with a QPSK beat is not tested, so no
 decision rests on sums taken across a format switch. DX to EY hold 42 bits
@@ -967,10 +968,10 @@ walked         ``16 * |S1| > T_WALK * S0``, toward the side of the sign of S1
 quiet          ``PX >>> W < PWR_MIN`` or ``PY >>> W < PWR_MIN``
 mixed          ``D > DISP_GOOD`` of the window's format
 mixed_keep     ``D > DISP_KEEP`` of the window's format
-off_grid       Q16_ALL, CR_BYPASS 0 and, for X or Y,
-               ``1024 * E' > DEC_GOOD * D'``
-off_grid_keep  Q16_ALL, CR_BYPASS 0 and, for X or Y,
-               ``1024 * E' > DEC_KEEP * D'``
+off_grid       Q16_ALL, CR_BYPASS 0 and ``1024 * EX' > DEC_GOOD * DX'``
+               or ``1024 * EY' > DEC_GOOD * DY'``
+off_grid_keep  Q16_ALL, CR_BYPASS 0 and ``1024 * EX' > DEC_KEEP * DX'``
+               or ``1024 * EY' > DEC_KEEP * DY'``
 good           ``E < LOCK_TH``, not quiet, not singular, not mixed, not
                off_grid
 bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep, or off_grid_keep
