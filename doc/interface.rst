@@ -177,12 +177,12 @@ uses the value active in cycle t_b + offset.
    CR_BYPASS                            14      Output selection of beat b
    QAM_SCALE                            14      Phase search of beat b
    QAM_SCALE                            50      Slicer of beat b
-   WIN_LOG2                             20      Window length check at beat b
+   WIN_LOG2                             20      Length of the window that beat b opens
    AUTO_EN, LOCK_COUNT, SUP_TH,         64      Decision of the window that beat b
    DISP_LIM                                     closes
    ACQ_TIMEOUT, LOCK_TH, UNLOCK_TH,     63      Threshold compares of the window that
    NORM_MAX, NORM_MIN, PWR_MIN                  beat b closes
-   DEC_LIM                              61      Decision error test of the window that
+   DEC_LIM, CR_BYPASS                   61      Decision error test of the window that
                                                 beat b closes
    TED_EN, KP_SHIFT, KI_SHIFT           13      Loop filter of beat b
    QAM_SCALE                            51      SNR decision levels of beat b
@@ -298,8 +298,8 @@ the beats of the layout build are low in some lane at LOS_FLOOR 1, in runs
 of at most 3 beats, and 78 % at LOS_FLOOR 4, in runs of up to 28. The reset
 value is 1. The skew filter, the sample histories, the NCO phase and the
 timing loop run on as for any beat. STATUS.LOS shows the state, and the
-loss-of-signal event (interrupt bit 8) pulses in the cycle in which LOS is
-set.
+loss-of-signal event (interrupt bit 8) pulses in cycle t_b + 5, the first
+cycle in which LOS is in force.
 
 **Skew.** Each lane has a skew value with a 5-bit integer part I (0 to 31)
 and an 8-bit fraction u (0 to 255). The lane is delayed by I + 2 + u/256
@@ -374,6 +374,9 @@ QPSK        any                  R2_QPSK
                                  else RDE_R2 if m < RDE_TH23, else RDE_R3
 ==========  ===================  =========================================
 
+The state that selects R is the supervisor state of cycle t_b + 14, so a
+16QAM beat that meets an action cycle there takes R2_16QAM.
+
 The error power of a beat is the sum over both polarizations and all j of
 ``er^2 + ei^2``, where the error used is the CMA error for QPSK and the
 radius-directed error for 16QAM, in every supervisor state, so the lock
@@ -426,7 +429,8 @@ a) is in force for W(t) from t = a - 7, and the updates of beats that
 arrived before a - 7 are discarded, in the same way as a software load made
 in cycle a. When actions meet in one cycle, restart wins over software load,
 which wins over rebuild, which wins over re-center, and every action wins
-over a gradient update.
+over a gradient update. An action that loses is not made and raises no
+event.
 
 * Restart loads the reset set: the center spike and d = 0.
 * Rebuild keeps the X filters and d and writes the Y filters from the X
@@ -781,8 +785,8 @@ The word w_b is presented on ``ted_o`` in cycle t_b + 17 with ``ted_valid_o``
 high for that one cycle. Every valid beat gives one word, also with TED_EN at 0.
 In every other cycle ``ted_valid_o`` is low and ``ted_o`` keeps the last word,
 so an input gap holds both the integrator and the word. ``ted_o`` is 0 after
-reset. TED_WORD reads ``ted_o`` and TED_INTEG reads I, both as in the cycle
-before the access phase (section 7.1).
+reset. TED_WORD reads ``ted_o`` and TED_INTEG reads I, as any register is
+read (section 7.1).
 
 6.7.4 Loop gains
 ~~~~~~~~~~~~~~~~
@@ -797,11 +801,15 @@ beats (17 in the block and 2 in the synthesizer). A clock offset then gives a
 steady word of ``-S * ppm * 10^-6 * 2^12`` (about -79 at P = 48 and +200 ppm).
 
 The detector gain was measured on the test channel (DP-QPSK, roll-off 0.1,
-10 PMD sections, 20 dB SNR) at the AGC target of 1024. The loop figures at the
-reset values are listed below. A sampling-phase error is counted in samples
+root-raised-cosine filters at both ends of the line, 10 PMD sections, 20 dB
+SNR) at the AGC target of 1024. Without the receive filter the gain is about
+2.6 times as high, and the loop gains must then be lowered. The loop figures
+at the reset values are listed below. A sampling-phase error is counted in samples
 from the symbol center. The loop has settled when that error, averaged over
 256 beats, stays within 0.05 samples. The residual error is the rms of the
-per-beat error from that beat on. The loop was run closed through the
+per-beat error from that beat to the end of a run of 3,000 beats at P = 48
+and 6,000 beats at P = 4, and the limits of the table hold for runs of that
+length. The figure falls as a run grows. The loop was run closed through the
 synthesizer model of the testbench at +200 and -200 ppm, with a start error of
 0.5 samples.
 
@@ -833,8 +841,10 @@ WIN_LOG2, and makes one decision per window.
 
 **Windows.** Beats are counted when their error power is formed, in cycle
 t_b + 20. A beat that carries the loss (section 6.1) is not counted, and a
-beat that is only low is counted. A window closes with its 2^W-th valid
-beat, using W as active in that cycle, and the next window starts with the next valid beat. A tap write
+beat that is only low is counted. A window takes W as active in the cycle
+in which its first beat is counted, closes with its 2^W-th counted beat, and
+the next window starts with the next counted beat. A change of WIN_LOG2
+therefore takes effect with the next window. A tap write
 other than a gradient update (restart, software load, rebuild, re-center)
 made in cycle a aborts the window in progress and any decision not yet made,
 and the next window starts with the first valid beat that arrived in a cycle
@@ -854,7 +864,8 @@ E           Sum of the beats' error powers (section 6.3), then ``E >>> W``
 PX, PY      Sum of ``|yx[n]|^2`` and of ``|yy[n]|^2``
 QX, QY      Sum of ``(|yx[n]|^2 >> 5)^2`` and of ``(|yy[n]|^2 >> 5)^2``
 Q16         Set when any beat of the window carries the 16QAM format in its tag
-Q16_ALL     Set when every beat of the window carries the 16QAM format
+Q16_ALL     Set when every beat of the window carries the 16QAM format in its
+            tag
 DX, DY      Sum of the 16QAM decision power D_b (section 6.9.1) of output X and
             of output Y
 EX, EY      Sum of the 16QAM error power E_b (section 6.9.1) of output X and
@@ -873,9 +884,10 @@ SX0, SX1    Sum of ``|b_xx[k]|^2 + |b_xy[k]|^2``, and the same weighted by k
 
 The tap metrics use the bank in force in cycle t_bN + 20, which is W(t_bN +
 12). A ratio of wide values is tested without division. The values of one
-test are first shifted right by ``s = max(0, L - 15)``, where L is the bit
-length of the largest magnitude among them (for a signed value, the bit
-length of its absolute value), and the products are then formed exactly.
+test are first shifted right arithmetically (``>>>``) by ``s = max(0, L -
+15)``, where L is the bit length of the largest magnitude among them (for a
+signed value, the bit length of its absolute value), and the products are
+then formed exactly.
 
 **Dispersion.** The dispersion ratio of an output, ``kappa = G * 2^W * Q /
 P^2`` scaled by 2^10 for the shift of Q, is near 1.1 for a separated QPSK
@@ -918,11 +930,12 @@ its bits are wrong. A window with Q16_ALL set is therefore also tested on the
 carrier-recovered symbols, by the decision and error powers D_b and E_b of
 the SNR estimate. The sums of beat b reach the supervisor in cycle t_b + 56,
 and DX, EX, DY and EY sum them over the beats of the window, which are the
-beats that E sums. Per output, the pair (E, D) of that output is shifted as
-above (s from the larger of the two), and the output is off the grid when
-``1024 * E' > DEC_GOOD * D'`` and far off the grid when ``1024 * E' >
-DEC_KEEP * D'``, with DEC_GOOD and DEC_KEEP from DEC_LIM as active in cycle
-t_bN + 61. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 48
+beats that E sums. The pairs (EX, DX) and (EY, DY) are each shifted as
+above, with s from the larger value of the pair, and an output is off the
+grid when ``1024 * EX' > DEC_GOOD * DX'`` (for X) and far off the grid when
+``1024 * EX' > DEC_KEEP * DX'``, and likewise for Y. DEC_GOOD and DEC_KEEP
+are taken from DEC_LIM as active in cycle t_bN + 61. The test is not made when CR_BYPASS is set in that cycle,
+because the symbols are then not derotated. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 48
 lie at -15.1 and -13.3 dB. A window with a QPSK beat is not tested, so no
 decision rests on sums taken across a format switch. DX to EY hold 42 bits
 at W = 15, so no sum wraps. A build without 16QAM has no such window.
@@ -955,8 +968,10 @@ walked         ``16 * |S1| > T_WALK * S0``, toward the side of the sign of S1
 quiet          ``PX >>> W < PWR_MIN`` or ``PY >>> W < PWR_MIN``
 mixed          ``D > DISP_GOOD`` of the window's format
 mixed_keep     ``D > DISP_KEEP`` of the window's format
-off_grid       Q16_ALL and, for X or Y, ``1024 * E' > DEC_GOOD * D'``
-off_grid_keep  Q16_ALL and, for X or Y, ``1024 * E' > DEC_KEEP * D'``
+off_grid       Q16_ALL, CR_BYPASS 0 and ``1024 * EX' > DEC_GOOD * DX'``
+               or ``1024 * EY' > DEC_GOOD * DY'``
+off_grid_keep  Q16_ALL, CR_BYPASS 0 and ``1024 * EX' > DEC_KEEP * DX'``
+               or ``1024 * EY' > DEC_KEEP * DY'``
 good           ``E < LOCK_TH``, not quiet, not singular, not mixed, not
                off_grid
 bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep, or off_grid_keep
@@ -965,7 +980,8 @@ bad            ``E >= UNLOCK_TH``, or quiet, or mixed_keep, or off_grid_keep
 **Decisions.** The decision of a window is made in cycle t_bN + 64 with the
 configuration of that cycle, except that the compares against LOCK_TH,
 UNLOCK_TH, NORM_MAX, NORM_MIN, PWR_MIN and ACQ_TIMEOUT are registered in cycle
-t_bN + 63 with the configuration of that cycle. When AUTO_EN is 0, only the
+t_bN + 63 with the configuration of that cycle, and the decision error test
+uses DEC_LIM and CR_BYPASS of cycle t_bN + 61. When AUTO_EN is 0, only the
 lock decisions are made and no action is requested. Otherwise the first of
 these that holds is taken:
 
@@ -990,8 +1006,8 @@ the event pulses and any requested action appear in that cycle. The good
 count and the acquisition count are cleared on entering TRACK. The
 acquisition count saturates at 16 bits and counts with AUTO_EN at 0 too, and
 the timeout holds while the count is at or above ACQ_TIMEOUT, so a timeout
-masked by another action fires at the next decision. A window closes when
-its count reaches 2^W, and E and the quiet test use that W.
+masked by another action fires at the next decision. E, the output power
+means and the dispersion test use the W of the window.
 
 A requested action is made in cycle t_bN + 65. The state is REBUILD,
 RECENTER or RESTART in that cycle alone, and returns to ACQUIRE in the next
@@ -1000,6 +1016,12 @@ lock (LOCK_LOST if it was set), the good count and, after a restart, the
 acquisition count. A software load (section 6.4) acts as an action here
 too. A RESTART command made in cycle c requests a restart in cycle c + 1
 (RESTART_SW), which wins over any action of the supervisor in that cycle.
+For a RESTART or TAP_LOAD command completed in cycle c, LOCK is cleared and
+LOCK_LOST pulses, if lock was set, in cycle c + 2. An action that loses to
+another in its cycle (to a RESTART command, or a rebuild or re-center to a
+load) is not made and raises no event. A decision made in the cycle of a
+restart or software load does not enter TRACK, because the action clears
+lock and the good count.
 
 For a rebuild, the reversal point r is 12 plus the number of the values r'
 = 12, 13, 14, 15 for which ``4 * SX1 >= (2 r' + 1) * SX0``, so r is twice
@@ -1044,16 +1066,28 @@ decided in cycle t_b + 64, so with LOS_COUNT 16 and no input gap its
 decision is aborted by the beat that sets LOS. With the taps and the ingest loops
 held, the first windows after the return are good, so lock returns
 ``LOCK_COUNT * 2^W * P`` symbols plus LOS_COUNT beats and 64 cycles after
-the signal (about 22,300 symbols at the reset values and P = 48).
+the signal (about 22,300 symbols at the reset values and P = 48), unless a
+recovery action clears the good count first.
 
 **Dead input.** A dead input (any constant code, or noise below LOS_FLOOR)
 sets LOS after LOS_COUNT beats and is handled as above. With LOS_FLOOR 0 the
 detector is off, and a constant input is then removed by the DC estimate, so
-the outputs fall to zero and the first quiet window drops lock. The restart
-(RESTART_TMO) is made in the decision of the ACQ_TIMEOUT-th quiet window, at
-most ``(ACQ_TIMEOUT + 1) * 2^W * P`` symbols plus 64 cycles after the input
-went dead (399,360 symbols at the reset values), and repeats every
-ACQ_TIMEOUT windows. The gain loop then raises the gain (to about 5.4 times
+the outputs fall to zero. While the DC estimate removes the constant, the
+window in progress carries the step on both outputs. It can be decided bad
+on E, which drops lock without counting, and the next windows can be
+singular, each a rebuild whose abort starts the next window at a - 7,
+before quiet windows follow. Every decision in ACQUIRE counts, and so does a
+loss of lock by a quiet window. The restart (RESTART_TMO) is made in the
+decision that brings the count to ACQ_TIMEOUT, at the latest the
+ACQ_TIMEOUT-th decision after lock is lost, or in the first later decision
+that takes no other action, and repeats every ACQ_TIMEOUT decisions. With
+a valid beat in every clock a decision follows the one before by 2^W
+cycles, or by 2^W + 57 cycles after an action, so a restart that no other
+action delays comes at most ``ACQ_TIMEOUT * (2^W + 57)`` cycles after the
+loss of lock. With LOS_FLOOR 0, WIN_LOG2 6, ACQ_TIMEOUT 3 and every lane held at
+code 40 after lock, lock was lost 86 cycles after the input went dead,
+rebuilds followed 150 and 271 cycles after it and the restart 392 cycles
+after it (P = 48). The gain loop then raises the gain (to about 5.4 times
 unity after 1,536 beats), so the returning signal is clipped until the gain
 settles.
 
@@ -1437,8 +1471,9 @@ bit-exact model. ``top_qam``, ``top_qam_phase``, ``top_qam_gap`` and
 ``top_corner_switch`` run 16QAM with these values.
 
 E and the output power means sum over the G gradient positions of a beat,
-so LOCK_TH, UNLOCK_TH and PWR_MIN above hold for G = 8. A build with G = 4
-(the layout build) halves them to keep the same margins. The dispersion test
+so LOCK_TH, UNLOCK_TH and PWR_MIN above hold for G = 8. These reset values
+hold in every build. With G = 4 (the layout build), software writes half of
+them to keep the margins of G = 8. The dispersion test
 takes G into account and needs no change.
 
 The acquisition timeout must exceed the time the equalizer needs to leave
@@ -1474,7 +1509,8 @@ load in the same write snapshot the taps in force before the load.
 
 A write to an event counter clears the bytes that ``pstrb_i`` selects. A
 counter read in the cycle of its increment returns the value before it, and a
-full clear that meets an increment in one clock leaves the counter at 1.
+clear that meets an increment in one clock clears the selected bytes and
+then adds the increment, so a full clear leaves the counter at 1.
 
 7.6 Interrupts
 --------------
