@@ -82,8 +82,7 @@ export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN  ?= 5
 
 # Hold repair after the clock tree may add buffers up to this share of the
-# cells, above the default of the flow, because every input bit is padded
-# by the delay of the layout's own clock tree
+# cells, above the default of the flow, for the wide buses at the ports
 export HOLD_BUFFER_PERCENT ?= 100
 export POST_CTS_TCL         = $(PNR_ROOT)/pnr/hold.tcl
 
