@@ -1,5 +1,5 @@
 # =============================================================================
-# hold.tcl : hold repair of wide input buses after clock tree synthesis
+# hold.tcl : hold repair of wide port buses after clock tree synthesis
 # =============================================================================
 
 # Hold at a port is padded on the side that the port budgets name, and a
