@@ -138,13 +138,14 @@ module nnq_top_cover
   c_gap_at_load :
   cover property (@(posedge clk) disable iff (!rst_n) load && new_set_gap);
 
-  // A slip that reaches the butterfly with an invalid beat waits for a valid one
+  // A slip that reaches the butterfly with an invalid beat waits for a valid
+  // one. The window tag leaves the butterfly one clock after that beat.
   c_gap_at_skip :
   cover property (@(posedge clk) disable iff (!rst_n)
-      taps.slip == NNQ_SLIP_SKIP && !window_tag.valid);
+      $past(taps.slip == NNQ_SLIP_SKIP) && !window_tag.valid);
   c_gap_at_repeat :
   cover property (@(posedge clk) disable iff (!rst_n)
-      taps.slip == NNQ_SLIP_REPEAT && !window_tag.valid);
+      $past(taps.slip == NNQ_SLIP_REPEAT) && !window_tag.valid);
 
   // ---------------------------------------------------------------------------
   // Sample phase and format
