@@ -84,7 +84,6 @@ module nnq_tap_bank
         .rebuild_en_i    (f == NNQ_W_YX || f == NNQ_W_YY),
         .source_re_i     (source_re[f]),
         .source_im_i     (source_im[f]),
-        .mirror_negate_i (f == NNQ_W_XY),
         .g_re_i          (g_re_i[f]),
         .g_im_i          (g_im_i[f]),
         .step_acq_i      (step_acq_i),

@@ -25,7 +25,6 @@ module nnq_tap_filter
     input logic                                   rebuild_en_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_re_i,
     input logic [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] source_im_i,
-    input logic                                   mirror_negate_i,
 
     // Gradient two cycles and configuration one cycle ahead of the write
     input logic [NNQ_NUM_TAPS-1:0][GradW-1:0] g_re_i,
@@ -338,11 +337,15 @@ module nnq_tap_filter
   // The saturating negation of a rebuild is formed here, behind the
   // accumulator registers, and not in the rebuilt filter. The rebuilt filter
   // then reads the row from its port without a carry chain in front of its
-  // accumulators, as the port budgets between two layouts require.
+  // accumulators, as the port budgets between two layouts require. A
+  // diagonal filter (SPIKE) is the source of the other diagonal, conj(w),
+  // and a cross filter that of the other cross filter, -conj(w). The choice
+  // is a parameter, because a tied port would leave a path from an input to
+  // an output in the layout.
   always_comb begin
     for (int k = 0; k < NNQ_NUM_TAPS; k++) begin
-      mirror_re_o[k] = mirror_negate_i ? negate(acc_re[k]) : acc_re[k];
-      mirror_im_o[k] = mirror_negate_i ? acc_im[k] : negate(acc_im[k]);
+      mirror_re_o[k] = SPIKE ? acc_re[k] : negate(acc_re[k]);
+      mirror_im_o[k] = SPIKE ? negate(acc_im[k]) : acc_im[k];
     end
   end
 
