@@ -79,7 +79,10 @@ endif
 # Setup is repaired on every late end, not on the worst few
 export TNS_END_PERCENT     = 100
 export SETUP_SLACK_MARGIN ?= 0
-export HOLD_SLACK_MARGIN  ?= 5
+# Hold is repaired on the wires of global routing. The detailed routes of
+# the padded port paths came out up to 20 ps faster at BC (nnq_tap_filter_zero,
+# mirror_re_o), so repair keeps 25 ps in hand.
+export HOLD_SLACK_MARGIN  ?= 25
 
 # Hold repair after the clock tree may add buffers up to this share of the
 # cells, above the default of the flow, for the wide buses at the ports
