@@ -58,8 +58,6 @@ module nnq_tap_bank
   // Filters
   // ---------------------------------------------------------------------------
 
-  acc_row_t      [NNQ_FILTERS-1:0] acc_re;
-  acc_row_t      [NNQ_FILTERS-1:0] acc_im;
   // verilator lint_off UNUSEDSIGNAL
   // Only the X filters are sources of a rebuild
   acc_row_t      [NNQ_FILTERS-1:0] mirror_re;
@@ -71,6 +69,11 @@ module nnq_tap_bank
   nnq_tap_bank_t                   dist_taps;
 
   // wxx and wyy start as the center spike, the cross filters at zero
+`ifndef SYNTHESIS
+  acc_row_t      [NNQ_FILTERS-1:0] acc_re;
+  acc_row_t      [NNQ_FILTERS-1:0] acc_im;
+`endif
+
   for (genvar f = 0; f < NNQ_FILTERS; f++) begin : g_filter
     nnq_tap_filter #(
         .CFG  (CFG),
@@ -92,13 +95,18 @@ module nnq_tap_bank
         .leak_shift_i    (leak_shift_i),
         .grad_we_i       (grad_we_i),
         .state_i         (state_i),
-        .acc_re_o        (acc_re[f]),
-        .acc_im_o        (acc_im[f]),
         .mirror_re_o     (mirror_re[f]),
         .mirror_im_o     (mirror_im[f]),
         .taps_o          (bank_taps[f]),
         .dist_o          (dist_taps[f])
     );
+
+`ifndef SYNTHESIS
+    // The full accumulators are read only by the assertions below. They are
+    // no port of the filter, which would be padded for hold in its layout.
+    assign acc_re[f] = u_filter.acc_re;
+    assign acc_im[f] = u_filter.acc_im;
+`endif
   end
 
   // ---------------------------------------------------------------------------

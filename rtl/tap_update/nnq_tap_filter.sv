@@ -38,8 +38,6 @@ module nnq_tap_filter
     input logic           grad_we_i,
     input nnq_sup_state_e state_i,
 
-    output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] acc_re_o,
-    output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] acc_im_o,
     output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] mirror_re_o,
     output logic     [NNQ_NUM_TAPS-1:0][NNQ_ACC_W-1:0] mirror_im_o,
     output nnq_tap_t [NNQ_NUM_TAPS-1:0]                taps_o,
@@ -326,9 +324,6 @@ module nnq_tap_filter
       acc_im <= next_im;
     end
   end
-
-  assign acc_re_o = acc_re;
-  assign acc_im_o = acc_im;
 
   // ---------------------------------------------------------------------------
   // Mirror row
