@@ -85,10 +85,8 @@ export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN  ?= 25
 
 # Hold repair after the clock tree may add buffers up to this share of the
-# cells, above the default of the flow, for the wide buses at the ports. The
-# butterfly's glue, whose cells are mostly registers that face its slices,
-# needs more buffers than it has cells.
-export HOLD_BUFFER_PERCENT ?= 300
+# cells, above the default of the flow, for the wide buses at the ports
+export HOLD_BUFFER_PERCENT ?= 100
 export POST_CTS_TCL         = $(PNR_ROOT)/pnr/hold.tcl
 
 # -----------------------------------------------------------------------------
