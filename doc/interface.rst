@@ -935,8 +935,8 @@ above, with s from the larger value of the pair, and an output is off the
 grid when ``1024 * EX' > DEC_GOOD * DX'`` (for X) and far off the grid when
 ``1024 * EX' > DEC_KEEP * DX'``, and likewise for Y. DEC_GOOD and DEC_KEEP
 are taken from DEC_LIM as active in cycle t_bN + 61. The test is not made when CR_BYPASS is set in that cycle,
-because the symbols are then not derotated. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 48
-lie at -15.1 and -13.3 dB. A window with a QPSK beat is not tested, so no
+because the symbols are then not derotated. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 40
+lie at -15.1 and -14.1 dB. A window with a QPSK beat is not tested, so no
 decision rests on sums taken across a format switch. DX to EY hold 42 bits
 at W = 15, so no sum wraps. A build without 16QAM has no such window.
 
@@ -1406,7 +1406,7 @@ NORM_MIN        32768
 PWR_MIN         16384
 DISP_LIM        (100 << 24) | (94 << 16)         DISP_KEEP 100 and DISP_GOOD 94
                 | (84 << 8) | 77                 (16QAM), 84 and 77 (QPSK)
-DEC_LIM         (48 << 8) | 32                   DEC_KEEP 48, DEC_GOOD 32
+DEC_LIM         (40 << 8) | 32                   DEC_KEEP 40, DEC_GOOD 32
 SNR_CTRL        10                               Windows of 1024 valid beats
 TED_CTRL        7 << 16                          Open loop, KP_SHIFT 0, KI_SHIFT 7
 PRBS_CTRL       3                                PRBS31, not inverted
