@@ -926,16 +926,17 @@ below PWR_MIN at its reset value.
 the inputs whose points still lie near the three rings, for instance after a
 polarization step under lock. Its radius-directed error power then stays
 below LOCK_TH and its dispersion count below DISP_KEEP, while 10 to 15% of
-its bits are wrong. A window with Q16_ALL set is therefore also tested on the
-carrier-recovered symbols, by the decision and error powers D_b and E_b of
-the SNR estimate. The sums of beat b reach the supervisor in cycle t_b + 56,
-and DX, EX, DY and EY sum them over the beats of the window, which are the
-beats that E sums. The pairs (EX, DX) and (EY, DY) are each shifted as
+its bits are wrong. A window with Q16_ALL set is therefore also tested on
+the carrier-recovered symbols, by the decision and error powers D_b and E_b
+of the SNR estimate. The sums of beat b reach the supervisor in cycle t_b +
+56, and DX, EX, DY and EY sum them over the beats of the window, which are
+the beats that E sums. The pairs (EX, DX) and (EY, DY) are each shifted as
 above, with s from the larger value of the pair, and an output is off the
 grid when ``1024 * EX' > DEC_GOOD * DX'`` (for X) and far off the grid when
 ``1024 * EX' > DEC_KEEP * DX'``, and likewise for Y. DEC_GOOD and DEC_KEEP
-are taken from DEC_LIM as active in cycle t_bN + 61. The test is not made when CR_BYPASS is set in that cycle,
-because the symbols are then not derotated. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 40
+are taken from DEC_LIM as active in cycle t_bN + 61. The test is not made
+when CR_BYPASS is set in that cycle, because the symbols are then not
+derotated. A ratio E/D of 1/1024 is -30.1 dB, and the reset values 32 and 40
 lie at -15.1 and -14.1 dB. A window with a QPSK beat is not tested, so no
 decision rests on sums taken across a format switch. DX to EY hold 42 bits
 at W = 15, so no sum wraps. A build without 16QAM has no such window.
