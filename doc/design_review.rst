@@ -792,6 +792,99 @@ change worked cases through the fix.
        test_low_beat_keeps_the_windows, unit_supervisor, top_corner_dead,
        top_corner_dead_p4, top_corner_dead_stuck_p4.
 
+1.12 Decision error of 16QAM windows
+------------------------------------
+
+A 16QAM rotation step under lock showed that row 13's fix did not cover its
+own case. The supervisor's lock test gained a decision error test, and the
+change was given with the requirements to a reviewer who had no part in it.
+Rows 59 to 63 are that review's findings, and rows 64 and 65 came from the
+model study of the step.
+
+.. list-table:: Decision error findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 58
+     - DP-16QAM at 22 dB on the channel of target 2, a 20-degree step of the
+       center section 600 beats after lock. The equalizer converges to a
+       wrong combination of its inputs whose points lie near the three
+       rings. E stays near 310,000 against LOCK_TH 1,200,000, and D at 92
+       to 95 against DISP_KEEP 100, so lock holds for the rest of the run
+       while 10 to 15% of the bits are wrong (three of four channels at
+       P = 48, four of four at P = 4).
+     - high
+     - Windows whose beats are all 16QAM are also tested on the decision
+       and error powers of the carrier-recovered symbols against DEC_LIM
+       (specification section 6.8). The wrong state is decided bad in the
+       window that holds the step, and the tap update returns to STEP_ACQ
+       and the constant-modulus error, which leaves it.
+     - top_qam_polstep_p4, top_qam_polstep (long tier), model self-tests of
+       the decision error test, unit_supervisor, unit_supervisor_p4, cover
+       points c_off_grid_acquire, c_off_grid_keep_acquire,
+       c_off_grid_track and c_off_grid_keep_track.
+   * - 59
+     - 16QAM with CR_BYPASS set and a 1 GHz carrier offset. The soft
+       outputs are not derotated, so E/D is about 70/1024 in every window,
+       no window is good and the acquisition timeout restarts the taps
+       every 64 windows.
+     - medium
+     - The test is not made while CR_BYPASS is set in cycle t_bN + 61.
+     - unit_supervisor (CR_BYPASS toggled near the decisions), model
+       self-test.
+   * - 60
+     - WIN_LOG2 lowered from 7 to 6 when a window has counted 100 beats.
+       The window closes at 101 beats, but E and the output power means
+       are shifted by 6, so the dispersion count of a mixed output reads
+       64/101 of its value and the window can be decided good.
+     - medium
+     - A window keeps the W it opened with, and a change of WIN_LOG2 takes
+       effect with the next window.
+     - unit_supervisor (WIN_LOG2 lowered and raised in mid-window), model
+       self-test.
+   * - 61
+     - A TAP_LOAD of a singular set completes in cycle t_bN + 63, so the
+       load and the decision of a good window fall in one cycle. The
+       specification did not say whether lock is gained.
+     - medium
+     - No design change. The specification states that a decision made in
+       the cycle of a restart or software load does not enter TRACK.
+     - unit_supervisor, model self-tests of the command timing.
+   * - 62
+     - A commit of DEC_LIM in cycle t_bN + 62. The decision rules named
+       cycle t_bN + 64 for every field but the threshold compares.
+     - low
+     - The specification names DEC_LIM and CR_BYPASS of cycle t_bN + 61 in
+       the decision rules and the sampling table.
+     - unit_supervisor.
+   * - 63
+     - The register header had no DEC_LIM.
+     - low
+     - Offset, fields and reset value added.
+     - unit_regs, unit_regs_no16qam.
+   * - 64
+     - The lowest decision error of a mis-converged output after a step was
+       51.4/1024 against DEC_KEEP 48, a margin of 0.3 dB.
+     - medium
+     - DEC_KEEP resets to 40. Clean windows stay at or below 20.8/1024.
+     - Model study of steps of 15, 20 and 25 degrees, seeds 1 to 4, P = 4
+       and 48 (``dv/model/study_polstep.py``).
+   * - 65
+     - After the step the equalizer settles through windows with up to 5% of
+       the bits flagged at E/D from 9 to 38/1024, which overlaps the clean
+       range, so lock can return one or two windows before the last
+       isolated errors stop.
+     - low
+     - No design change. No limit of the decision error separates these
+       windows, and a lower DEC_GOOD only delays the relock. The test
+       bounds the bit error ratio under lock at 1e-3.
+     - top_qam_polstep_p4, top_qam_polstep.
+
 2 CD compensator
 ================
 
@@ -873,3 +966,74 @@ with the test case after a colon where a module holds several.
      - One multiplier or one carry-propagate add per stage, as in the
        equalizer.
      - ``make synth-cdc`` of the default build against 1875 ps.
+
+3 Port budgets of the layouts
+=============================
+
+Both blocks are signed off layout by layout, so the port budgets of the
+constraints must compose across every border between two layouts. Row 66
+is the fault that started the change, and rows 67 to 71 came from a review
+of the new budgets and from the first layouts under them.
+
+.. list-table:: Port budget findings
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 66
+     - Input and output budgets of 0.40 T each let a sender use 0.60 T to
+       its port and the receiver 0.60 T from it, 1.2 T together with the
+       wiring untimed. The tap bank formed its action nets after its flops,
+       and the tap update glue met its 0.40 T output budget by 10.4 ps, so
+       they settled near 1,075 ps into filters timed for 750 ps. For hold,
+       receivers were credited 187.5 ps while senders held 103.75 ps.
+     - high
+     - Input and output maximum delays of 992.5 ps, so that their sum
+       leaves the period less the setup uncertainty, 100 ps of wiring and
+       50 ps of skew between layouts. Output minimum delay -227.5 ps
+       against an input minimum of 187.5 ps, which leaves the same skew
+       for hold.
+     - Every layout of both blocks again (README, Layout).
+   * - 67
+     - A layout with a path from an input port straight to an output port
+       fails the new budgets by 150 ps plus its delay, and a path through
+       two borders does not compose.
+     - high
+     - Every border is driven from a flop or has its logic on one side. The
+       tap filters decode the supervisor's actions themselves, and the
+       compensator's bank, register file and glue layouts were changed in
+       the same way, with no change at the ports of either block.
+     - Synthesis of each unit alone lists no input-to-output path; the
+       top-level and unit tests of the changed units.
+   * - 68
+     - Every port path loses 242.5 ps, so the layout results measured under
+       the old budgets no longer show sign-off.
+     - medium
+     - The layouts run again under the new budgets.
+     - make pnr-unit and make cdc-pnr-unit for each layout.
+   * - 69
+     - The synchronized reset fans out from the top glue to every other
+       layout through the top level's buffer tree, longer than a wire
+       between neighbours, so its release was outside the composition.
+     - medium
+     - The reset has a budget of its own with 400 ps for that tree: 1600 ps
+       at the top glue's output and 685 ps at every other layout's input.
+       The tree itself is a task of the block's integration.
+     - Recovery and removal in every layout.
+   * - 70
+     - The top glue layouts timed their raw asynchronous rst_n as data.
+     - low
+     - The false path from rst_n covers the top glue layouts.
+     - Layouts of nnq_top_glue and nnq_cdc_top_glue.
+   * - 71
+     - With an input minimum delay of 0, every receiver padded its input
+       paths behind its own clock tree of about 150 ps. The tap filter grew
+       to 45,478 cells with about 7,000 hold buffers.
+     - medium
+     - The padding sits on the sender, whose tree latency already counts
+       toward it (row 66's minimum delays).
+     - Layouts of nnq_tap_filter_zero and nnq_tap_filter_spike.
