@@ -233,10 +233,22 @@ Each unit or slice is synthesized alone with the parameters it has in the
 layout build, laid out by the stock OpenROAD-flow-scripts flow on ASAP7
 from `pnr/config.mk` and the block's own constraints `syn/nnq.sdc`, and its
 routed netlist is proved equal to its RTL. Every port carries the separate
-minimum and maximum input and output delays of that SDC. A unit laid out
-alone sees the reset synchronizer's output on `rst_n`, which is timed like
-any other input, recovery and removal included. A slice laid out once
-stands for each of its instances. The units, slices and their parameters
+minimum and maximum input and output delays of that SDC. A slice laid out
+once stands for each of its instances.
+
+The port budgets compose across every border between two layouts, so the
+layouts together show the block at 1875 ps. The maximum input and output
+delays (992.5 ps each) add up to the period less the setup uncertainty plus
+100 ps for the wiring between layouts and 50 ps for the clock skew between
+them, which leaves each side 842.5 ps. For hold the sender holds its outputs
+237.5 ps past the edge and the receiver takes its inputs as changing 187.5
+ps after it, which leaves the same 50 ps of skew. No layout has a path from
+an input straight to an output, which could not meet these budgets. The
+synchronized reset crosses the top level's buffer tree from the top glue to
+every other layout and has a budget of its own, with 400 ps for that tree
+(1600 ps at the top glue's output, 685 ps at every other layout's `rst_n`).
+The wiring, the skew and the reset tree are budgets for the block's
+integration, which no layout of this repository measures. The units, slices and their parameters
 are listed in `pnr/units.mk`, and `make pnr-unit UNIT=NAME` runs one of
 them.
 
