@@ -134,6 +134,12 @@ package nnq_pkg;
     return shift;
   endfunction
 
+  // 16QAM decision or error power of one beat and polarization, over 2P
+  // components with levels of QAM_SCALE (8 bits) doubled
+  function automatic int unsigned nnq_qam_power_w(int unsigned p);
+    return 2 * (8 + 2) + $clog2(2 * p + 1);
+  endfunction
+
   // Gain of the frequency term, 16 at FREQ_SHIFT reset 8, so that the
   // accumulator keeps the same headroom in every build
   function automatic int unsigned nnq_freq_gain(int unsigned p);
@@ -144,6 +150,7 @@ package nnq_pkg;
   localparam int unsigned NNQ_LAT_ERRPOW = 6;
   localparam int unsigned NNQ_SUP_DECIDE = 64;
   localparam int unsigned NNQ_SUP_SEEN = 20;
+  localparam int unsigned NNQ_SUP_QAM_SEEN = 56;
   localparam int unsigned NNQ_SUP_CNT_W = 16;
 
   // ---------------------------------------------------------------------------
@@ -312,6 +319,8 @@ package nnq_pkg;
     logic [7:0]                           disp_keep_qpsk;
     logic [7:0]                           disp_good_16qam;
     logic [7:0]                           disp_keep_16qam;
+    logic [7:0]                           dec_good;
+    logic [7:0]                           dec_keep;
     // monitors and timing loop
     logic [3:0]                           snr_log2;
     logic                                 ted_en;

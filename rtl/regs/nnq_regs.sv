@@ -119,6 +119,7 @@ module nnq_regs
     REG_CNT_RST_DIV:  '{12'h0D0, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_CNT_RST_TMO:  '{12'h0D4, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
     REG_CNT_RST_SW:   '{12'h0D8, ACC_RC,  32'h0000_FFFF, 32'h0000_0000},
+    REG_DEC_LIM:      '{12'h0DC, ACC_RW,  32'h0000_FFFF, 32'h0000_3020},
     REG_SUP_ERR:      '{12'h0E0, ACC_RO,  32'hFFFF_FFFF, 32'h0000_0000},
     REG_SNR_CTRL:     '{12'h100, ACC_RW,  32'h0000_000F, 32'h0000_000A},
     REG_SNR_X:        '{12'h104, ACC_RO,  32'h0001_FFFF, 32'h0000_0000},
@@ -578,6 +579,12 @@ module nnq_regs
       prbs_clear_o[pol] |-> write_ok && decode_q.hit[PrbsErrReg[pol]] && strb_q == '1
     );
   end
+
+  // DEC_LIM is kept in every build, with only its two low bytes stored
+  a_dec_lim_fields : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    words_q[REG_DEC_LIM][DataW-1:2*8] == '0
+  );
 
   if (!CFG.EN_16QAM) begin : g_no_16qam
     a_no_fmt_without_16qam : assert property (

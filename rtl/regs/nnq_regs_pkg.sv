@@ -59,6 +59,7 @@ package nnq_regs_pkg;
     REG_CNT_RST_DIV,
     REG_CNT_RST_TMO,
     REG_CNT_RST_SW,
+    REG_DEC_LIM,
     REG_SUP_ERR,
     REG_SNR_CTRL,
     REG_SNR_X,
@@ -154,6 +155,8 @@ package nnq_regs_pkg;
   localparam int unsigned KeepQpskLsb      = 8;
   localparam int unsigned Good16QamLsb     = 16;
   localparam int unsigned Keep16QamLsb     = 24;
+  localparam int unsigned DecGoodLsb       = 0;
+  localparam int unsigned DecKeepLsb       = 8;
 
   localparam int unsigned SnrLog2Lsb       = 0;
   localparam int unsigned SnrValidBit      = 16;
@@ -231,6 +234,8 @@ package nnq_regs_pkg;
     cfg.disp_keep_qpsk  = words[REG_DISP_LIM][KeepQpskLsb+:$bits(cfg.disp_keep_qpsk)];
     cfg.disp_good_16qam = words[REG_DISP_LIM][Good16QamLsb+:$bits(cfg.disp_good_16qam)];
     cfg.disp_keep_16qam = words[REG_DISP_LIM][Keep16QamLsb+:$bits(cfg.disp_keep_16qam)];
+    cfg.dec_good        = words[REG_DEC_LIM][DecGoodLsb+:$bits(cfg.dec_good)];
+    cfg.dec_keep        = words[REG_DEC_LIM][DecKeepLsb+:$bits(cfg.dec_keep)];
     cfg.snr_log2        = words[REG_SNR_CTRL][SnrLog2Lsb+:$bits(cfg.snr_log2)];
     cfg.ted_en          = words[REG_TED_CTRL][TedEnBit];
     cfg.kp_shift        = words[REG_TED_CTRL][KpShiftLsb+:NNQ_SHIFT_W];

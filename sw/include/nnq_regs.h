@@ -232,6 +232,14 @@
 #define NNQ_DISP_LIM_KEEP_16QAM_SHIFT    24u
 #define NNQ_DISP_LIM_KEEP_16QAM_MASK     0xFF000000u
 
+/* Decision error limits of 16QAM windows in 1/1024, good to count a window, keep to hold lock */
+#define NNQ_DEC_LIM_OFFSET               0x0DCu
+#define NNQ_DEC_LIM_RESET                0x00003020u
+#define NNQ_DEC_LIM_DEC_GOOD_SHIFT       0u
+#define NNQ_DEC_LIM_DEC_GOOD_MASK        0x000000FFu
+#define NNQ_DEC_LIM_DEC_KEEP_SHIFT       8u
+#define NNQ_DEC_LIM_DEC_KEEP_MASK        0x0000FF00u
+
 /* -----------------------------------------------------------------------------
  * Event counters and supervisor error
  * ----------------------------------------------------------------------------- */

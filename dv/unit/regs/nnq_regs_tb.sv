@@ -76,6 +76,8 @@ module nnq_regs_tb
     output logic [             7:0]                cfg_disp_keep_qpsk,
     output logic [             7:0]                cfg_disp_good_16qam,
     output logic [             7:0]                cfg_disp_keep_16qam,
+    output logic [             7:0]                cfg_dec_good,
+    output logic [             7:0]                cfg_dec_keep,
     output logic [             3:0]                cfg_snr_log2,
     output logic                                   cfg_ted_en,
     output logic [ NNQ_SHIFT_W-1:0]                cfg_kp_shift,
@@ -226,6 +228,8 @@ module nnq_regs_tb
   assign cfg_disp_keep_qpsk  = rcfg.disp_keep_qpsk;
   assign cfg_disp_good_16qam = rcfg.disp_good_16qam;
   assign cfg_disp_keep_16qam = rcfg.disp_keep_16qam;
+  assign cfg_dec_good        = rcfg.dec_good;
+  assign cfg_dec_keep        = rcfg.dec_keep;
   assign cfg_snr_log2        = rcfg.snr_log2;
   assign cfg_ted_en          = rcfg.ted_en;
   assign cfg_kp_shift        = rcfg.kp_shift;

@@ -70,6 +70,7 @@ REGS = {
     "CNT_RST_DIV":  (0x0D0, "RC", 0x0000FFFF, None),
     "CNT_RST_TMO":  (0x0D4, "RC", 0x0000FFFF, None),
     "CNT_RST_SW":   (0x0D8, "RC", 0x0000FFFF, None),
+    "DEC_LIM":    (0x0DC, "RW",  0x0000FFFF, (48 << 8) | 32),
     "SUP_ERR":    (0x0E0, "RO",  0xFFFFFFFF, None),
     "SNR_CTRL":    (0x100, "RW", 0x0000000F, 10),
     "SNR_X":       (0x104, "RO", 0x0001FFFF, None),
@@ -86,7 +87,7 @@ REGS = {
 }
 
 SHADOWED = [name for name in REGS if 0x040 <= REGS[name][0] <= 0x0BC] + [
-    "SNR_CTRL", "TED_CTRL", "PRBS_CTRL"]
+    "DEC_LIM", "SNR_CTRL", "TED_CTRL", "PRBS_CTRL"]
 
 # Registers that a build without the PRBS checker leaves empty
 PRBS_REGS = ["PRBS_CTRL", "PRBS_STATUS", "PRBS_ERR_X", "PRBS_ERR_Y"]
@@ -152,6 +153,8 @@ CFG_FIELDS = {
     "cfg_disp_keep_qpsk":  ("DISP_LIM", 8, 8),
     "cfg_disp_good_16qam": ("DISP_LIM", 16, 8),
     "cfg_disp_keep_16qam": ("DISP_LIM", 24, 8),
+    "cfg_dec_good":   ("DEC_LIM", 0, 8),
+    "cfg_dec_keep":   ("DEC_LIM", 8, 8),
     "cfg_snr_log2":   ("SNR_CTRL", 0, 4),
     "cfg_ted_en":     ("TED_CTRL", 0, 1),
     "cfg_kp_shift":   ("TED_CTRL", 8, 5),
@@ -676,6 +679,7 @@ async def test_reset_values(dut):
         "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 1200000,
         "cfg_unlock_th": 2000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 12,
         "cfg_norm_max": 524288, "cfg_norm_min": 32768, "cfg_pwr_min": 16384,
+        "cfg_dec_good": 32, "cfg_dec_keep": 48,
     }
     for port, value in supervisor.items():
         assert sample[port] == value, f"{port} resets to {sample[port]}"
@@ -1485,6 +1489,7 @@ HEADER_FIELDS = [
     ("NORM_VALUE", 0, 28), ("CNT_VALUE", 0, 16),
     ("DISP_LIM_GOOD_QPSK", 0, 8), ("DISP_LIM_KEEP_QPSK", 8, 8),
     ("DISP_LIM_GOOD_16QAM", 16, 8), ("DISP_LIM_KEEP_16QAM", 24, 8),
+    ("DEC_LIM_DEC_GOOD", 0, 8), ("DEC_LIM_DEC_KEEP", 8, 8),
     ("TAP_RE", 0, 16), ("TAP_IM", 16, 16),
     ("SNAP_PHASE_D", 0, 1), ("LOAD_PHASE_D", 0, 1),
     ("SNR_CTRL_SNR_LOG2", 0, 4), ("SNR_VALUE", 0, 16), ("SNR_VALID", 16, 1),
@@ -1507,7 +1512,8 @@ HEADER_REGS = {
     "DISP_LIM": "DISP_LIM",
     "CNT_LOCK": "CNT_LOCK", "CNT_UNLOCK": "CNT_UNLOCK", "CNT_REBUILD": "CNT_REBUILD",
     "CNT_RECENTER": "CNT_RECENTER", "CNT_RST_DIV": "CNT_RST_DIV",
-    "CNT_RST_TMO": "CNT_RST_TMO", "CNT_RST_SW": "CNT_RST_SW", "SUP_ERR": "SUP_ERR",
+    "CNT_RST_TMO": "CNT_RST_TMO", "CNT_RST_SW": "CNT_RST_SW", "DEC_LIM": "DEC_LIM",
+    "SUP_ERR": "SUP_ERR",
     "SNAP_PHASE": "SNAP_PHASE", "LOAD_PHASE": "LOAD_PHASE",
     "SNR_CTRL": "SNR_CTRL", "SNR_X": "SNR_X", "SNR_Y": "SNR_Y", "TED_CTRL": "TED_CTRL",
     "TED_WORD": "TED_WORD", "TED_INTEG": "TED_INTEG", "PRBS_CTRL": "PRBS_CTRL",
