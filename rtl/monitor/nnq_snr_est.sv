@@ -9,7 +9,8 @@ module nnq_snr_est
     localparam int unsigned P       = CFG.SYMS_PER_CLK,
     localparam int unsigned LOG2_W  = 4,
     localparam int unsigned SCALE_W = 8,
-    localparam int unsigned SNR_W   = 16
+    localparam int unsigned SNR_W   = 16,
+    localparam int unsigned POWER_W = nnq_qam_power_w(CFG.SYMS_PER_CLK)
 ) (
     input  logic                                  clk,
     // verilator lint_off SYNCASYNCNET
@@ -24,7 +25,12 @@ module nnq_snr_est
     input  logic        [ SCALE_W-1:0]            qam_scale_i,
     input  logic        [  LOG2_W-1:0]            snr_log2_i,
     output logic signed [NNQ_POLS-1:0][SNR_W-1:0] snr_o,
-    output logic                                  snr_valid_o
+    output logic                                  snr_valid_o,
+
+    // 16QAM beat sums to the supervisor (cycle t + 56)
+    output logic [NNQ_POLS-1:0][POWER_W-1:0] qam_dec_o,
+    output logic [NNQ_POLS-1:0][POWER_W-1:0] qam_err_o,
+    output logic                             qam_valid_o
 );
 
   // ---------------------------------------------------------------------------
@@ -277,6 +283,21 @@ module nnq_snr_est
   end
 
   // ---------------------------------------------------------------------------
+  // 16QAM beat sums to the supervisor
+  // ---------------------------------------------------------------------------
+
+  // Straight from the sum registers, so the border is registered on this side
+  if (CFG.EN_16QAM) begin : g_qam_out
+    assign qam_dec_o   = dec_beat_s6;
+    assign qam_err_o   = err_beat_s6;
+    assign qam_valid_o = valid_s6;
+  end else begin : g_no_qam_out
+    assign qam_dec_o   = '0;
+    assign qam_err_o   = '0;
+    assign qam_valid_o = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 7: window sums (cycle t + 56)
   // ---------------------------------------------------------------------------
 
@@ -417,6 +438,8 @@ module nnq_snr_est
   initial begin
     assert (P <= 64)
     else $fatal(1, "window sums are sized for at most 64 symbols per beat");
+    assert (PowerBeatW == POWER_W)
+    else $fatal(1, "16QAM beat sums of %0d bits do not fit the %0d-bit port", PowerBeatW, POWER_W);
   end
 
   // verilog_format: off
@@ -438,6 +461,16 @@ module nnq_snr_est
   a_window_length : assert property (
     @(posedge clk) disable iff (!rst_n)
     log2_q >= LOG2_W'(WinMinLog2)
+  );
+
+  a_qam_sums_known : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    qam_valid_o |-> !$isunknown({qam_dec_o, qam_err_o})
+  );
+
+  a_qam_valid_is_beat : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    qam_valid_o |-> valid_s6 && CFG.EN_16QAM
   );
   // verilog_format: on
 `endif
