@@ -352,6 +352,12 @@ module nnq_top
   // SNR estimate and PRBS checker
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned QamPowerW = nnq_qam_power_w(P);
+
+  logic [NNQ_POLS-1:0][QamPowerW-1:0] qam_dec;
+  logic [NNQ_POLS-1:0][QamPowerW-1:0] qam_err;
+  logic                               qam_valid;
+
   nnq_snr_est #(
       .CFG(CFG)
   ) u_snr_est (
@@ -362,7 +368,10 @@ module nnq_top
       .qam_scale_i(rcfg.qam_scale),
       .snr_log2_i (rcfg.snr_log2),
       .snr_o      (snr),
-      .snr_valid_o(snr_valid)
+      .snr_valid_o(snr_valid),
+      .qam_dec_o  (qam_dec),
+      .qam_err_o  (qam_err),
+      .qam_valid_o(qam_valid)
   );
 
   // The checker takes the format from the tag at the decision input and the
@@ -406,6 +415,9 @@ module nnq_top
       .tap_bank_i  (tap_bank),
       .load_req_i  (load_req),
       .sw_restart_i(sw_restart),
+      .qam_dec_i   (qam_dec),
+      .qam_err_i   (qam_err),
+      .qam_valid_i (qam_valid),
       .act_o       (sup_act),
       .sup_state_o (sup_state),
       .lock_o      (lock),

@@ -43,6 +43,11 @@ module nnq_sup_accum
     // A beat with loss of signal seen in this cycle
     output logic los_o,
 
+    // Window membership of the beat counted a cycle earlier
+    output logic beat_o,
+    output logic first_o,
+    output logic last_o,
+
     // Window close, sums a cycle later
     output logic                             close_o,
     output logic [WinPowW-1:0]               win_px_o,
@@ -56,7 +61,8 @@ module nnq_sup_accum
     output logic [31:0] py_mean_o,
     output logic [31:0] qx_mean_o,
     output logic [31:0] qy_mean_o,
-    output logic        qam_o
+    output logic        qam_o,
+    output logic        qam_all_o
 );
 
   // ---------------------------------------------------------------------------
@@ -199,6 +205,18 @@ module nnq_sup_accum
     end
   end
 
+  // Every beat 16QAM
+  logic qam_all_sum;
+  logic qam_all_acc_q;
+
+  assign qam_all_sum = (err_first_q || qam_all_acc_q) && qam_i;
+
+  always_ff @(posedge clk) begin
+    if (err_beat_q) begin
+      qam_all_acc_q <= qam_all_sum;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (err_beat_q) begin
       err_acc_q <= err_sum;
@@ -222,14 +240,16 @@ module nnq_sup_accum
   logic [WinQuadW-1:0] win_qx_q;
   logic [WinQuadW-1:0] win_qy_q;
   logic                win_qam_q;
+  logic                win_qam_all_q;
   logic [         3:0] win_log2_q;
 
   always_ff @(posedge clk) begin
     if (close_q) begin
       win_err_q <= err_sum;
-      win_qx_q  <= qx_sum;
-      win_qy_q  <= qy_sum;
+      win_qx_q <= qx_sum;
+      win_qy_q <= qy_sum;
       win_qam_q <= qam_sum;
+      win_qam_all_q <= qam_all_sum;
     end
     if (close) begin
       win_px_o      <= px_sum;
@@ -251,6 +271,9 @@ module nnq_sup_accum
   end
 
   assign close_o = close;
+  assign beat_o  = err_beat_q;
+  assign first_o = err_first_q;
+  assign last_o  = close_q;
 
   // ---------------------------------------------------------------------------
   // Window means
@@ -273,6 +296,7 @@ module nnq_sup_accum
       qx_mean_o  <= mean(MeanInW'(win_qx_q), win_log2_q);
       qy_mean_o  <= mean(MeanInW'(win_qy_q), win_log2_q);
       qam_o      <= win_qam_q;
+      qam_all_o  <= win_qam_all_q;
     end
   end
 
@@ -295,6 +319,9 @@ module nnq_sup_accum
 
   a_close_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) close_q |-> !close);
+
+  a_last_is_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) last_o |-> beat_o);
 `endif
 
 endmodule

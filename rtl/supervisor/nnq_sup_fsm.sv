@@ -38,6 +38,11 @@ module nnq_sup_fsm
     input logic [CountW-1:0] disp_y_count_i,
     input logic              qam_i,
 
+    // Decision error test, of a window whose beats are all 16QAM
+    input logic qam_all_i,
+    input logic off_grid_i,
+    input logic off_grid_keep_i,
+
     input logic load_req_i,
     input logic sw_restart_i,
 
@@ -144,6 +149,12 @@ module nnq_sup_fsm
 
   assign walked = CountW'(rcfg_i.t_walk) < walk_count_i;
 
+  logic off_grid;
+  logic off_grid_keep;
+
+  assign off_grid      = qam_all_i && off_grid_i;
+  assign off_grid_keep = qam_all_i && off_grid_keep_i;
+
   logic diverged;
   logic singular;
   logic quiet;
@@ -153,8 +164,8 @@ module nnq_sup_fsm
   assign diverged = diverged_q;
   assign singular = corr_high || det_low;
   assign quiet    = quiet_q;
-  assign good     = err_low_q && !quiet && !singular && !mixed;
-  assign bad      = err_high_q || quiet || mixed_keep;
+  assign good     = err_low_q && !quiet && !singular && !mixed && !off_grid;
+  assign bad      = err_high_q || quiet || mixed_keep || off_grid_keep;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -420,6 +431,16 @@ module nnq_sup_fsm
 
   a_load_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) load_req_i |=> !load_req_i);
+
+  // A window off the grid never counts toward lock, and one far off it never keeps lock
+  a_off_grid_not_good :
+  assert property (@(posedge clk) disable iff (!rst_n) decide && off_grid |-> !good);
+
+  a_off_grid_keep_loses :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    decide && lock_q && !recovery && off_grid_keep |=> !lock_q
+  );
 `endif
 
 endmodule

@@ -6,7 +6,8 @@ module nnq_supervisor
   import nnq_pkg::*;
 #(
     parameter nnq_cfg_t CFG = NNQ_CFG_DEFAULT,
-    localparam int unsigned P = CFG.SYMS_PER_CLK
+    localparam int unsigned P = CFG.SYMS_PER_CLK,
+    localparam int unsigned QAM_POWER_W = nnq_qam_power_w(P)
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -25,6 +26,11 @@ module nnq_supervisor
     input nnq_tap_set_t                           tap_bank_i,
     input logic                                   load_req_i,
     input logic                                   sw_restart_i,
+
+    // 16QAM beat sums of the SNR estimate (cycle t + 56)
+    input logic [NNQ_POLS-1:0][QAM_POWER_W-1:0] qam_dec_i,
+    input logic [NNQ_POLS-1:0][QAM_POWER_W-1:0] qam_err_i,
+    input logic                                 qam_valid_i,
 
     output nnq_sup_act_t                   act_o,
     output nnq_sup_state_e                 sup_state_o,
@@ -109,6 +115,10 @@ module nnq_supervisor
   logic [       31:0]               qx_mean;
   logic [       31:0]               qy_mean;
   logic                             win_qam;
+  logic                             win_qam_all;
+  logic                             member_beat;
+  logic                             member_first;
+  logic                             member_last;
 
   nnq_sup_accum #(
       .CFG        (CFG),
@@ -132,6 +142,9 @@ module nnq_supervisor
       .win_log2_i   (rcfg_i.win_log2),
       .act_i        (act_any),
       .los_o        (los_beat),
+      .beat_o       (member_beat),
+      .first_o      (member_first),
+      .last_o       (member_last),
       .close_o      (close),
       .win_px_o     (win_px),
       .win_py_o     (win_py),
@@ -142,7 +155,8 @@ module nnq_supervisor
       .py_mean_o    (py_mean),
       .qx_mean_o    (qx_mean),
       .qy_mean_o    (qy_mean),
-      .qam_o        (win_qam)
+      .qam_o        (win_qam),
+      .qam_all_o    (win_qam_all)
   );
 
   // ---------------------------------------------------------------------------
@@ -310,6 +324,41 @@ module nnq_supervisor
   );
 
   // ---------------------------------------------------------------------------
+  // Decision error
+  // ---------------------------------------------------------------------------
+
+  logic off_grid;
+  logic off_grid_keep;
+
+  if (CFG.EN_16QAM) begin : g_grid
+    nnq_sup_grid #(
+        .CFG(CFG)
+    ) u_grid (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .beat_i         (member_beat),
+        .first_i        (member_first),
+        .last_i         (member_last),
+        .dec_i          (qam_dec_i),
+        .err_i          (qam_err_i),
+        .valid_i        (qam_valid_i),
+        .dec_good_i     (rcfg_i.dec_good),
+        .dec_keep_i     (rcfg_i.dec_keep),
+        .off_grid_o     (off_grid),
+        .off_grid_keep_o(off_grid_keep)
+    );
+  end else begin : g_no_grid
+    // verilator lint_off UNUSEDSIGNAL
+    // A build without 16QAM has no window to test
+    logic unused_grid;
+    assign unused_grid = ^{member_beat, member_first, member_last, qam_dec_i, qam_err_i, qam_valid_i};
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign off_grid = 1'b0;
+    assign off_grid_keep = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Decisions and actions
   // ---------------------------------------------------------------------------
 
@@ -317,31 +366,34 @@ module nnq_supervisor
       .NORM_W  (NormW),
       .MOMENT_W(MomentW)
   ) u_fsm (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rcfg_i        (rcfg_i),
-      .close_i       (close),
-      .los_i         (los_beat),
-      .err_mean_i    (err_mean),
-      .px_mean_i     (px_mean),
-      .py_mean_i     (py_mean),
-      .norm_i        (norm),
-      .moment_i      (moment),
-      .rebuild_r_i   (rebuild_r),
-      .corr_count_i  (corr_count),
-      .det_count_i   (det_count),
-      .walk_count_i  (walk_count),
-      .disp_x_count_i(disp_x_count),
-      .disp_y_count_i(disp_y_count),
-      .qam_i         (win_qam),
-      .load_req_i    (load_req_i),
-      .sw_restart_i  (sw_restart_i),
-      .act_o         (act_o),
-      .act_any_o     (act_any),
-      .sup_state_o   (sup_state_o),
-      .lock_o        (lock_o),
-      .events_o      (events_o),
-      .sup_err_o     (sup_err_o)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rcfg_i         (rcfg_i),
+      .close_i        (close),
+      .los_i          (los_beat),
+      .err_mean_i     (err_mean),
+      .px_mean_i      (px_mean),
+      .py_mean_i      (py_mean),
+      .norm_i         (norm),
+      .moment_i       (moment),
+      .rebuild_r_i    (rebuild_r),
+      .corr_count_i   (corr_count),
+      .det_count_i    (det_count),
+      .walk_count_i   (walk_count),
+      .disp_x_count_i (disp_x_count),
+      .disp_y_count_i (disp_y_count),
+      .qam_i          (win_qam),
+      .qam_all_i      (win_qam_all),
+      .off_grid_i     (off_grid),
+      .off_grid_keep_i(off_grid_keep),
+      .load_req_i     (load_req_i),
+      .sw_restart_i   (sw_restart_i),
+      .act_o          (act_o),
+      .act_any_o      (act_any),
+      .sup_state_o    (sup_state_o),
+      .lock_o         (lock_o),
+      .events_o       (events_o),
+      .sup_err_o      (sup_err_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -354,6 +406,11 @@ module nnq_supervisor
 
   a_prbs_not_driven :
   assert property (@(posedge clk) disable iff (!rst_n) !events_o[NNQ_EVT_PRBS_ERR]);
+
+  if (!CFG.EN_16QAM) begin : g_no_grid_check
+    a_no_qam_sums :
+    assert property (@(posedge clk) disable iff (!rst_n) !qam_valid_i);
+  end
 `endif
 
 endmodule

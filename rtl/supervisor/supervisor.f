@@ -7,5 +7,6 @@ rtl/supervisor/nnq_sup_taps.sv
 rtl/supervisor/nnq_sup_ratio.sv
 rtl/supervisor/nnq_sup_quot.sv
 rtl/supervisor/nnq_sup_disp.sv
+rtl/supervisor/nnq_sup_grid.sv
 rtl/supervisor/nnq_sup_fsm.sv
 rtl/supervisor/nnq_supervisor.sv
