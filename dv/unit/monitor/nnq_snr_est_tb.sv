@@ -21,7 +21,14 @@ module nnq_snr_est_tb
 
     output logic [15:0] snr_x,
     output logic [15:0] snr_y,
-    output logic        snr_valid
+    output logic        snr_valid,
+
+    // 16QAM beat sums of X and Y
+    output logic [nnq_qam_power_w(SYMS_PER_CLK)-1:0] qam_dec_x,
+    output logic [nnq_qam_power_w(SYMS_PER_CLK)-1:0] qam_dec_y,
+    output logic [nnq_qam_power_w(SYMS_PER_CLK)-1:0] qam_err_x,
+    output logic [nnq_qam_power_w(SYMS_PER_CLK)-1:0] qam_err_y,
+    output logic                                     qam_valid
 );
 
   localparam int unsigned P = SYMS_PER_CLK;
@@ -38,6 +45,9 @@ module nnq_snr_est_tb
   nnq_soft_t   [NNQ_POLS-1:0][P-1:0] symbols;
   nnq_tag_t                          tag;
   logic signed [NNQ_POLS-1:0][ 15:0] snr;
+
+  logic [NNQ_POLS-1:0][nnq_qam_power_w(P)-1:0] qam_dec;
+  logic [NNQ_POLS-1:0][nnq_qam_power_w(P)-1:0] qam_err;
 
   for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_pol
     for (genvar n = 0; n < P; n++) begin : g_sym
@@ -62,10 +72,18 @@ module nnq_snr_est_tb
       .qam_scale_i(qam_scale),
       .snr_log2_i (snr_log2),
       .snr_o      (snr),
-      .snr_valid_o(snr_valid)
+      .snr_valid_o(snr_valid),
+      .qam_dec_o  (qam_dec),
+      .qam_err_o  (qam_err),
+      .qam_valid_o(qam_valid)
   );
 
   assign snr_x = snr[NNQ_POLS-2];
   assign snr_y = snr[NNQ_POLS-1];
+
+  assign qam_dec_x = qam_dec[NNQ_POL_X];
+  assign qam_dec_y = qam_dec[NNQ_POL_Y];
+  assign qam_err_x = qam_err[NNQ_POL_X];
+  assign qam_err_y = qam_err[NNQ_POL_Y];
 
 endmodule

@@ -10,12 +10,14 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from snr_ref import POLS, QAM16, QPSK, SnrModel, lg
+from snr_ref import POLS, QAM16, QPSK, SnrModel, beat_sums, lg
 
 SOFT_W = 8
 SCALE_OFFSET = 1
 LOG2_OFFSET = 6
 UPDATE_LATENCY = 46
+# The 16QAM beat sums of the beat presented in cycle c leave in cycle c + 6
+BEAT_LATENCY = 6
 ACCURACY_DB = 0.1
 
 
@@ -48,6 +50,8 @@ class Bench:
         self.windows = []
         self.scale = 57
         self.snr_log2 = 6
+        self.beat_out = {}
+        self.beats_checked = 0
 
     async def start(self):
         dut = self.dut
@@ -103,9 +107,13 @@ class Bench:
             self.pending = []
             self.updates = {}
             self.expected = (0, 0, 0)
+            self.beat_out = {}
         elif valid:
             self.pending.append((self.cycle, symbols, fmt))
+            self.beat_out[self.cycle + BEAT_LATENCY] = (self.cycle, symbols)
         self.settle()
+        if rst_n:
+            self.check_beat_sums()
 
         update = self.updates.pop(self.cycle, None)
         if update is not None:
@@ -118,6 +126,28 @@ class Bench:
             assert seen == self.expected, (
                 f"cycle {self.cycle}: snr {seen} expected {self.expected}")
         self.cycle += 1
+
+    def check_beat_sums(self):
+        """D_b and E_b of each polarization with the beat valid, from the beat
+        presented six cycles earlier at the QAM_SCALE of the cycle after it.
+        A build without 16QAM keeps the valid low."""
+        dut = self.dut
+        beat = self.beat_out.pop(self.cycle, None)
+        valid = int(dut.qam_valid.value)
+        if not self.en_16qam:
+            assert valid == 0, f"cycle {self.cycle}: 16QAM beat sums in a build without 16QAM"
+            return
+        assert valid == int(beat is not None), f"cycle {self.cycle}: beat valid {valid}"
+        if beat is None:
+            return
+        cycle, symbols = beat
+        scale = self.config[cycle + SCALE_OFFSET][0]
+        expected = [beat_sums(symbols[pol], scale)[2:] for pol in range(POLS)]
+        seen = [(int(dut.qam_dec_x.value), int(dut.qam_err_x.value)),
+                (int(dut.qam_dec_y.value), int(dut.qam_err_y.value))]
+        assert seen == [tuple(e) for e in expected], (
+            f"cycle {self.cycle}: beat sums (D, E) {seen} expected {expected}")
+        self.beats_checked += 1
 
     async def drain(self):
         for _ in range(UPDATE_LATENCY + LOG2_OFFSET + 2):
@@ -170,6 +200,7 @@ async def test_random_with_gaps(dut):
             await bench.tick(bench.random_beat(), fmt=rng.getrandbits(1))
     await bench.drain()
     assert len(bench.windows) >= 2
+    assert bench.beats_checked >= (100 if bench.en_16qam else 0)
 
 
 @cocotb.test()
