@@ -10,7 +10,8 @@ module nnq_supervisor_tb
   import nnq_pkg::*;
 #(
     parameter nnq_cfg_t CFG = nnq_pkg::`NNQ_BUILD,
-    localparam int unsigned P = CFG.SYMS_PER_CLK
+    localparam int unsigned P = CFG.SYMS_PER_CLK,
+    localparam int unsigned QamW = nnq_qam_power_w(P)
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,12 @@ module nnq_supervisor_tb
     input logic                                 load_req_i,
     input logic                                 sw_restart_i,
 
+    input logic [QamW-1:0] qam_dec_x_i,
+    input logic [QamW-1:0] qam_dec_y_i,
+    input logic [QamW-1:0] qam_err_x_i,
+    input logic [QamW-1:0] qam_err_y_i,
+    input logic            qam_valid_i,
+
     input logic [                  3:0] win_log2_i,
     input logic                         auto_en_i,
     input logic [                  3:0] lock_count_i,
@@ -40,6 +47,7 @@ module nnq_supervisor_tb
     input logic [                 27:0] norm_min_i,
     input logic [                 31:0] pwr_min_i,
     input logic [                 31:0] disp_lim_i,
+    input logic [                 15:0] dec_lim_i,
     input logic [$bits(nnq_rcfg_t)-1:0] rcfg_rest_i,
 
     output logic                 act_restart_o,
@@ -53,7 +61,8 @@ module nnq_supervisor_tb
     output logic [         31:0] sup_err_o,
 
     output logic [7:0] build_p_o,
-    output logic [7:0] build_g_o
+    output logic [7:0] build_g_o,
+    output logic       build_qam_o
 );
 
   nnq_rcfg_t      rcfg;
@@ -81,6 +90,8 @@ module nnq_supervisor_tb
     rcfg.disp_keep_qpsk  = disp_lim_i[15:8];
     rcfg.disp_good_16qam = disp_lim_i[23:16];
     rcfg.disp_keep_16qam = disp_lim_i[31:24];
+    rcfg.dec_good        = dec_lim_i[7:0];
+    rcfg.dec_keep        = dec_lim_i[15:8];
 
     y_tag                = '0;
     y_tag.valid          = y_valid_i;
@@ -114,6 +125,9 @@ module nnq_supervisor_tb
       .tap_bank_i  (tap_bank_i),
       .load_req_i  (load_req_i),
       .sw_restart_i(sw_restart_i),
+      .qam_dec_i   ({qam_dec_y_i, qam_dec_x_i}),
+      .qam_err_i   ({qam_err_y_i, qam_err_x_i}),
+      .qam_valid_i (qam_valid_i),
       .act_o       (act),
       .sup_state_o (sup_state),
       .lock_o      (lock_o),
@@ -130,5 +144,6 @@ module nnq_supervisor_tb
 
   assign build_p_o         = 8'(P);
   assign build_g_o         = 8'(CFG.GRAD_SYMS);
+  assign build_qam_o       = CFG.EN_16QAM;
 
 endmodule

@@ -25,6 +25,12 @@ NUM_BITS = 40
 DISP_GOOD_SHIFT = {0: 0, 1: 16}
 DISP_KEEP_SHIFT = {0: 8, 1: 24}
 
+# Decision error test: DEC_LIM bytes in 1/1024, read three cycles before the decision
+DEC_GOOD_SHIFT = 0
+DEC_KEEP_SHIFT = 8
+DEC_ONE = 1024
+DEC_LEAD = 3
+
 ACQUIRE, TRACK, REBUILD, RECENTER, RESTART = range(5)
 EVT_LOCK_GAINED, EVT_LOCK_LOST, EVT_REBUILD, EVT_RECENTER = 0, 1, 2, 3
 EVT_RESTART_DIV, EVT_RESTART_TMO, EVT_RESTART_SW = 4, 5, 6
@@ -118,7 +124,17 @@ def dispersion_count(q_sum, p_sum, win_log2, g):
     return sum(1 for t in range(256) if t * den < num)
 
 
-def window_metrics(e_sum, px, py, corr, win_log2, taps, qx=0, qy=0, qam=0, g=8):
+def off_grid_counts(grid, limit):
+    """True when, for X or Y, 1024 E' > limit D' on the pair shifted from the larger."""
+    for e, d in grid:
+        e_s, d_s = normalize([e, d])
+        if DEC_ONE * e_s > limit * d_s:
+            return True
+    return False
+
+
+def window_metrics(e_sum, px, py, corr, win_log2, taps, qx=0, qy=0, qam=0, g=8,
+                   grid=((0, 0), (0, 0)), qam_all=0):
     """Everything a decision needs that does not depend on the thresholds."""
     tm = tap_metrics(taps)
     corr_vals = []
@@ -142,11 +158,18 @@ def window_metrics(e_sum, px, py, corr, win_log2, taps, qx=0, qy=0, qam=0, g=8):
         "r": reversal_point(tm["sx0"], tm["sx1"]),
         "disp": max(dispersion_count(qx, px, win_log2, g), dispersion_count(qy, py, win_log2, g)),
         "qam": qam,
+        "grid": grid,
+        "qam_all": qam_all,
     }
 
 
-def conditions(m, cfg, compare):
-    """Conditions of a window; compare is the configuration one cycle before the decision."""
+def conditions(m, cfg, compare, dec_cfg=None):
+    """Conditions of a window; compare is the configuration one cycle before the
+    decision, dec_cfg the one three cycles before it."""
+    dec_lim = (dec_cfg if dec_cfg is not None else cfg)["dec_lim"]
+    off_grid = bool(m["qam_all"]) and off_grid_counts(m["grid"], (dec_lim >> DEC_GOOD_SHIFT) & 0xFF)
+    off_grid_keep = bool(m["qam_all"]) and off_grid_counts(m["grid"],
+                                                           (dec_lim >> DEC_KEEP_SHIFT) & 0xFF)
     singular = (256 * m["corr_mag"] > cfg["t_corr"] * m["corr_pow"]
                 or 256 * m["det_mag"] < cfg["t_det"] * m["nrm_sq"])
     px_mean = min(m["px_mean"], MEAN_MAX)
@@ -162,8 +185,11 @@ def conditions(m, cfg, compare):
         "walked": 16 * abs(m["s1"]) > cfg["t_walk"] * m["s0"],
         "quiet": quiet,
         "mixed": mixed,
-        "good": min(m["e"], MEAN_MAX) < compare["lock_th"] and not quiet and not singular and not mixed,
-        "bad": min(m["e"], MEAN_MAX) >= compare["unlock_th"] or quiet or mixed_keep,
+        "off_grid": off_grid,
+        "off_grid_keep": off_grid_keep,
+        "good": (min(m["e"], MEAN_MAX) < compare["lock_th"] and not quiet and not singular
+                 and not mixed and not off_grid),
+        "bad": min(m["e"], MEAN_MAX) >= compare["unlock_th"] or quiet or mixed_keep or off_grid_keep,
     }
 
 
@@ -174,9 +200,10 @@ def conditions(m, cfg, compare):
 class Supervisor:
     """Outputs of cycle t from the inputs of cycle t and the beats seen up to t."""
 
-    def __init__(self, p, g):
+    def __init__(self, p, g, qam=True):
         self.p = p
         self.g = g
+        self.qam = qam
         self.reset()
 
     def reset(self):
@@ -192,7 +219,9 @@ class Supervisor:
         self.evaluation = None
         self.decisions = 0
         self.last_conditions = None
+        self.last_decision = None
         self.cfg_last = None
+        self.cfg_history = []
 
     def outputs(self, load, sw_restart):
         pend = self.pending or {}
@@ -235,6 +264,8 @@ class Supervisor:
         self.lock_shown = self.lock
         compare = self.cfg_last if self.cfg_last is not None else cfg
         self.cfg_last = dict(cfg)
+        dec_cfg = self.cfg_history[0] if len(self.cfg_history) == DEC_LEAD else cfg
+        self.cfg_history = (self.cfg_history + [dict(cfg)])[-DEC_LEAD:]
 
         # A beat with loss of signal drops lock and clears the window. One that
         # is held without the loss is counted like any other.
@@ -262,7 +293,7 @@ class Supervisor:
             return out
 
         if self.evaluation is not None and t == self.evaluation["close"] + DECIDE - SEEN:
-            self.decide(self.evaluation["metrics"], cfg, compare)
+            self.decide(self.evaluation["metrics"], cfg, compare, dec_cfg)
             self.evaluation = None
 
         if seen is not None and (self.skip_until is None or t >= self.skip_until):
@@ -272,7 +303,7 @@ class Supervisor:
     def count_beat(self, t, beat, bank, cfg):
         px, py, qx, qy, corr = beat_sums(beat["yx"], beat["yy"], beat["pos"][:self.g], self.p)
         if self.count == 0:
-            self.sums = [0, 0, 0, {lag: 0 for lag in LAGS}, 0, 0, 0]
+            self.sums = [0, 0, 0, {lag: 0 for lag in LAGS}, 0, 0, 0, [0, 0], [0, 0], 1]
         s = self.sums
         s[0] += beat["err_pow"]
         s[1] += px
@@ -280,6 +311,11 @@ class Supervisor:
         s[4] += qx
         s[5] += qy
         s[6] |= beat.get("qam", 0)
+        # DX, DY and EX, EY over exactly the beats counted here
+        for pol in range(2):
+            s[7][pol] += beat["dec"][pol]
+            s[8][pol] += beat["err"][pol]
+        s[9] &= beat.get("qam", 0) if self.qam else 0
         for lag in LAGS:
             s[3][lag] += corr[lag]
         self.count += 1
@@ -290,12 +326,14 @@ class Supervisor:
             self.evaluation = {
                 "close": t,
                 "metrics": window_metrics(s[0], s[1], s[2], s[3], win_log2, bank,
-                                          s[4], s[5], s[6], self.g),
+                                          s[4], s[5], s[6], self.g,
+                                          [(s[8][pol], s[7][pol]) for pol in range(2)], s[9]),
             }
 
-    def decide(self, m, cfg, compare):
-        c = conditions(m, cfg, compare)
+    def decide(self, m, cfg, compare, dec_cfg=None):
+        c = conditions(m, cfg, compare, dec_cfg)
         self.last_conditions = c
+        self.last_decision = {"metrics": m, "conditions": c, "lock": self.lock}
         self.decisions += 1
         self.sup_err = min(m["e"], SUP_ERR_MAX)
         auto = cfg["auto_en"]

@@ -7,8 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from supervisor_ref import (CENTER_TAP, FILTERS, LAGS, NUM_TAPS, XX, XY, YX, YY,
-                            Supervisor, normalize)
+from supervisor_ref import (CENTER_TAP, DEC_ONE, FILTERS, LAGS, NUM_TAPS, XX, XY, YX, YY,
+                            Supervisor, normalize, off_grid_counts)
 
 Y_W = 10
 TAP_W = 10
@@ -18,6 +18,7 @@ ERRPOW_W = 28
 Y_AT = 14
 E_TAG_AT = 18
 SEEN = 20
+QAM_AT = 56
 TAP_ONE = 256
 
 CFG_RESET = {
@@ -25,6 +26,7 @@ CFG_RESET = {
     "lock_th": 2000000, "unlock_th": 4000000, "t_corr": 128, "t_det": 16,
     "t_walk": 12, "norm_max": 1048576, "norm_min": 8192, "pwr_min": 4096,
     "disp_lim": (100 << 24) | (94 << 16) | (84 << 8) | 77,
+    "dec_lim": (48 << 8) | 32,
 }
 
 # DISP_LIM bytes of a window of either format, good limit then keep limit
@@ -33,6 +35,21 @@ DISP_BYTES = {0: (0, 8), 1: (16, 24)}
 
 def disp_limits(good_qpsk, keep_qpsk, good_16qam, keep_16qam):
     return (keep_16qam << 24) | (good_16qam << 16) | (keep_qpsk << 8) | good_qpsk
+
+
+def dec_limits(good, keep):
+    return (keep << 8) | good
+
+
+def qam_power_width(p):
+    """Bits of D_b and E_b: 2P components of doubled 8-bit levels squared."""
+    return 20 + (2 * p).bit_length()
+
+
+# Error to decision power of a beat, as E_b / D_b, per kind of output
+GRID_RATIOS = {"on": (0.0, 1 / 300), "near": (1 / 60, 1 / 40), "off": (1 / 30, 1 / 22),
+               "far": (1 / 19, 1 / 3)}
+GRID_KINDS = ["on"] * 4 + ["near", "off", "far", "far", "noise", "zero", "void", "exact"]
 
 
 # -----------------------------------------------------------------------------
@@ -147,6 +164,16 @@ class Stimulus:
         self.positions = [rng.randrange(64) for _ in range(GRAD_MAX)]
         self.los_run = 0
         self.hold_rate = 0.0
+        # The decision error stimulus draws from its own generator, so the
+        # other stimulus of a seed stays as it was
+        self.grid_rng = random.Random(rng.getstate()[1][0])
+        self.qam_w = qam_power_width(p)
+        self.grid = ("on", "on")
+        self.exact_ratio = (16, 16)
+        self.exact_scale = 4
+        self.fmt_mode = None
+        self.qpsk_every = 0
+        self.valid_count = 0
 
     def regime(self):
         rng = self.rng
@@ -155,6 +182,29 @@ class Stimulus:
         self.valid_rate = rng.choice([1.0, 0.9, 0.7, 0.4])
         if rng.random() < 0.3:
             self.positions = [rng.randrange(64) for _ in range(GRAD_MAX)]
+        grid_rng = self.grid_rng
+        self.fmt_mode = grid_rng.choice([None, None, 1, 1, 0])
+        self.qpsk_every = grid_rng.choice([0, 0, 0, 50, 130])
+        self.grid = (grid_rng.choice(GRID_KINDS), grid_rng.choice(GRID_KINDS))
+        self.exact_ratio = (grid_rng.randrange(1, 256), grid_rng.randrange(1, 256))
+
+    def grid_powers(self, kind, pol):
+        """D_b and E_b of one output of one beat."""
+        rng = self.grid_rng
+        top = (1 << self.qam_w) - 1
+        if kind == "noise":
+            return rng.randint(0, top), rng.randint(0, top)
+        if kind == "zero":
+            return 0, rng.choice([0, 0, rng.randint(1, 1 << 12)])
+        if kind == "void":
+            return 0, 0
+        if kind == "exact":
+            # 1024 E' = ratio D' exactly, whatever the shift of the window
+            scale = 1 << min(self.exact_scale, self.qam_w - 11)
+            return DEC_ONE * scale, self.exact_ratio[pol] * scale
+        low, high = GRID_RATIOS[kind]
+        dec = rng.randint(top >> 6, top >> 2)
+        return dec, min(top, int(dec * rng.uniform(low, high)))
 
     def change_bank(self):
         self.bank_kind = self.rng.choice(self.BANKS)
@@ -178,6 +228,9 @@ class Stimulus:
         cfg["disp_lim"] = rng.choice([CFG_RESET["disp_lim"]] * 4 + [
             disp_limits(64, 72, 80, 90), disp_limits(255, 255, 255, 255), disp_limits(0, 0, 0, 0),
             rng.getrandbits(32)])
+        cfg["dec_lim"] = self.grid_rng.choice([CFG_RESET["dec_lim"]] * 3 + [
+            dec_limits(20, 30), dec_limits(255, 255), dec_limits(0, 0), dec_limits(60, 40),
+            self.grid_rng.getrandbits(16)])
 
     def beat(self):
         rng = self.rng
@@ -212,7 +265,16 @@ class Stimulus:
 
         err = {"low": (0, 3000000), "high": (5000000, 9000000), "mid": (1000000, 6000000),
                "max": ((1 << ERRPOW_W) - 4096, (1 << ERRPOW_W) - 1)}[self.err_kind]
+        powers = [self.grid_powers(self.grid[pol], pol) for pol in range(2)]
+        fmt = self.fmt_mode
+        if valid:
+            self.valid_count += 1
+            if fmt == 1 and self.qpsk_every and self.valid_count % self.qpsk_every == 0:
+                fmt = 0
         return {
+            "fmt": fmt,
+            "dec": [d for d, _ in powers],
+            "err": [e for _, e in powers],
             "valid": valid,
             "yx": yx,
             "yy": yy,
@@ -232,9 +294,10 @@ class Bench:
         self.dut = dut
         self.p = int(dut.build_p_o.value)
         self.g = int(dut.build_g_o.value)
+        self.qam = bool(int(dut.build_qam_o.value))
         self.rng = random.Random(seed)
         self.stim = Stimulus(self.rng, self.p, self.g)
-        self.model = Supervisor(self.p, self.g)
+        self.model = Supervisor(self.p, self.g, self.qam)
         self.beats = {}
         self.t = 0
         self.counts = {}
@@ -254,6 +317,9 @@ class Bench:
         dut.err_pow_i.value = 0
         dut.tag_rest_i.value = 0
         dut.rcfg_rest_i.value = 0
+        dut.qam_valid_i.value = 0
+        for name in ("qam_dec_x_i", "qam_dec_y_i", "qam_err_x_i", "qam_err_y_i"):
+            getattr(dut, name).value = 0
         dut.tap_bank_i.value = pack_bank(self.stim.bank)
         self.drive_config()
 
@@ -283,6 +349,10 @@ class Bench:
         for shift in DISP_BYTES[m["qam"]]:
             limit = max(0, min(255, m["disp"] + step))
             choices.append(("disp_lim", (cfg["disp_lim"] & ~(0xFF << shift)) | (limit << shift)))
+        if m["qam_all"]:
+            for shift in (0, 8):
+                limit = max(0, min(255, grid_limit(m["grid"]) + step))
+                choices.append(("dec_lim", (cfg["dec_lim"] & ~(0xFF << shift)) | (limit << shift)))
         limits = {"t_det": 255, "t_corr": 255, "t_walk": 255, "norm_max": (1 << 28) - 1,
                   "norm_min": (1 << 28) - 1}
         name, value = rng.choice(choices)
@@ -292,6 +362,30 @@ class Bench:
 
     def note(self, name):
         self.counts[name] = self.counts.get(name, 0) + 1
+
+    def note_decision(self, decision):
+        """Decisions that the decision error test settles, and windows it skips."""
+        m, c, lock = decision["metrics"], decision["conditions"], decision["lock"]
+        state = "track" if lock else "acquire"
+        rest_good = not (c["quiet"] or c["singular"] or c["mixed"] or c["diverged"]
+                         or c["walked"]) and min(m["e"], 0xFFFFFFFF) < self.model.cfg_last["lock_th"]
+        rest_bad = c["quiet"] or min(m["e"], 0xFFFFFFFF) >= self.model.cfg_last["unlock_th"]
+        if c["off_grid_keep"] and lock and not rest_bad and not c["mixed"]:
+            self.note("off_grid_keep decides track")
+        elif c["off_grid"] and lock and not rest_bad:
+            self.note("off_grid decides track")
+        if c["off_grid_keep"] and not lock and rest_good:
+            self.note("off_grid_keep decides acquire")
+        elif c["off_grid"] and not lock and rest_good:
+            self.note("off_grid decides acquire")
+        if m["qam"] and not m["qam_all"] and off_grid_counts(m["grid"], 0):
+            self.note("window with a qpsk beat not tested")
+        for pol in range(2):
+            e, d = m["grid"][pol]
+            if m["qam_all"] and off_grid_counts([(e, d)], (self.model.cfg_last["dec_lim"]) & 0xFF):
+                self.note(f"off grid {'xy'[pol]} {state}")
+            if m["qam_all"] and d == 0:
+                self.note("window with D = 0")
 
     async def reset(self, cycles=3):
         dut = self.dut
@@ -324,7 +418,7 @@ class Bench:
             self.last_sw = t
         return int(load), int(sw)
 
-    async def cycle(self, pulse_rate=1.0 / 2500, boundary=False):
+    async def cycle(self, pulse_rate=1.0 / 2500, boundary=False, force=None):
         dut = self.dut
         rng = self.rng
         stim = self.stim
@@ -334,11 +428,12 @@ class Bench:
         self.beats[t] = stim.beat()
         if stim.los_run > 0 and self.beats[t]["valid"]:
             stim.los_run -= 1
-        self.beats.pop(t - SEEN - 1, None)
+        self.beats.pop(t - QAM_AT - 1, None)
 
         y_beat = self.beats.get(t - Y_AT)
         e_beat = self.beats.get(t - E_TAG_AT)
         seen = self.beats.get(t - SEEN)
+        qam_beat = self.beats.get(t - QAM_AT)
 
         if y_beat is not None:
             dut.y_valid_i.value = int(y_beat["valid"])
@@ -351,9 +446,22 @@ class Bench:
         dut.e_los_i.value = int(e_beat is not None and e_beat["los"])
         dut.err_pow_i.value = seen["err_pow"] if seen is not None else rng.getrandbits(ERRPOW_W)
         tag_rest = rng.getrandbits(4)
+        if y_beat is not None and y_beat["fmt"] is not None:
+            tag_rest = (tag_rest & ~2) | (y_beat["fmt"] << 1)
         dut.tag_rest_i.value = tag_rest
         if y_beat is not None:
             y_beat["qam"] = (tag_rest >> 1) & 1
+
+        # 16QAM beat sums of the SNR estimate, noise between the beats
+        grid_rng = stim.grid_rng
+        qam_valid = qam_beat is not None and qam_beat["valid"]
+        dut.qam_valid_i.value = int(qam_valid and self.qam)
+        for pol, name in enumerate("xy"):
+            top = (1 << stim.qam_w) - 1
+            dec = qam_beat["dec"][pol] if qam_valid else grid_rng.randint(0, top)
+            err = qam_beat["err"][pol] if qam_valid else grid_rng.randint(0, top)
+            getattr(dut, f"qam_dec_{name}_i").value = dec
+            getattr(dut, f"qam_err_{name}_i").value = err
 
         if pulse_rate > 0:
             if rng.random() < 0.002:
@@ -365,12 +473,20 @@ class Bench:
         self.drive_config()
         dut.tap_bank_i.value = pack_bank(stim.bank, rng.getrandbits(1))
 
-        load, sw = self.pick_pulses(pulse_rate)
+        if force is None:
+            load, sw = self.pick_pulses(pulse_rate)
+        else:
+            load, sw = force
+            self.last_load = t if load else self.last_load
+            self.last_sw = t if sw else self.last_sw
         dut.load_req_i.value = load
         dut.sw_restart_i.value = sw
 
         seen_beat = seen if (seen is not None and seen["valid"]) else None
+        decisions = self.model.decisions
         expect = self.model.step(t, seen_beat, stim.bank, load, sw, dict(stim.cfg))
+        if self.model.decisions != decisions:
+            self.note_decision(self.model.last_decision)
         if boundary and self.model.evaluation is not None and self.model.evaluation["close"] == t:
             self.place_threshold()
         await Timer(1, "ns")
@@ -419,6 +535,13 @@ class Bench:
             "sup_err": expect["sup_err"],
         }
         assert got == want, f"cycle {self.t}: got {got}, expected {want}"
+
+
+def grid_limit(grid):
+    """The limit on which the ratio test of an output turns, 1024 E' / D' rounded down."""
+    pol = max(range(2), key=lambda i: grid[i][0] * (grid[1 - i][1] or 1))
+    e_s, d_s = normalize(list(grid[pol]))
+    return DEC_ONE * e_s // d_s if d_s else 255
 
 
 async def start(dut, seed):
@@ -582,3 +705,162 @@ async def test_corr_rounding(dut):
     dut._log.info("counts %s", bench.counts)
     assert placed >= 4, bench.counts
     assert bench.counts.get("rebuild", 0) >= 2, bench.counts
+
+
+# -----------------------------------------------------------------------------
+# Decision error of 16QAM windows
+# -----------------------------------------------------------------------------
+
+async def grid_bench(dut, seed, **cfg):
+    bench = await start(dut, seed)
+    stim = bench.stim
+    stim.cfg.update(win_log2=6, lock_count=1, acq_timeout=0)
+    stim.cfg.update(cfg)
+    stim.y_kind, stim.err_kind, stim.valid_rate = "qpsk", "low", 1.0
+    stim.fmt_mode = 1
+    stim.grid = ("on", "on")
+    return bench
+
+
+async def run_grid(bench, grid, cycles, valid_rate=1.0):
+    bench.stim.grid = grid
+    bench.stim.valid_rate = valid_rate
+    for _ in range(cycles):
+        await bench.cycle(pulse_rate=0)
+
+
+@cocotb.test()
+async def test_grid_outputs(dut):
+    """A 16QAM window off the grid at X or at Y: lock is not gained between
+    the two limits, kept in TRACK between them, and lost beyond DEC_KEEP."""
+    bench = await grid_bench(dut, 11)
+    if not bench.qam:
+        return
+    for pol in range(2):
+        def at(kind):
+            return (kind, "on") if pol == 0 else ("on", kind)
+        await run_grid(bench, ("on", "on"), 500)
+        assert bench.model.lock, "lock on the grid"
+        await run_grid(bench, at("off"), 400)
+        assert bench.model.lock, "lock kept between the limits"
+        await run_grid(bench, at("far"), 300)
+        assert not bench.model.lock, "lock lost beyond DEC_KEEP"
+        await run_grid(bench, at("off"), 400, valid_rate=0.8)
+        assert not bench.model.lock, "no lock between the limits"
+        await run_grid(bench, at("near"), 300)
+        assert bench.model.lock, "lock gained below DEC_GOOD"
+    dut._log.info("counts %s", bench.counts)
+    for name in ("off grid x acquire", "off grid y acquire", "off grid x track", "off grid y track",
+                 "off_grid decides acquire", "off_grid decides track",
+                 "off_grid_keep decides track", "lock lost"):
+        assert bench.counts.get(name, 0) >= 1, (name, bench.counts)
+
+
+@cocotb.test()
+async def test_grid_limits(dut):
+    """DEC_GOOD and DEC_KEEP on, one under and one over the ratio of windows
+    whose 1024 E' is an exact multiple of D', at both outputs and several
+    shifts, and placed on the ratio of random windows."""
+    bench = await grid_bench(dut, 12)
+    if not bench.qam:
+        return
+    stim = bench.stim
+    rng = bench.rng
+    for block in range(36):
+        ratio = rng.randrange(2, 255)
+        pol = block % 2
+        stim.exact_ratio = (ratio, 1) if pol == 0 else (1, ratio)
+        stim.exact_scale = rng.choice([0, 3, 6, 9, 12])
+        good = ratio + (block // 2) % 3 - 1
+        keep = ratio + (block // 6) % 3 - 1
+        stim.cfg["dec_lim"] = dec_limits(good, keep)
+        await run_grid(bench, ("exact", "exact"), 220)
+    bench.base_cfg = dict(stim.cfg)
+    for block in range(16):
+        stim.grid = (rng.choice(["near", "off", "far", "on"]), rng.choice(["near", "off", "on"]))
+        for _ in range(150):
+            await bench.cycle(pulse_rate=0, boundary=True)
+    dut._log.info("counts %s", bench.counts)
+    for name in ("off_grid decides acquire", "off_grid_keep decides track", "lock gained",
+                 "boundary dec_lim"):
+        assert bench.counts.get(name, 0) >= 1, (name, bench.counts)
+
+
+@cocotb.test()
+async def test_grid_qpsk_beat(dut):
+    """A window with one QPSK beat among 16QAM beats is not tested, so lock
+    is gained and kept far off the grid, and a window of 16QAM beats alone
+    then loses it."""
+    bench = await grid_bench(dut, 13)
+    if not bench.qam:
+        return
+    stim = bench.stim
+    stim.qpsk_every = 60
+    await run_grid(bench, ("far", "far"), 1200)
+    assert bench.counts.get("lock gained", 0) >= 1, bench.counts
+    stim.qpsk_every = 0
+    await run_grid(bench, ("far", "far"), 400)
+    dut._log.info("counts %s", bench.counts)
+    assert bench.counts.get("window with a qpsk beat not tested", 0) >= 2, bench.counts
+    assert bench.counts.get("lock lost", 0) >= 1, bench.counts
+
+
+@cocotb.test()
+async def test_grid_abort(dut):
+    """Tap loads and software restarts abort windows whose beats are far off
+    the grid. Their beats still in flight belong to the aborted window, so
+    the next window, on the grid, gains lock."""
+    bench = await grid_bench(dut, 14)
+    if not bench.qam:
+        return
+    stim = bench.stim
+    rng = bench.rng
+    gained = 0
+    for block in range(12):
+        await run_grid(bench, ("far", "far") if block % 2 else ("far", "on"), rng.randrange(40, 90))
+        # Beats from 7 cycles before the write on belong to the next window
+        await run_grid(bench, ("on", "on"), 7)
+        await bench.cycle(pulse_rate=0, force=(1, 0) if block % 3 else (0, 1))
+        before = bench.counts.get("lock gained", 0)
+        await run_grid(bench, ("on", "on"), 200)
+        gained += bench.counts.get("lock gained", 0) > before
+    dut._log.info("counts %s", bench.counts)
+    assert gained >= 10, bench.counts
+
+
+@cocotb.test()
+async def test_grid_loss_of_signal(dut):
+    """A loss of signal clears a window far off the grid, and the window after
+    it, on the grid, gains lock. Loss of signal under lock in a window far off
+    the grid drops lock without an action."""
+    bench = await grid_bench(dut, 15)
+    if not bench.qam:
+        return
+    stim = bench.stim
+    rng = bench.rng
+    for block in range(10):
+        await run_grid(bench, ("far", "on") if block % 2 else ("on", "far"), rng.randrange(30, 100))
+        stim.los_run = rng.choice([1, 3, 20])
+        await run_grid(bench, ("on", "on"), stim.los_run + SEEN + 2)
+        await run_grid(bench, ("on", "on"), 250)
+    dut._log.info("counts %s", bench.counts)
+    assert bench.counts.get("lock lost to loss of signal", 0) >= 2, bench.counts
+    assert bench.counts.get("lock gained", 0) >= 8, bench.counts
+    assert bench.counts.get("restart", 0) == 0, bench.counts
+
+
+@cocotb.test()
+async def test_grid_zero_decision(dut):
+    """Windows with D = 0: off the grid when E > 0, on it when E = 0 too."""
+    bench = await grid_bench(dut, 16)
+    if not bench.qam:
+        return
+    for _ in range(3):
+        await run_grid(bench, ("on", "on"), 400)
+        await run_grid(bench, ("void", "void"), 300)
+        assert bench.model.lock, "lock kept with D = 0 and E = 0"
+        await run_grid(bench, ("zero", "on"), 500)
+        await run_grid(bench, ("on", "zero"), 500)
+    dut._log.info("counts %s", bench.counts)
+    assert bench.counts.get("window with D = 0", 0) >= 4, bench.counts
+    assert bench.counts.get("lock lost", 0) >= 1, bench.counts
