@@ -307,6 +307,18 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
        unit_supervisor_p4 (limits placed on the count in test_boundaries),
        the model self-test test_dispersion_limits_programmed
      -
+   * - Decision error of a window whose beats are all 16QAM against
+       DEC_LIM, off the grid at X or at Y, limits on, under and over the
+       ratio, a window with one QPSK beat not tested, beats in flight of a
+       window aborted by a tap write or a loss of signal kept out of the
+       next one, and D = 0
+     - unit_supervisor, unit_supervisor_p4 (test_grid_outputs,
+       test_grid_limits, test_grid_qpsk_beat, test_grid_abort,
+       test_grid_loss_of_signal, test_grid_zero_decision, and DEC_LIM
+       placed on the ratio in test_boundaries), unit_snr_p4, unit_snr_p48
+       (D_b and E_b of every beat)
+     - c_off_grid_acquire, c_off_grid_keep_acquire, c_off_grid_track,
+       c_off_grid_keep_track
    * - Software restart and tap load from ACQUIRE and TRACK
      - top_cover_sup_p4 (cover_restarts)
      - c_restart_sw_acquire, c_restart_sw_track, c_load_acquire,
@@ -345,6 +357,11 @@ The monitor rules are checked as follows.
      - Cover points
    * - SNR estimate, window and conversion (6.9)
      - unit_snr_p4, top_monitor_p4 (against the floating-point estimate)
+     -
+   * - 16QAM beat sums D_b and E_b of each beat to the supervisor, none in a
+       build without 16QAM (6.8, 6.9.1)
+     - unit_snr_p4, unit_snr_p48, unit_snr_no16qam
+       (test_random_with_gaps)
      -
    * - PRBS check of every polynomial, sync, error count and event (6.10)
      - unit_prbs_p4 (test_patterns_and_formats), top_monitor_p4
@@ -395,6 +412,11 @@ unit testbench.
    * - Command order, counters, interrupts (7.5, 7.6)
      - unit_regs_p4 (test_event_counters, test_counter_saturation,
        test_interrupts), top_model
+     -
+   * - DEC_LIM in every build, shadowed, with its reset value and fields in
+       the register header (7.2, 7.3, 7.4)
+     - unit_regs, unit_regs_no16qam, unit_regs_p4 (test_reset_values,
+       test_commit_activation, test_register_header)
      -
    * - LOS_CTRL and DISP_LIM fields through the commit, STATUS.LOS and
        interrupt bit 8 in the second byte (7.2, 7.6)
@@ -448,6 +470,12 @@ the tests of ``dv/coverlist`` unless ``dv/cover/unhit.txt`` lists it.
    * - nnq_sup_cover.c_sw_restart_at_restart, c_sw_restart_at_rebuild,
        c_sw_restart_at_recenter
      - A software restart acts in the cycle of a requested action
+   * - nnq_sup_cover.c_off_grid_acquire, c_off_grid_keep_acquire
+     - A window decided in ACQUIRE meets every other condition of a good
+       window and is off the grid, within DEC_KEEP or beyond it
+   * - nnq_sup_cover.c_off_grid_track, c_off_grid_keep_track
+     - A window decided in TRACK is not bad by any other condition and is
+       off the grid, so lock is kept within DEC_KEEP and lost beyond it
    * - nnq_top_cover.c_gap_at_restart, c_gap_at_rebuild, c_gap_at_recenter,
        c_gap_at_load
      - No valid beat arrived 7 cycles before the action, where the first

@@ -60,11 +60,18 @@ bind nnq_regs_tb nnq_apb_cover #(
 );
 
 bind nnq_sup_fsm nnq_sup_cover u_cover (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .requested (state_q),
-    .load_req  (load_req_i),
-    .sw_restart(sw_restart_i)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .requested    (state_q),
+    .load_req     (load_req_i),
+    .sw_restart   (sw_restart_i),
+    .decide       (decide),
+    .lock         (lock_q),
+    .recovery     (recovery),
+    .good_on_grid (err_low_q && !quiet && !singular && !mixed),
+    .bad_on_grid  (err_high_q || quiet || mixed_keep),
+    .off_grid     (off_grid),
+    .off_grid_keep(off_grid_keep)
 );
 
 bind nnq_tap_bank nnq_tap_cover u_cover (

@@ -9,7 +9,16 @@ module nnq_sup_cover
     input logic           rst_n,
     input nnq_sup_state_e requested,
     input logic           load_req,
-    input logic           sw_restart
+    input logic           sw_restart,
+
+    // Decision of a window and its conditions other than the decision error
+    input logic decide,
+    input logic lock,
+    input logic recovery,
+    input logic good_on_grid,
+    input logic bad_on_grid,
+    input logic off_grid,
+    input logic off_grid_keep
 );
 
   // The requested action is the one decided, before a command overrides it
@@ -25,5 +34,32 @@ module nnq_sup_cover
   cover property (@(posedge clk) disable iff (!rst_n) requested == NNQ_SUP_REBUILD && sw_restart);
   c_sw_restart_at_recenter :
   cover property (@(posedge clk) disable iff (!rst_n) requested == NNQ_SUP_RECENTER && sw_restart);
+
+  // The decision error test alone keeps a window from counting toward lock
+  // in ACQUIRE, or alone decides it in TRACK
+  logic settled;
+
+  assign settled = decide && !recovery;
+
+  c_off_grid_acquire :
+  cover property (
+    @(posedge clk) disable iff (!rst_n)
+    settled && !lock && good_on_grid && off_grid && !off_grid_keep
+  );
+  c_off_grid_keep_acquire :
+  cover property (
+    @(posedge clk) disable iff (!rst_n)
+    settled && !lock && good_on_grid && off_grid_keep
+  );
+  c_off_grid_track :
+  cover property (
+    @(posedge clk) disable iff (!rst_n)
+    settled && lock && !bad_on_grid && off_grid && !off_grid_keep
+  );
+  c_off_grid_keep_track :
+  cover property (
+    @(posedge clk) disable iff (!rst_n)
+    settled && lock && !bad_on_grid && off_grid_keep
+  );
 
 endmodule
