@@ -6,18 +6,22 @@ module nnq_sup_formal
   import nnq_pkg::*;
 #(
     parameter nnq_cfg_t CFG = NNQ_CFG_LAYOUT,
-    localparam int unsigned P = CFG.SYMS_PER_CLK
+    localparam int unsigned P = CFG.SYMS_PER_CLK,
+    localparam int unsigned QamW = nnq_qam_power_w(P)
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input nnq_rcfg_t                              rcfg_i,
-    input nnq_y_t       [    NNQ_POLS-1:0][P-1:0] y_i,
-    input nnq_tag_t                               y_tag_i,
-    input nnq_tag_t                               e_tag_i,
-    input logic         [NNQ_ERRPOW_W-1:0]        err_pow_i,
-    input nnq_tap_set_t                           tap_bank_i,
-    input logic                                   load_req_i,
-    input logic                                   sw_restart_i
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input nnq_rcfg_t                                 rcfg_i,
+    input nnq_y_t       [    NNQ_POLS-1:0][   P-1:0] y_i,
+    input nnq_tag_t                                  y_tag_i,
+    input nnq_tag_t                                  e_tag_i,
+    input logic         [NNQ_ERRPOW_W-1:0]           err_pow_i,
+    input nnq_tap_set_t                              tap_bank_i,
+    input logic                                      load_req_i,
+    input logic                                      sw_restart_i,
+    input logic         [    NNQ_POLS-1:0][QamW-1:0] qam_dec_i,
+    input logic         [    NNQ_POLS-1:0][QamW-1:0] qam_err_i,
+    input logic                                      qam_valid_i
 );
 
   // ---------------------------------------------------------------------------
@@ -61,6 +65,9 @@ module nnq_sup_formal
       .tap_bank_i  (tap_bank_i),
       .load_req_i  (load_req_i),
       .sw_restart_i(sw_restart_i),
+      .qam_dec_i   (qam_dec_i),
+      .qam_err_i   (qam_err_i),
+      .qam_valid_i (qam_valid_i),
       .act_o       (act),
       .sup_state_o (sup_state),
       .lock_o      (lock),
