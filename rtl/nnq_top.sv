@@ -431,6 +431,7 @@ module nnq_top
 
 `ifndef SYNTHESIS
   localparam int unsigned LatencyCheck = NNQ_LAT_TOTAL;
+  localparam int unsigned QamSumLatency = NNQ_SUP_QAM_SEEN - (NNQ_LAT_ING + NNQ_LAT_BF + NNQ_LAT_CR);
 
   initial begin
     assert (LatencyCheck <= 64)
@@ -450,6 +451,11 @@ module nnq_top
   // verilator lint_on TICKCOUNT
 
   // verilog_format: off
+  a_qam_sums_aligned : assert property (
+    @(posedge clk) disable iff (!rst_sync_n)
+    $past(rst_sync_n, QamSumLatency) && qam_valid |-> $past(cr_tag.valid, QamSumLatency)
+  );
+
   a_prbs_copy : assert property (
     @(posedge clk) disable iff (!rst_sync_n)
     $past(rst_sync_n) |-> out_beat.valid == $past(next_valid) && out_beat.bits == $past(next_bits)

@@ -28,6 +28,7 @@ module nnq_sup_grid
 
     input logic [LIMIT_W-1:0] dec_good_i,
     input logic [LIMIT_W-1:0] dec_keep_i,
+    input logic               cr_bypass_i,
 
     // Per window, from cycle t_bN + 64
     output logic off_grid_o,
@@ -152,12 +153,26 @@ module nnq_sup_grid
   // Limits (cycle t + 61)
   // ---------------------------------------------------------------------------
 
+  // Without carrier recovery the symbols are not derotated, so no window is
+  // tested
   logic [LIMIT_W-1:0] good_limit_q;
   logic [LIMIT_W-1:0] keep_limit_q;
+  logic               tested_q;
+  logic               tested_q2;
 
   always_ff @(posedge clk) begin
     good_limit_q <= dec_good_i;
     keep_limit_q <= dec_keep_i;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tested_q  <= 1'b0;
+      tested_q2 <= 1'b0;
+    end else begin
+      tested_q  <= !cr_bypass_i;
+      tested_q2 <= tested_q;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -206,8 +221,8 @@ module nnq_sup_grid
       off_grid_q      <= 1'b0;
       off_grid_keep_q <= 1'b0;
     end else begin
-      off_grid_q      <= |off_good;
-      off_grid_keep_q <= |off_keep;
+      off_grid_q      <= tested_q2 && |off_good;
+      off_grid_keep_q <= tested_q2 && |off_keep;
     end
   end
 
@@ -250,6 +265,11 @@ module nnq_sup_grid
   a_window_held : assert property (
     @(posedge clk) disable iff (!rst_n)
     member_s1.last |=> !member_s1.last [*6]
+  );
+
+  a_untested_in_bypass : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    $past(cr_bypass_i, 3) && $past(rst_n, 3) |-> !off_grid_o && !off_grid_keep_o
   );
 
   a_pairs_fit : assert property (

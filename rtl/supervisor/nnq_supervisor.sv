@@ -344,6 +344,7 @@ module nnq_supervisor
         .valid_i        (qam_valid_i),
         .dec_good_i     (rcfg_i.dec_good),
         .dec_keep_i     (rcfg_i.dec_keep),
+        .cr_bypass_i    (rcfg_i.cr_bypass),
         .off_grid_o     (off_grid),
         .off_grid_keep_o(off_grid_keep)
     );
