@@ -48,6 +48,7 @@ module nnq_supervisor_tb
     input logic [                 31:0] pwr_min_i,
     input logic [                 31:0] disp_lim_i,
     input logic [                 15:0] dec_lim_i,
+    input logic                         cr_bypass_i,
     input logic [$bits(nnq_rcfg_t)-1:0] rcfg_rest_i,
 
     output logic                 act_restart_o,
@@ -92,6 +93,7 @@ module nnq_supervisor_tb
     rcfg.disp_keep_16qam = disp_lim_i[31:24];
     rcfg.dec_good        = dec_lim_i[7:0];
     rcfg.dec_keep        = dec_lim_i[15:8];
+    rcfg.cr_bypass       = cr_bypass_i;
 
     y_tag                = '0;
     y_tag.valid          = y_valid_i;

@@ -25,7 +25,8 @@ NUM_BITS = 40
 DISP_GOOD_SHIFT = {0: 0, 1: 16}
 DISP_KEEP_SHIFT = {0: 8, 1: 24}
 
-# Decision error test: DEC_LIM bytes in 1/1024, read three cycles before the decision
+# Decision error test: DEC_LIM bytes in 1/1024 and CR_BYPASS, read three cycles
+# before the decision
 DEC_GOOD_SHIFT = 0
 DEC_KEEP_SHIFT = 8
 DEC_ONE = 1024
@@ -166,10 +167,12 @@ def window_metrics(e_sum, px, py, corr, win_log2, taps, qx=0, qy=0, qam=0, g=8,
 def conditions(m, cfg, compare, dec_cfg=None):
     """Conditions of a window; compare is the configuration one cycle before the
     decision, dec_cfg the one three cycles before it."""
-    dec_lim = (dec_cfg if dec_cfg is not None else cfg)["dec_lim"]
-    off_grid = bool(m["qam_all"]) and off_grid_counts(m["grid"], (dec_lim >> DEC_GOOD_SHIFT) & 0xFF)
-    off_grid_keep = bool(m["qam_all"]) and off_grid_counts(m["grid"],
-                                                           (dec_lim >> DEC_KEEP_SHIFT) & 0xFF)
+    dec_cfg = dec_cfg if dec_cfg is not None else cfg
+    dec_lim = dec_cfg["dec_lim"]
+    # Without carrier recovery the symbols are not derotated, so no window is tested
+    tested = bool(m["qam_all"]) and not dec_cfg.get("cr_bypass", 0)
+    off_grid = tested and off_grid_counts(m["grid"], (dec_lim >> DEC_GOOD_SHIFT) & 0xFF)
+    off_grid_keep = tested and off_grid_counts(m["grid"], (dec_lim >> DEC_KEEP_SHIFT) & 0xFF)
     singular = (256 * m["corr_mag"] > cfg["t_corr"] * m["corr_pow"]
                 or 256 * m["det_mag"] < cfg["t_det"] * m["nrm_sq"])
     px_mean = min(m["px_mean"], MEAN_MAX)
@@ -187,6 +190,7 @@ def conditions(m, cfg, compare, dec_cfg=None):
         "mixed": mixed,
         "off_grid": off_grid,
         "off_grid_keep": off_grid_keep,
+        "bypassed": bool(dec_cfg.get("cr_bypass", 0)),
         "good": (min(m["e"], MEAN_MAX) < compare["lock_th"] and not quiet and not singular
                  and not mixed and not off_grid),
         "bad": min(m["e"], MEAN_MAX) >= compare["unlock_th"] or quiet or mixed_keep or off_grid_keep,

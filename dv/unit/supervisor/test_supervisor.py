@@ -26,7 +26,7 @@ CFG_RESET = {
     "lock_th": 2000000, "unlock_th": 4000000, "t_corr": 128, "t_det": 16,
     "t_walk": 12, "norm_max": 1048576, "norm_min": 8192, "pwr_min": 4096,
     "disp_lim": (100 << 24) | (94 << 16) | (84 << 8) | 77,
-    "dec_lim": (48 << 8) | 32,
+    "dec_lim": (48 << 8) | 32, "cr_bypass": 0,
 }
 
 # DISP_LIM bytes of a window of either format, good limit then keep limit
@@ -231,6 +231,7 @@ class Stimulus:
         cfg["dec_lim"] = self.grid_rng.choice([CFG_RESET["dec_lim"]] * 3 + [
             dec_limits(20, 30), dec_limits(255, 255), dec_limits(0, 0), dec_limits(60, 40),
             self.grid_rng.getrandbits(16)])
+        cfg["cr_bypass"] = int(self.grid_rng.random() < 0.15)
 
     def beat(self):
         rng = self.rng
@@ -380,6 +381,8 @@ class Bench:
             self.note("off_grid decides acquire")
         if m["qam"] and not m["qam_all"] and off_grid_counts(m["grid"], 0):
             self.note("window with a qpsk beat not tested")
+        if c["bypassed"] and m["qam_all"] and off_grid_counts(m["grid"], CFG_RESET["dec_lim"] & 0xFF):
+            self.note("window not tested with carrier recovery bypassed")
         for pol in range(2):
             e, d = m["grid"][pol]
             if m["qam_all"] and off_grid_counts([(e, d)], (self.model.cfg_last["dec_lim"]) & 0xFF):
@@ -864,3 +867,30 @@ async def test_grid_zero_decision(dut):
     dut._log.info("counts %s", bench.counts)
     assert bench.counts.get("window with D = 0", 0) >= 4, bench.counts
     assert bench.counts.get("lock lost", 0) >= 1, bench.counts
+
+
+@cocotb.test()
+async def test_grid_bypass(dut):
+    """CR_BYPASS of cycle t_bN + 61 turns the test off: far off the grid, lock
+    is gained and kept while the carrier recovery is bypassed, and CR_BYPASS
+    toggled near the decisions takes effect from its own cycle."""
+    bench = await grid_bench(dut, 17)
+    if not bench.qam:
+        return
+    stim = bench.stim
+    rng = bench.rng
+    stim.cfg["cr_bypass"] = 1
+    await run_grid(bench, ("far", "far"), 600)
+    assert bench.model.lock, "lock gained with the test off"
+    stim.cfg["cr_bypass"] = 0
+    await run_grid(bench, ("far", "on"), 300)
+    assert not bench.model.lock, "lock lost with the test on"
+    stim.grid = ("far", "far")
+    for _ in range(3000):
+        evaluation = bench.model.evaluation
+        if evaluation is not None and bench.t - evaluation["close"] in range(38, 46):
+            stim.cfg["cr_bypass"] = rng.getrandbits(1)
+        await bench.cycle(pulse_rate=0)
+    dut._log.info("counts %s", bench.counts)
+    assert bench.counts.get("window not tested with carrier recovery bypassed", 0) >= 4, bench.counts
+    assert bench.counts.get("lock gained", 0) >= 2, bench.counts
