@@ -58,7 +58,7 @@ there.
 | Butterfly | Four complex 15-tap T/2-spaced FIRs with decimation by two, 10-bit taps, 14-sample history, carry-save trees, built from slices |
 | Error | CMA error with R2 per format, radius-directed error for 16QAM, gradient positions carried in the beat tag, error power per beat |
 | Tap update | Block gradient over the gradient positions, 20-bit accumulators, power-of-two step from acquisition to tracking, leakage, freeze, software tap load, restart, rebuild and re-center with stale updates discarded, loop delay of 16 clocks |
-| Supervisor | Lock from the error power with hysteresis and from the dispersion ratio of each output, singularity from the X-Y correlation and the tap determinant, divergence from the tap norm, walk from the energy centroid of the in-band taps, recovery actions, event counters and interrupts, lock limits in a register, reset values that meet the QPSK targets |
+| Supervisor | Lock from the error power with hysteresis, from the dispersion ratio of each output and, in 16QAM windows, from the decision error of the carrier-recovered symbols, singularity from the X-Y correlation and the tap determinant, divergence from the tap norm, walk from the energy centroid of the in-band taps, recovery actions, event counters and interrupts, lock limits in a register, reset values that meet the QPSK targets |
 | Carrier recovery | Fourth-power frequency estimate and NCO with slip compensation; for 16QAM the estimate acquires on pairs of inner and outer ring symbols and, once lock has held, follows the phase steps between sub-block sums of the fourth powers of those rings after the NCO; Viterbi-Viterbi (QPSK) per sub-block and 16-phase blind phase search (16QAM) over a 16-symbol window, the chosen phase refined by the angle of the window's correlation with its decisions; unwrap across beats, second rotation |
 | Decision | QPSK and 16QAM slicers, differential quadrant decoding across beats, rotation-invariant inner bits |
 | Monitors | EVM-based SNR estimate per polarization in 1/256 dB, PRBS checker (PRBS7 to PRBS31) with sync and error counters |
