@@ -44,7 +44,11 @@ module nnq_sup_grid
   localparam int unsigned KeepW = NormW - 1;
   localparam int unsigned FracBits = 10;
   localparam int unsigned ProdW = LIMIT_W + KeepW;
-  localparam int unsigned CmpW = KeepW + FracBits;
+  localparam int unsigned DiffW = KeepW + FracBits + 1;
+
+  // Window sums are kept in two parts, each one add stage wide
+  localparam int unsigned SplitW = (WinW + 1) / 2;
+  localparam int unsigned HighW = WinW - SplitW;
 
   // Membership is taken from the counting cycle t_b + 21 to the port
   // register of the powers at t_b + 56
@@ -55,6 +59,28 @@ module nnq_sup_grid
     logic first;
     logic last;
   } member_t;
+
+  // The carry out of the low part is added to the high part with the next
+  // beat, so a sum reads {high, low} plus the pending carry at bit SplitW
+  typedef struct packed {
+    logic [HighW-1:0]  high;
+    logic              carry;
+    logic [SplitW-1:0] low;
+  } split_t;
+
+  // The first beat of a window is selected after the add, so the select
+  // fans out while the add settles
+  function automatic split_t add_split(split_t sum, logic restart, logic [POWER_W-1:0] beat);
+    logic   [ WinW-1:0] wide;
+    logic   [ SplitW:0] low;
+    logic   [HighW-1:0] high;
+    split_t             fresh;
+    wide  = WinW'(beat);
+    low   = (SplitW + 1)'(sum.low) + (SplitW + 1)'(wide[SplitW-1:0]);
+    high  = sum.high + wide[WinW-1:SplitW] + HighW'(sum.carry);
+    fresh = '{high: wide[WinW-1:SplitW], carry: 1'b0, low: wide[SplitW-1:0]};
+    return restart ? fresh : '{high: high, carry: low[SplitW], low: low[SplitW-1:0]};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Membership delay
@@ -105,17 +131,17 @@ module nnq_sup_grid
 
   // A beat still in flight when its window was aborted adds to the dead sums,
   // and the first beat of the next window drops them.
-  logic [NNQ_POLS-1:0][WinW-1:0] dec_sum;
-  logic [NNQ_POLS-1:0][WinW-1:0] err_sum;
-  logic [NNQ_POLS-1:0][WinW-1:0] dec_acc_q;
-  logic [NNQ_POLS-1:0][WinW-1:0] err_acc_q;
-  logic [NNQ_POLS-1:0][WinW-1:0] dec_win_q;
-  logic [NNQ_POLS-1:0][WinW-1:0] err_win_q;
+  split_t [NNQ_POLS-1:0] dec_sum;
+  split_t [NNQ_POLS-1:0] err_sum;
+  split_t [NNQ_POLS-1:0] dec_acc_q;
+  split_t [NNQ_POLS-1:0] err_acc_q;
+  split_t [NNQ_POLS-1:0] dec_last_q;
+  split_t [NNQ_POLS-1:0] err_last_q;
 
   always_comb begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
-      dec_sum[pol] = (member_s1.first ? '0 : dec_acc_q[pol]) + WinW'(dec_q[pol]);
-      err_sum[pol] = (member_s1.first ? '0 : err_acc_q[pol]) + WinW'(err_q[pol]);
+      dec_sum[pol] = add_split(dec_acc_q[pol], member_s1.first, dec_q[pol]);
+      err_sum[pol] = add_split(err_acc_q[pol], member_s1.first, err_q[pol]);
     end
   end
 
@@ -125,13 +151,27 @@ module nnq_sup_grid
       err_acc_q <= err_sum;
     end
     if (member_s1.last) begin
-      dec_win_q <= dec_sum;
-      err_win_q <= err_sum;
+      dec_last_q <= dec_sum;
+      err_last_q <= err_sum;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Shifted pairs (cycles t + 58 to t + 60)
+  // Window values (cycle t + 58)
+  // ---------------------------------------------------------------------------
+
+  logic [NNQ_POLS-1:0][WinW-1:0] dec_win_q;
+  logic [NNQ_POLS-1:0][WinW-1:0] err_win_q;
+
+  always_ff @(posedge clk) begin
+    for (int pol = 0; pol < NNQ_POLS; pol++) begin
+      dec_win_q[pol] <= {dec_last_q[pol].high + HighW'(dec_last_q[pol].carry), dec_last_q[pol].low};
+      err_win_q[pol] <= {err_last_q[pol].high + HighW'(err_last_q[pol].carry), err_last_q[pol].low};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shifted pairs (cycles t + 59 to t + 61)
   // ---------------------------------------------------------------------------
 
   // Each output's pair shares one shift, taken from the larger of the two
@@ -179,11 +219,26 @@ module nnq_sup_grid
   // Products (cycle t + 62)
   // ---------------------------------------------------------------------------
 
-  logic [NNQ_POLS-1:0][KeepW-1:0] err_norm;
-  logic [NNQ_POLS-1:0][KeepW-1:0] dec_norm;
-  logic [NNQ_POLS-1:0][ProdW-1:0] good_prod_q;
-  logic [NNQ_POLS-1:0][ProdW-1:0] keep_prod_q;
-  logic [NNQ_POLS-1:0][KeepW-1:0] err_norm_q;
+  // Each limit times D' is left as a carry-save pair, whose two rows the
+  // compare adds. The product fits ProdW bits, so no carry leaves the rows.
+  typedef logic [LIMIT_W-1:0][ProdW-1:0] rows_t;
+  typedef logic [1:0][ProdW-1:0] pair_t;
+
+  function automatic rows_t product_rows(logic [LIMIT_W-1:0] limit, logic [KeepW-1:0] dec);
+    rows_t rows;
+    for (int i = 0; i < LIMIT_W; i++) begin
+      rows[i] = limit[i] ? ProdW'(dec) << i : '0;
+    end
+    return rows;
+  endfunction
+
+  logic  [NNQ_POLS-1:0][KeepW-1:0] err_norm;
+  logic  [NNQ_POLS-1:0][KeepW-1:0] dec_norm;
+  pair_t [NNQ_POLS-1:0]            good_pair;
+  pair_t [NNQ_POLS-1:0]            keep_pair;
+  pair_t [NNQ_POLS-1:0]            good_pair_q;
+  pair_t [NNQ_POLS-1:0]            keep_pair_q;
+  logic  [NNQ_POLS-1:0][KeepW-1:0] err_norm_q;
 
   always_comb begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
@@ -192,17 +247,43 @@ module nnq_sup_grid
     end
   end
 
+  for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_product
+    nnq_bf_csa #(
+        .ROWS_IN (LIMIT_W),
+        .ROWS_OUT(2),
+        .WIDTH   (ProdW)
+    ) u_good_csa (
+        .rows_i(product_rows(good_limit_q, dec_norm[pol])),
+        .rows_o(good_pair[pol])
+    );
+
+    nnq_bf_csa #(
+        .ROWS_IN (LIMIT_W),
+        .ROWS_OUT(2),
+        .WIDTH   (ProdW)
+    ) u_keep_csa (
+        .rows_i(product_rows(keep_limit_q, dec_norm[pol])),
+        .rows_o(keep_pair[pol])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    for (int pol = 0; pol < NNQ_POLS; pol++) begin
-      good_prod_q[pol] <= ProdW'(good_limit_q) * ProdW'(dec_norm[pol]);
-      keep_prod_q[pol] <= ProdW'(keep_limit_q) * ProdW'(dec_norm[pol]);
-      err_norm_q[pol]  <= err_norm[pol];
-    end
+    good_pair_q <= good_pair;
+    keep_pair_q <= keep_pair;
+    err_norm_q  <= err_norm;
   end
 
   // ---------------------------------------------------------------------------
   // Compares (cycle t + 63)
   // ---------------------------------------------------------------------------
+
+  // 1024 E' > limit * D' exactly when 1024 E' - limit * D' - 1 is not
+  // negative, so each compare is one three-operand add and its sign
+  function automatic logic above(logic [KeepW-1:0] err, pair_t product);
+    logic signed [DiffW-1:0] diff;
+    diff = DiffW'({err, FracBits'(0)}) - DiffW'(product[0]) - DiffW'(product[1]) - DiffW'(1);
+    return !diff[DiffW-1];
+  endfunction
 
   logic [NNQ_POLS-1:0] off_good;
   logic [NNQ_POLS-1:0] off_keep;
@@ -211,8 +292,8 @@ module nnq_sup_grid
 
   always_comb begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
-      off_good[pol] = {err_norm_q[pol], FracBits'(0)} > CmpW'(good_prod_q[pol]);
-      off_keep[pol] = {err_norm_q[pol], FracBits'(0)} > CmpW'(keep_prod_q[pol]);
+      off_good[pol] = above(err_norm_q[pol], good_pair_q[pol]);
+      off_keep[pol] = above(err_norm_q[pol], keep_pair_q[pol]);
     end
   end
 
@@ -274,7 +355,7 @@ module nnq_sup_grid
 
   a_pairs_fit : assert property (
     @(posedge clk) disable iff (!rst_n)
-    $past(member_s1.last, 4) |-> pair[0][0][NormW-1] == 1'b0 && pair[0][1][NormW-1] == 1'b0
+    $past(member_s1.last, 5) |-> pair[0][0][NormW-1] == 1'b0 && pair[0][1][NormW-1] == 1'b0
         && pair[1][0][NormW-1] == 1'b0 && pair[1][1][NormW-1] == 1'b0
   );
   // verilog_format: on
