@@ -679,7 +679,8 @@ async def test_reset_values(dut):
         "cfg_lock_count": 3, "cfg_acq_timeout": 64, "cfg_lock_th": 1200000,
         "cfg_unlock_th": 2000000, "cfg_t_corr": 128, "cfg_t_det": 16, "cfg_t_walk": 12,
         "cfg_norm_max": 524288, "cfg_norm_min": 32768, "cfg_pwr_min": 16384,
-        "cfg_dec_good": 32, "cfg_dec_keep": 48,
+        "cfg_dec_good": field(REGS["DEC_LIM"][3], 0, 8),
+        "cfg_dec_keep": field(REGS["DEC_LIM"][3], 8, 8),
     }
     for port, value in supervisor.items():
         assert sample[port] == value, f"{port} resets to {sample[port]}"

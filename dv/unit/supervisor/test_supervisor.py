@@ -894,3 +894,34 @@ async def test_grid_bypass(dut):
     dut._log.info("counts %s", bench.counts)
     assert bench.counts.get("window not tested with carrier recovery bypassed", 0) >= 4, bench.counts
     assert bench.counts.get("lock gained", 0) >= 2, bench.counts
+
+
+@cocotb.test()
+async def test_decision_meets_action(dut):
+    """A tap load or software restart in the cycle of a decision that would
+    gain lock aborts it, so the block stays in ACQUIRE, and the next window
+    gains lock. The same in TRACK leaves lock cleared by the action."""
+    bench = await grid_bench(dut, 18)
+    stim = bench.stim
+    stim.fmt_mode = None
+    for block in range(12):
+        force = (1, 0) if block % 3 else (0, 1)
+        want_lock = block % 2 == 1
+        placed = False
+        for _ in range(400):
+            evaluation = bench.model.evaluation
+            due = evaluation is not None and bench.t == evaluation["close"] + 44
+            if (due and not placed and bench.model.lock == want_lock
+                    and bench.t - max(bench.last_load, bench.last_sw) > 1):
+                placed = True
+                bench.note("decision met by an action in " + ("track" if bench.model.lock else "acquire"))
+                await bench.cycle(pulse_rate=0, force=force)
+                assert not bench.model.lock, "no TRACK from a decision in the cycle of an action"
+                await run_grid(bench, stim.grid, 2)
+                break
+            else:
+                await bench.cycle(pulse_rate=0)
+    dut._log.info("counts %s", bench.counts)
+    assert bench.counts.get("decision met by an action in acquire", 0) >= 3, bench.counts
+    assert bench.counts.get("decision met by an action in track", 0) >= 3, bench.counts
+    assert bench.counts.get("lock gained", 0) >= 6, bench.counts
