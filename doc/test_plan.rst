@@ -285,6 +285,10 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
    * - Windows, metrics and conditions
      - unit_supervisor, unit_supervisor_p4, top_model
      -
+   * - A decision in the cycle of a restart or software load enters no
+       TRACK, in ACQUIRE and in TRACK
+     - unit_supervisor, unit_supervisor_p4 (test_decision_meets_action)
+     -
    * - Lock gained and lost with hysteresis, lock never on one polarization
      - top_target_lock, top_target_step35, top_step10_p4
      - c_switch_to_16qam_locked, c_switch_to_qpsk_locked
