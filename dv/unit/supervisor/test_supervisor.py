@@ -925,3 +925,41 @@ async def test_decision_meets_action(dut):
     assert bench.counts.get("decision met by an action in acquire", 0) >= 3, bench.counts
     assert bench.counts.get("decision met by an action in track", 0) >= 3, bench.counts
     assert bench.counts.get("lock gained", 0) >= 6, bench.counts
+
+
+@cocotb.test()
+async def test_window_length_change(dut):
+    """WIN_LOG2 lowered and raised in mid-window: the window keeps the length
+    it opened with and the next one takes the new value, also after an abort."""
+    bench = await grid_bench(dut, 19, win_log2=7)
+    stim = bench.stim
+    stim.fmt_mode = None
+    lengths = []
+    for block in range(8):
+        opened, changed = (7, 6) if block % 2 == 0 else (6, 7)
+        stim.cfg["win_log2"] = opened
+        # Let a window open with this length, then change it in mid-window
+        for _ in range(1000):
+            if bench.model.count == 1 and bench.model.win_log2 == opened:
+                break
+            await bench.cycle(pulse_rate=0)
+        assert bench.model.win_log2 == opened, "window opened"
+        await run_grid(bench, stim.grid, 40)
+        stim.cfg["win_log2"] = changed
+        changed_at = bench.t
+        aborted = block % 4 == 3
+        if aborted:
+            await bench.cycle(pulse_rate=0, force=(1, 0))
+        for _ in range(1000):
+            evaluation = bench.model.evaluation
+            if evaluation is not None and evaluation["close"] > changed_at:
+                break
+            await bench.cycle(pulse_rate=0)
+        lengths.append((opened, changed, aborted, bench.model.evaluation["length"]))
+        await run_grid(bench, stim.grid, 60)
+    dut._log.info("window lengths (opened with, changed to, aborted, closed at) %s", lengths)
+    # The model closes each window at its own length, and the outputs match it
+    # every cycle. These check that the cases arose.
+    for opened, changed, aborted, length in lengths:
+        assert length == 1 << (changed if aborted else opened), lengths
+    assert bench.counts.get("lock gained", 0) >= 2, bench.counts
