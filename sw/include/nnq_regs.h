@@ -234,7 +234,7 @@
 
 /* Decision error limits of 16QAM windows in 1/1024, good to count a window, keep to hold lock */
 #define NNQ_DEC_LIM_OFFSET               0x0DCu
-#define NNQ_DEC_LIM_RESET                0x00003020u
+#define NNQ_DEC_LIM_RESET                0x00002820u
 #define NNQ_DEC_LIM_DEC_GOOD_SHIFT       0u
 #define NNQ_DEC_LIM_DEC_GOOD_MASK        0x000000FFu
 #define NNQ_DEC_LIM_DEC_KEEP_SHIFT       8u

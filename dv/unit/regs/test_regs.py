@@ -70,7 +70,7 @@ REGS = {
     "CNT_RST_DIV":  (0x0D0, "RC", 0x0000FFFF, None),
     "CNT_RST_TMO":  (0x0D4, "RC", 0x0000FFFF, None),
     "CNT_RST_SW":   (0x0D8, "RC", 0x0000FFFF, None),
-    "DEC_LIM":    (0x0DC, "RW",  0x0000FFFF, (48 << 8) | 32),
+    "DEC_LIM":    (0x0DC, "RW",  0x0000FFFF, (40 << 8) | 32),
     "SUP_ERR":    (0x0E0, "RO",  0xFFFFFFFF, None),
     "SNR_CTRL":    (0x100, "RW", 0x0000000F, 10),
     "SNR_X":       (0x104, "RO", 0x0001FFFF, None),
