@@ -105,8 +105,6 @@ module nnq_sup_accum
   // Window count
   // ---------------------------------------------------------------------------
 
-  logic [       3:0] win_log2_request;
-  logic [       3:0] win_log2_held_q;
   logic [       3:0] win_log2;
   logic [CountW-1:0] last_index;
   logic [ SkipW-1:0] skip_q;
@@ -117,25 +115,14 @@ module nnq_sup_accum
   logic              last;
   logic              close;
 
-  assign blocked          = act_i || (skip_q != '0);
-  assign count_beat       = e_valid_q[ErrPowDelay-1] && !los_o && !blocked;
-  assign first            = (count_q == '0);
-  assign last             = (count_q == last_index);
-  assign close            = count_beat && last;
-
-  // A window keeps the length it opened with, so a change of WIN_LOG2 takes
-  // effect with the next window
-  assign win_log2_request = (win_log2_i < 4'(MinWinLog2)) ? 4'(MinWinLog2) : win_log2_i;
-  assign win_log2         = first ? win_log2_request : win_log2_held_q;
-  assign last_index       = CountW'((1 << win_log2) - 1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_log2_held_q <= 4'(MinWinLog2);
-    end else if (count_beat && first) begin
-      win_log2_held_q <= win_log2_request;
-    end
-  end
+  assign win_log2   = (win_log2_i < 4'(MinWinLog2)) ? 4'(MinWinLog2) : win_log2_i;
+  assign last_index = CountW'((1 << win_log2) - 1);
+  assign blocked    = act_i || (skip_q != '0);
+  assign count_beat = e_valid_q[ErrPowDelay-1] && !los_o && !blocked;
+  assign first      = (count_q == '0);
+  // A window already past a length lowered in its course closes at once
+  assign last       = (count_q >= last_index);
+  assign close      = count_beat && last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,16 +322,6 @@ module nnq_sup_accum
 
   a_last_is_beat :
   assert property (@(posedge clk) disable iff (!rst_n) last_o |-> beat_o);
-
-  a_count_within_window :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= last_index);
-
-  // verilog_format: off
-  a_window_length_held : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    $past(rst_n) && $changed(win_log2_held_q) |-> $past(count_beat && first)
-  );
-  // verilog_format: on
 `endif
 
 endmodule
