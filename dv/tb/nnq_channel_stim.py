@@ -9,7 +9,7 @@ import numpy as np
 import bits
 import channel
 import nnq_model_sup as sup
-from nnq_expect import freq_shift_reset
+from nnq_expect import LATENCY, freq_shift_reset
 
 # -----------------------------------------------------------------------------
 # Register settings
@@ -18,6 +18,7 @@ from nnq_expect import freq_shift_reset
 REG = {
     "CMD":          0x008,
     "IRQ_ENABLE":   0x014,
+    "IRQ_RAW":      0x018,
     "STATUS":       0x00C,
     "CTRL":         0x040,
     "INGEST":       0x044,
@@ -51,6 +52,10 @@ CMD_COMMIT = 1
 CMD_TAP_LOAD = 4
 
 STATUS_LOCK = 1 << 1
+RESTART_EVENTS = 0x70
+
+# Cycles from a window's last beat to its decision in force
+DECISION_EFFECT = 65
 CTRL_BASE = 0x70
 CTRL_16QAM = 1
 
@@ -169,6 +174,7 @@ class Capture:
     locks: list = dataclasses.field(default_factory=list)    # model lock in that cycle
     polls: list = dataclasses.field(default_factory=list)    # (cycle, STATUS) read from the design
     counters: list = None
+    irq_raw: int = None
     model: object = None
 
     def soft_stream(self):
@@ -195,8 +201,9 @@ def with_dropouts(beats, drops):
     return entries, source
 
 
-def run_model(scenario, model, drain=60):
-    """Plays a scenario into the model alone, as the testbench would."""
+def run_model(scenario, model, drain=60, stop=None):
+    """Plays a scenario into the model alone, as the testbench would.
+    stop(model), when given, ends the run after the first cycle for which it holds."""
     capture = Capture(model=model)
     for addr, data in scenario.setup:
         model.apb_write(addr, data)
@@ -214,6 +221,8 @@ def run_model(scenario, model, drain=60):
             out = model.step(True, *entry)
         if out["valid"]:
             record(capture, t, out["soft"], out["bits"], model.state_at(t)[1])
+        if stop is not None and stop(model):
+            break
     capture.counters = model.counters()
     return capture
 
@@ -700,6 +709,61 @@ def qam_scenario(P, seed, symbols=120_000):
     cfg = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=QAM_SNR, sections=10, dgd=0.03,
                                 fmt=bits.QAM16)
     return scenario_from("qam", P, cfg, setup_writes(P, fmt=bits.QAM16), fmt=bits.QAM16)
+
+
+# 16QAM rotation step under lock. The channel carries PRBS31 on both
+# polarizations, a carrier offset of 1e-4 turn and Wiener phase noise of
+# 1e-4 rad rms per sample (50 GS/s).
+POLSTEP = dict(fmt=bits.QAM16, payload="prbs31", snr_db=QAM_SNR, sections=10, dgd=0.03,
+               freq_offset_hz=1e-4 * 50e9, linewidth_hz=(1e-4) ** 2 * 50e9 / (2 * np.pi))
+POLSTEP_CTRL = CTRL_BASE | CTRL_16QAM
+POLSTEP_WINDOW = 128                # WIN_LOG2 at reset
+POLSTEP_AFTER_LOCK = 600
+POLSTEP_TAIL = 8_000
+
+# Channel length, enough for lock, the step and the relock target
+POLSTEP_SYMBOLS = {4: 130_000, 48: 170_000}
+
+
+def polstep_setup():
+    """CTRL and the 16QAM step word, then a commit; every other register keeps its reset value."""
+    return [(REG["CTRL"], POLSTEP_CTRL), (REG["STEP"], FORMAT_STEP[bits.QAM16]),
+            (REG["CMD"], CMD_COMMIT)]
+
+
+def polstep_scenario(P, seed, step_deg, model_factory):
+    """Rotation step of the center section in the first beat of the first
+    window that starts POLSTEP_AFTER_LOCK beats or more after lock.
+
+    A model run on the channel without the step finds lock and the windows.
+    The stepped channel carries the same symbols and noise, and its beats
+    replace the plain ones from the beat that holds the step, so the stream
+    before the step is the one of the model run.
+    """
+    symbols = POLSTEP_SYMBOLS.get(P, POLSTEP_SYMBOLS[48])
+    plain_link = channel.generate(channel.ChannelConfig(symbols=symbols, seed=seed, **POLSTEP))
+    plain_beats = beats_of(plain_link, P)
+    plain = Scenario("polstep_plain", P, plain_link, polstep_setup(), *plain_entries(plain_beats))
+    model = model_factory()
+    capture = run_model(plain, model, stop=lambda m: m.state_at(m.cycle - 1)[1] == 1)
+    lock_cycle, _ = lock_symbol(plain, capture)
+    if lock_cycle is None:
+        raise ValueError(f"seed {seed}: no lock before the rotation step")
+    window = POLSTEP_WINDOW
+    start = decided_windows(model)[-1]["first_beat"]
+    first = start + window * -(-(lock_cycle + POLSTEP_AFTER_LOCK - start) // window)
+    step_beat = first - capture.t0
+    step_symbol = step_beat * P + P // 2
+    beats = step_beat + (RELOCK_TARGET + POLSTEP_TAIL) // P
+    if beats > len(plain_beats):
+        raise ValueError(f"seed {seed}: lock at beat {lock_cycle - capture.t0} leaves no room for "
+                         f"the relock target")
+    link = channel.generate(channel.ChannelConfig(symbols=symbols, seed=seed, step_symbol=step_symbol,
+                                                  step_deg=step_deg, **POLSTEP))
+    entries = plain_beats[:step_beat] + beats_of(link, P)[step_beat:beats]
+    return Scenario(f"polstep_{step_deg:g}", P, link, polstep_setup(), entries, list(range(beats)),
+                    info=dict(fmt=bits.QAM16, step_beat=step_beat, step_symbol=step_symbol,
+                              step_deg=step_deg, plain_lock=lock_cycle - capture.t0))
 
 
 PHASES_RAD = (0.10, 0.30, -0.55, 0.75)
@@ -1261,6 +1325,106 @@ def evaluate_qam(v):
         return
 
 
+# PRBS31 taps of the checker, x^31 + x^28 + 1
+PRBS31_TAPS = (28, 31)
+
+
+def prbs31_flags(capture, fmt):
+    """Flagged bits per output beat and polarization, (beats, 2), from the
+    hard bits as the PRBS checker takes them (bits 3 to 0 of each 16QAM symbol)."""
+    per_symbol = bits.BITS_PER_SYMBOL[fmt]
+    hard = capture.bit_stream()
+    shifts = np.arange(per_symbol - 1, -1, -1)
+    stream = ((hard[:, :, None] >> shifts) & 1).reshape(2, -1)
+    a, b = PRBS31_TAPS
+    padded = np.concatenate((np.zeros((2, b), dtype=np.int64), stream), axis=1)
+    flags = padded[:, b:] ^ padded[:, b - a:-a] ^ padded[:, :-b]
+    per_beat = flags.reshape(2, len(capture.bits), -1).sum(axis=2)
+    return per_beat.T
+
+
+def evaluate_polstep(v):
+    """Lock with clean bits before the step, lock never set over flagged bits
+    after the first two windows, and relock with clean bits within the target
+    without a restart."""
+    s, c = v.scenario, v.capture
+    P = s.P
+    window = POLSTEP_WINDOW
+    step_cycle = v.cycle_of_entry(s.info["step_beat"])
+    cycles = np.asarray(c.cycles, dtype=np.int64)
+    locks = np.asarray(c.locks, dtype=np.int64)
+    flags = prbs31_flags(c, bits.QAM16)
+    flagged = flags.sum(axis=1)
+    span = (cycles - LATENCY - step_cycle) // window
+    rises, falls = lock_edges(v.model, c.t0, v.model.cycle - 1)
+    v.note(f"plain run locks at beat {s.info['plain_lock']}, step at beat {s.info['step_beat']}, "
+           f"lock rises at beats {[r - c.t0 for r in rises]}, falls at {[f - c.t0 for f in falls]}")
+
+    # (a) lock before the step, with the bits of the window before it clean
+    if not rises or rises[0] >= step_cycle:
+        v.fail("(a) not locked before the rotation step")
+        return
+    if not any(d["first_beat"] == step_cycle for d in decided_windows(v.model)):
+        v.fail(f"the step beat (cycle {step_cycle}) does not start a window")
+    if not v.model.state_at(step_cycle)[1]:
+        v.fail("(a) lock not set at the step")
+    before = span == -1
+    v.note(f"flagged bits from lock to the step: {int(flagged[(cycles >= rises[0]) & (span < 0)].sum())}")
+    if flagged[before].any():
+        v.fail(f"(a) {int(flagged[before].sum())} bits flagged in the window before the step")
+
+    # (b) after the decision of the second window from the step, lock is never
+    # set in a window's output span that holds flagged bits
+    free_until = step_cycle + 2 * window - 1 + DECISION_EFFECT
+    polls = [(cycle, status) for cycle, status in c.polls if status & STATUS_LOCK and cycle >= free_until]
+    hits = {}
+    for k in np.unique(span[(span >= 0) & (flagged > 0)]):
+        inside = span == k
+        locked = (locks[inside & (cycles >= free_until)] > 0).any()
+        first, last = cycles[inside][0], cycles[inside][-1]
+        polled = [cycle for cycle, _ in polls if first <= cycle <= last]
+        if locked or polled:
+            hits[int(k)] = int(flagged[inside].sum())
+    drops = [f for f in falls if f > step_cycle]
+    v.note(f"lock lost {'-' if not drops else drops[0] - step_cycle} cycles after the step; "
+           f"windows from the step with flagged bits: "
+           f"{int(len(np.unique(span[(span >= 0) & (flagged > 0)])))}")
+    if hits:
+        shown = sorted(hits.items())[:6]
+        v.fail(f"(b) lock set over flagged bits in {len(hits)} windows after the step, first "
+               f"(window, flags) {shown}")
+    if not drops or drops[0] > free_until:
+        v.fail(f"(b) lock not lost within two windows of the step (falls {[f - step_cycle for f in drops]} "
+               f"cycles after it)")
+
+    # (c) lock back within the target, with clean bits from then on, and no restart
+    back = [r for r in rises if drops and r > drops[0]]
+    if not back:
+        v.fail("(c) lock not regained after the step")
+    else:
+        symbols = (back[0] - step_cycle) * P
+        v.note(f"{s.info['step_deg']} degrees: lock back {symbols} symbols after the step")
+        if symbols > RELOCK_TARGET:
+            v.fail(f"(c) relock after {symbols} symbols, target {RELOCK_TARGET}")
+        later = cycles >= back[0]
+        if flagged[later].any():
+            first = int(cycles[later][np.flatnonzero(flagged[later])[0]])
+            v.fail(f"(c) {int(flagged[later].sum())} bits flagged after the relock, first in cycle {first}")
+        lost_again = [f for f in falls if f > back[0]]
+        if lost_again:
+            v.fail(f"(c) lock lost again at cycles {lost_again}")
+    if not v.model.lock:
+        v.fail("(c) not locked at the end of the run")
+    check_no_restart(v, c.t0)
+    restarts = [c.counters[k] for k in (RST_DIV, RST_TMO, RST_SW)]
+    if any(restarts):
+        v.fail(f"(c) restart counters {restarts}")
+    if c.irq_raw is None:
+        v.fail("(c) IRQ_RAW not read")
+    elif c.irq_raw & RESTART_EVENTS:
+        v.fail(f"(c) restart events in IRQ_RAW 0x{c.irq_raw:03x}")
+
+
 def evaluate_phase(v):
     fmt = v.scenario.info["fmt"]
     found = bit_errors(v.scenario, v.capture, fmt, PHASE_SETTLE[fmt])
@@ -1278,7 +1442,7 @@ EVALUATORS = {
     "coupling45": evaluate_plain, "dgd05": evaluate_plain, "dropout": evaluate_dropout,
     "dead": evaluate_dead, "switch": evaluate_switch, "walk": evaluate_walk,
     "qam": evaluate_qam, "phase": evaluate_phase, "limits": evaluate_limits,
-    "los": evaluate_los, "weak": evaluate_weak,
+    "los": evaluate_los, "weak": evaluate_weak, "polstep": evaluate_polstep,
 }
 
 

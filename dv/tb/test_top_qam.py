@@ -34,6 +34,9 @@ GAP_LOST = 40
 # Symbols on each side of the gap over which the quadrant rotation is taken
 GAP_ROTATION_SPAN = 2048
 
+# Rotation step of the center section under lock
+POLSTEP_DEG = 20.0
+
 
 def phase_builder(fmt, phase):
     return lambda P, factory: cs.phase_scenario(P, seed(), fmt, phase)
@@ -160,7 +163,11 @@ async def qam(dut):
     10,000 symbols after lock.
     +NNQ_CASE=gap: noiseless 16QAM with a carrier phase step of 26 degrees
     during an input gap, with no bit error after convergence.
-    +NNQ_CASE=gap_still: the same gap without the phase step."""
+    +NNQ_CASE=gap_still: the same gap without the phase step.
+    +NNQ_CASE=polstep: 16QAM with a PRBS31 payload, a 20-degree rotation step
+    of the center section 600 beats or more after lock. Lock must drop
+    within two windows, never stand over flagged bits after them, and
+    return with clean bits within 50,000 symbols without a restart."""
     name = case_name()
     if not build_options()[0]:
         raise TbError("16QAM cases need a build with 16QAM")
@@ -189,6 +196,10 @@ async def qam(dut):
         finish([verdict])
     elif name == "gap_still":
         _, verdict = await run_scenario(dut, lambda P, factory: gap_scenario(P, seed(), step=0.0))
+        finish([verdict])
+    elif name == "polstep":
+        _, verdict = await run_scenario(
+            dut, lambda P, factory: cs.polstep_scenario(P, seed(), POLSTEP_DEG, factory))
         finish([verdict])
     else:
         raise TbError(f"unknown case {name}")

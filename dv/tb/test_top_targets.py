@@ -74,6 +74,7 @@ async def play(env, scenario, capture):
     # event counters, checked against the model by the scoreboard
     for addr in cs.counter_reads() + [cs.REG["STATUS"]]:
         await env.read(addr)
+    capture.irq_raw = await env.read(cs.REG["IRQ_RAW"])
     capture.counters = env.model_sb.model.counters()
 
 
