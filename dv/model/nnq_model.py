@@ -61,6 +61,7 @@ OFS_FREQ_CHAIN  = 20
 OFS_SLICER      = 50
 OFS_SUP_COUNT   = 20
 OFS_SUP_DECIDE  = 64
+OFS_DEC_LIM     = 61
 OFS_ACTION_W    = 7
 
 CORDIC_ANGLES   = np.array([8192, 4836, 2555, 1297, 651, 326, 163, 81,
@@ -156,6 +157,7 @@ REG_CNT_RECENTER = 0x0CC
 REG_CNT_RST_DIV = 0x0D0
 REG_CNT_RST_TMO = 0x0D4
 REG_CNT_RST_SW  = 0x0D8
+REG_DEC_LIM     = 0x0DC
 REG_SUP_ERR     = 0x0E0
 REG_SNR_CTRL    = 0x100
 REG_SNR_X       = 0x104
@@ -211,6 +213,7 @@ SHADOW_MASKS = {
     REG_NORM_MIN:   0x0FFFFFFF,
     REG_PWR_MIN:    0xFFFFFFFF,
     REG_DISP_LIM:   0xFFFFFFFF,
+    REG_DEC_LIM:    0x0000FFFF,
     REG_SNR_CTRL:   0x0000000F,
     REG_TED_CTRL:   0x001F1F01,
     REG_PRBS_CTRL:  0x00000013,
@@ -275,6 +278,7 @@ def shadow_reset_values(P, G):
         REG_NORM_MIN:   32768,
         REG_PWR_MIN:    16384,
         REG_DISP_LIM:   (100 << 24) | (94 << 16) | (84 << 8) | 77,
+        REG_DEC_LIM:    (48 << 8) | 32,
         REG_SNR_CTRL:   10,
         REG_TED_CTRL:   (7 << 16) | (0 << 8),
         REG_PRBS_CTRL:  3,
@@ -545,7 +549,7 @@ class Config:
                  "grad_pos", "freq_shift", "qam_scale", "win_log2", "auto_en",
                  "lock_count", "acq_timeout", "lock_th", "unlock_th", "t_corr", "t_det",
                  "t_walk", "norm_max", "norm_min", "pwr_min", "disp_good", "disp_keep",
-                 "snr_log2", "ted_en",
+                 "dec_good", "dec_keep", "snr_log2", "ted_en",
                  "kp_shift", "ki_shift", "prbs_poly", "prbs_inv")
 
     def __init__(self, regs):
@@ -603,6 +607,8 @@ class Config:
         limits = regs[REG_DISP_LIM]
         self.disp_good = (limits & 0xFF, (limits >> 16) & 0xFF)
         self.disp_keep = ((limits >> 8) & 0xFF, (limits >> 24) & 0xFF)
+        self.dec_good = regs[REG_DEC_LIM] & 0xFF
+        self.dec_keep = (regs[REG_DEC_LIM] >> 8) & 0xFF
 
         self.snr_log2 = max(mon.SNR_LOG2_MIN, regs[REG_SNR_CTRL] & 0xF)
         ted_ctrl = regs[REG_TED_CTRL]
@@ -624,7 +630,7 @@ class Beat:
                  "dc_shift", "agc_shift", "agc_target", "slip", "quad", "tap_cfg",
                  "freq_shift", "cr_cfg", "y1", "cost", "ted_u", "ted_cfg", "ted_word",
                  "freq_sums", "freq_fine", "freq_back",
-                 "low", "hold", "los", "los_floor")
+                 "low", "hold", "los", "los_floor", "dec_sums")
 
     def __init__(self, t, valid):
         self.t = t
@@ -1072,6 +1078,7 @@ class NnqModel:
         if beat is not None and beat.valid:
             sums = mon.snr_beat_sums(beat.soft, cfg.qam_scale)
             self._snr_due[beat.t + OFS_SNR_WINDOW] = (beat.t, beat.fmt, sums)
+            beat.dec_sums = [int(sums[0, 2]), int(sums[0, 3]), int(sums[1, 2]), int(sums[1, 3])]
 
         # timing loop filter
         beat = beats.get(t - OFS_TED_CFG)
@@ -1117,6 +1124,11 @@ class NnqModel:
         # events of this cycle, after any clear written in it
         self._count_events(self._events_now)
         self._events_now = 0
+
+        # decision error limits of the window decided three cycles on
+        due = self._decisions_due.get(t + OFS_SUP_DECIDE - OFS_DEC_LIM)
+        if due is not None:
+            due["dec_lim"] = (cfg.dec_good, cfg.dec_keep)
 
         # decision of this cycle and software requests, for the next cycle
         decision = self._decide(t, cfg, self._cfg_last)
@@ -1192,13 +1204,15 @@ class NnqModel:
 
     def _window_clear(self):
         self._window = {"count": 0, "first": None, "E": 0, "PX": 0, "PY": 0,
-                        "QX": 0, "QY": 0, "qam": False, "C": [[0, 0] for _ in sup.LAGS]}
+                        "QX": 0, "QY": 0, "qam": False, "qpsk": False, "beats": [],
+                        "C": [[0, 0] for _ in sup.LAGS]}
 
     def _los_abort(self, t):
         """A beat with loss of signal clears the window and any decision not yet made."""
         self._window_clear()
         for cycle in sorted(self._decisions_due):
             record = self._decisions_due.pop(cycle)
+            record.pop("beats", None)
             record.update(cycle=cycle, aborted_in=t, action=None, made=False)
             self.decisions.append(record)
         self._los_drop = True
@@ -1208,6 +1222,7 @@ class NnqModel:
         self._window_clear()
         for cycle in sorted(self._decisions_due):
             record = self._decisions_due.pop(cycle)
+            record.pop("beats", None)
             record.update(cycle=cycle, aborted_in=t, action=None, made=False)
             self.decisions.append(record)
 
@@ -1230,6 +1245,8 @@ class NnqModel:
         window["QX"] += qx
         window["QY"] += qy
         window["qam"] = window["qam"] or bool(beat.fmt)
+        window["qpsk"] = window["qpsk"] or not beat.fmt
+        window["beats"].append(beat)
         for total, (re, im) in zip(window["C"], corr):
             total[0] += re
             total[1] += im
@@ -1244,6 +1261,7 @@ class NnqModel:
             "beats": window["count"], "win_log2": win_log2,
             "E": window["E"] >> win_log2, "PX": window["PX"], "PY": window["PY"],
             "QX": window["QX"], "QY": window["QY"], "qam": window["qam"],
+            "qam_all": self.en_16qam and not window["qpsk"], "beats": window["beats"],
             "C": [tuple(c) for c in window["C"]], "taps": taps, "d": self._d,
         }
         record.update(sup.tap_metrics(taps))
@@ -1260,6 +1278,13 @@ class NnqModel:
         if record is None:
             return None
         state = self._state
+
+        # decision and error powers of the window's beats, which reached the
+        # supervisor by t_bN + 56
+        sums = [0, 0, 0, 0]
+        for beat in record.pop("beats"):
+            sums = [a + b for a, b in zip(sums, beat.dec_sums)]
+        record.update(DX=sums[0], EX=sums[1], DY=sums[2], EY=sums[3])
         cond = sup.conditions(record, record, cfg, record["win_log2"], self.G, cfg_last)
 
         # recovery actions come first

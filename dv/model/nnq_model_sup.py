@@ -125,6 +125,12 @@ def dispersion_count(q_sum, p_sum, win_log2, G):
     return -(-num // den)
 
 
+def off_grid(error, decision, limit):
+    """1024 E' > limit D' on the pair shifted to 15 bits by the larger one."""
+    (e, d), _ = normalize([error, decision])
+    return 1024 * e > limit * d
+
+
 def rebuild_point(sx0, sx1):
     """Reversal point r, twice the X filters' centroid rounded into 12 to 16."""
     if sx0 == 0:
@@ -172,6 +178,14 @@ def conditions(window, taps, cfg, win_log2, G=8, compare_cfg=None):
                dispersion_count(window["QY"], py, win_log2, G))
     mixed = disp > cfg.disp_good[window["qam"]]
     mixed_keep = disp > cfg.disp_keep[window["qam"]]
+
+    # decision error of a window whose beats are all 16QAM, per output
+    grid = grid_keep = False
+    if window.get("qam_all"):
+        dec_good, dec_keep = window["dec_lim"]
+        pairs = ((window["EX"], window["DX"]), (window["EY"], window["DY"]))
+        grid = any(off_grid(e, d, dec_good) for e, d in pairs)
+        grid_keep = any(off_grid(e, d, dec_keep) for e, d in pairs)
     return {
         "diverged": nrm > th.norm_max or nrm < th.norm_min,
         "singular": singular,
@@ -183,8 +197,10 @@ def conditions(window, taps, cfg, win_log2, G=8, compare_cfg=None):
         "quiet": quiet,
         "mixed": mixed,
         "mixed_keep": mixed_keep,
-        "good": error < th.lock_th and not quiet and not singular and not mixed,
-        "bad": error >= th.unlock_th or quiet or mixed_keep,
+        "off_grid": grid,
+        "off_grid_keep": grid_keep,
+        "good": error < th.lock_th and not quiet and not singular and not mixed and not grid,
+        "bad": error >= th.unlock_th or quiet or mixed_keep or grid_keep,
     }
 
 # =============================================================================

@@ -1661,8 +1661,10 @@ def fine_target(sums, last, dphi, L, width):
 def test_16qam_sub_block_frequency_term():
     P = 4
     model = NnqModel(P=P, G=4, B=4)
+    # the constant-modulus samples lie off the 16QAM grid, so the decision
+    # error test is set to pass them
     supervisor_setup(model, ctrl=CTRL_FMT | CTRL_FREQ_EN | CTRL_FREEZE, sup_ctrl=0x06,
-                     extra=[(nm.REG_CR, (57 << 8) | 2)])
+                     extra=[(nm.REG_CR, (57 << 8) | 2), (nm.REG_DEC_LIM, 0xFFFF)])
     load_taps(model, SPIKE, 0)
     rng = np.random.default_rng(37)
     cfg = model._cfg
@@ -2225,3 +2227,286 @@ def test_loss_of_signal_by_hand():
     for _ in range(40):
         model.step(True, *dead)
     assert not model.los_state
+
+# =============================================================================
+# Decision error test of 16QAM windows
+# =============================================================================
+
+
+def grid_window(ex, dx, ey, dy, qam_all=True, limits=(32, 48)):
+    window = window_of(56000 * 128, 56000 * 128, error=10, qam=True)
+    window.update(EX=ex, DX=dx, EY=ey, DY=dy, qam_all=qam_all, dec_lim=limits)
+    return window
+
+
+GRID_TAPS = {"NRM": 131072, "DET": (65536, 0), "S0": 131072, "S1": 0}
+
+
+def test_decision_error_edges_by_hand():
+    # D = 29241 fits 15 bits, so no shift: 1024 E > 32 D from E = 914
+    assert 1024 * 913 <= 32 * 29241 < 1024 * 914
+    assert not sup.off_grid(913, 29241, 32) and sup.off_grid(914, 29241, 32)
+    assert 1024 * 1370 <= 48 * 29241 < 1024 * 1371
+    assert not sup.off_grid(1370, 29241, 48) and sup.off_grid(1371, 29241, 48)
+
+    # each limit on each output, the other output on the grid
+    for output in (0, 1):
+        for e, off, keep in ((913, False, False), (914, True, False), (1370, True, False),
+                             (1371, True, True)):
+            pair = [(0, 29241), (0, 29241)]
+            pair[output] = (e, 29241)
+            cond = sup.conditions(grid_window(pair[0][0], pair[0][1], pair[1][0], pair[1][1]),
+                                  GRID_TAPS, SupConfig, 7)
+            assert (cond["off_grid"], cond["off_grid_keep"]) == (off, keep)
+            assert cond["good"] == (not off) and cond["bad"] == keep
+
+    # the pair is shifted by the larger of the two: D of 24 bits loses 9,
+    # so E = 914 * 512 + 511 still reads 914 and 913 * 512 + 511 reads 913
+    d = 29241 << 9
+    assert sup.norm_shift([913 << 9, d]) == 9
+    assert not sup.off_grid((913 << 9) + 511, d, 32)
+    assert sup.off_grid(914 << 9, d, 32)
+
+    # E larger than D sets the shift, and a small E can shift away to 0
+    assert sup.off_grid(1 << 30, 1 << 20, 255)
+    assert not sup.off_grid(0, 1 << 40, 0) and sup.off_grid(1, 1 << 14, 0)
+    assert not sup.off_grid(3, 1 << 16, 0)
+
+    # D = 0: no output power is on the grid, any error power is off it
+    assert not sup.off_grid(0, 0, 0) and not sup.off_grid(0, 0, 255)
+    assert sup.off_grid(1, 0, 255)
+    cond = sup.conditions(grid_window(100, 0, 0, 0), GRID_TAPS, SupConfig, 7)
+    assert cond["off_grid"] and cond["off_grid_keep"] and cond["bad"] and not cond["good"]
+
+    # a window with a QPSK beat, or of a build without 16QAM, is not tested
+    cond = sup.conditions(grid_window(1 << 20, 1 << 20, 1 << 20, 1 << 20, qam_all=False),
+                          GRID_TAPS, SupConfig, 7)
+    assert not cond["off_grid"] and not cond["off_grid_keep"] and cond["good"] and not cond["bad"]
+
+    # a window without the sums, as the QPSK hand cases above, is not tested
+    cond = sup.conditions(window_of(56000 * 128, 56000 * 128, error=10), GRID_TAPS, SupConfig, 7)
+    assert not cond["off_grid"] and cond["good"]
+
+
+def test_decision_error_register():
+    model = NnqModel(P=4, G=4, B=4)
+    assert model.apb_read(nm.REG_DEC_LIM) == ((48 << 8) | 32, False)
+    assert (model.config.dec_good, model.config.dec_keep) == (32, 48)
+    model.apb_write(nm.REG_DEC_LIM, 0xFFFF2A10)
+    assert model.apb_read(nm.REG_DEC_LIM) == (0x2A10, False)
+    assert (model.config.dec_good, model.config.dec_keep) == (32, 48)
+    model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    model.step(False)
+    model.step(True, *[np.zeros(8, dtype=np.int64)] * 4)
+    assert (model.config.dec_good, model.config.dec_keep) == (0x10, 0x2A)
+
+    # a build without 16QAM keeps the register
+    plain = NnqModel(P=4, G=4, B=4, en_16qam=False)
+    assert plain.apb_read(nm.REG_DEC_LIM) == ((48 << 8) | 32, False)
+    assert not plain.apb_write(nm.REG_DEC_LIM, 0x1234)
+    assert plain.apb_read(nm.REG_DEC_LIM) == (0x1234, False)
+
+
+# Soft magnitudes and their E/D per component against QS = 57 (l = 171):
+# 86 sits on the grid (1 / 29241), 68 lies between the reset limits
+# (1225 / 29241, 42.9 in 1/1024) and 60 beyond both (2601 / 29241, 91.1)
+ON_GRID, BETWEEN, BEYOND = 86, 68, 60
+
+
+class GridRun:
+    """Pure-delay beats of random-sign symbols with soft values of given
+    magnitudes, with every output kept by the arrival of its beat."""
+
+    def __init__(self, en_16qam=True, extra=(), seed=60):
+        self.model = NnqModel(P=4, G=4, B=4, en_16qam=en_16qam)
+        self.rng = np.random.default_rng(seed)
+        self.soft = {}
+        ctrl = CTRL_FREEZE | CTRL_CR_BYPASS | (CTRL_FMT if en_16qam else 0)
+        supervisor_setup(self.model, ctrl=ctrl, sup_ctrl=0x06, extra=list(extra))
+        load_taps(self.model, SPIKE, 0)
+
+    def step(self, valid, lanes=None):
+        t = self.model.cycle
+        out = self.model.step(valid, *lanes) if valid else self.model.step(False)
+        if out["valid"]:
+            self.soft[t - nm.LATENCY] = np.asarray(out["soft"], dtype=np.int64)
+        return t
+
+    def beat(self, level_x, level_y):
+        P, S = self.model.P, self.model.S
+        lanes = np.zeros((4, S), dtype=np.int64)
+        for pol, level in enumerate((level_x, level_y)):
+            signs = self.rng.choice((-1, 1), (2, P))
+            lanes[2 * pol:2 * pol + 2] = np.repeat(signs * (level // 2), 2, axis=1)
+        return self.step(True, lanes)
+
+    def beats(self, count, level_x, level_y):
+        return [self.beat(level_x, level_y) for _ in range(count)]
+
+    def write(self, addr, data):
+        err = self.model.apb_write(addr, data)
+        self.step(False)
+        return err
+
+    def commit(self, writes):
+        for addr, data in writes:
+            assert not self.write(addr, data)
+        assert not self.write(nm.REG_CMD, nm.CMD_COMMIT)
+
+    def sums(self, record, qs=57):
+        """(DX, EX, DY, EY) from the soft outputs of the record's beats."""
+        total = np.zeros((2, 2), dtype=np.int64)
+        for t in range(record["first_beat"], record["last_beat"] + 1):
+            if t not in self.soft:
+                continue
+            v = np.abs(self.soft[t]).reshape(2, -1)
+            level = np.where(v >= qs, 3 * qs, qs)
+            total[:, 0] += (level * level).sum(axis=1)
+            total[:, 1] += ((2 * v - level) ** 2).sum(axis=1)
+        return [int(total[0, 0]), int(total[0, 1]), int(total[1, 0]), int(total[1, 1])]
+
+    def decided(self):
+        return [d for d in self.model.decisions if "aborted_in" not in d]
+
+
+@pytest.mark.parametrize("level_x, level_y, off, keep", [
+    (ON_GRID, ON_GRID, False, False),
+    (BETWEEN, ON_GRID, True, False),
+    (ON_GRID, BETWEEN, True, False),
+    (BEYOND, ON_GRID, True, True),
+    (ON_GRID, BEYOND, True, True),
+])
+def test_decision_error_of_soft_outputs(level_x, level_y, off, keep):
+    run = GridRun()
+    run.beats(200, level_x, level_y)
+    for record in run.decided()[:2]:
+        assert record["qam_all"] and record["dec_lim"] == (32, 48)
+        assert [record[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(record)
+        cond = record["conditions"]
+        assert not cond["mixed"] and not cond["singular"] and not cond["quiet"]
+
+    # the second window holds only full-level outputs
+    second = run.decided()[1]
+    cond = second["conditions"]
+    assert second["EX"] == 512 * grid_error(level_x) and second["DY"] == 512 * 29241
+    assert (cond["off_grid"], cond["off_grid_keep"]) == (off, keep)
+    assert cond["good"] == (not off)
+
+
+def grid_error(level, qs=57):
+    l = 3 * qs if level >= qs else qs
+    return (2 * level - l) ** 2
+
+
+def test_decision_error_limits_programmed():
+    # 64 beats of 4 symbols with two components: E = 512 * 1225 and
+    # D = 512 * 29241 (24 bits), shifted by 9 to 1225 and 29241. 1024 * 1225
+    # lies between 42 and 43 times 29241.
+    for good, off in ((42, True), (43, False)):
+        run = GridRun(extra=[(nm.REG_DEC_LIM, (255 << 8) | good)], seed=61)
+        run.beats(200, BETWEEN, ON_GRID)
+        second = run.decided()[1]
+        assert second["EX"] == 512 * 1225 and second["DX"] == 512 * 29241
+        assert second["conditions"]["off_grid"] == off
+        assert not second["conditions"]["off_grid_keep"]
+
+
+@pytest.mark.parametrize("active, applies", [(61, True), (62, False)])
+def test_decision_error_limits_sampled_at_61(active, applies):
+    # DEC_GOOD drops from 48 to 16 with a commit in cycle c, active from
+    # c + 2 with a beat in every cycle. The second window, at 42.9 / 1024,
+    # is off the grid only when the new limit is active in t_bN + 61.
+    run = GridRun(extra=[(nm.REG_DEC_LIM, (255 << 8) | 48)], seed=62)
+    arrivals = run.beats(128, BETWEEN, ON_GRID)
+    last = arrivals[-1]
+    assert not run.model.apb_write(nm.REG_DEC_LIM, (255 << 8) | 16)
+    while run.model.cycle < last + active - 2:
+        run.beat(BETWEEN, ON_GRID)
+    assert not run.model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    run.beats(10, BETWEEN, ON_GRID)
+    second = run.decided()[1]
+    assert second["last_beat"] == last and second["cycle"] == last + 64
+    assert second["dec_lim"] == ((16, 255) if applies else (48, 255))
+    assert second["conditions"]["off_grid"] == applies
+
+
+def test_decision_error_skips_window_with_qpsk_beat():
+    # one QPSK beat in the second window: not tested although every output
+    # is off the grid, and the 16QAM dispersion limits still apply to it
+    run = GridRun(seed=63)
+    run.beats(90, BEYOND, BEYOND)
+    run.commit([(nm.REG_CTRL, CTRL_FREEZE | CTRL_CR_BYPASS)])
+    run.beat(BEYOND, BEYOND)
+    run.commit([(nm.REG_CTRL, CTRL_FMT | CTRL_FREEZE | CTRL_CR_BYPASS)])
+    run.beats(200, BEYOND, BEYOND)
+    first, second, third = run.decided()[:3]
+    assert first["qam_all"] and first["conditions"]["off_grid_keep"] and not first["enter"]
+    assert second["qam"] and not second["qam_all"]
+    assert [second[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(second)
+    assert not second["conditions"]["off_grid"] and not second["conditions"]["off_grid_keep"]
+    assert second["conditions"]["good"] and second["enter"]
+    assert third["qam_all"] and third["conditions"]["off_grid_keep"]
+    assert third["conditions"]["bad"] and third["lost"]
+
+
+def test_decision_error_of_aborted_window():
+    # a software load in mid-window aborts it, and the next window sums only
+    # its own beats
+    run = GridRun(seed=64)
+    run.beats(40, BEYOND, BEYOND)
+    a = issue(run.model, nm.REG_CMD, nm.CMD_TAP_LOAD) + 1
+    run.beats(8, BEYOND, BEYOND)
+    run.beats(200, ON_GRID, ON_GRID)
+    first = run.decided()[0]
+    assert first["first_beat"] == a - 7
+    assert [first[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(first)
+
+    # an abort after the window closed drops its decision and its sums, and
+    # the next window on the grid locks
+    run = GridRun(seed=65)
+    run.beats(64 + 30, BEYOND, BEYOND)
+    issue(run.model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    run.beats(200, ON_GRID, ON_GRID)
+    aborted = [d for d in run.model.decisions if "aborted_in" in d]
+    assert len(aborted) == 1 and "beats" not in aborted[0] and "conditions" not in aborted[0]
+    after = run.decided()[0]
+    assert after["first_beat"] > aborted[0]["last_beat"]
+    assert [after[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(after)
+    assert not after["conditions"]["off_grid"] and after["enter"]
+
+
+def test_decision_error_with_no_decision_power():
+    # QAM_SCALE 0 puts every level at 0, so D = 0 and any output is off the grid
+    run = GridRun(extra=[(nm.REG_CR, 4)], seed=66)
+    run.beats(200, ON_GRID, ON_GRID)
+    second = run.decided()[1]
+    assert second["DX"] == 0 and second["DY"] == 0 and second["EX"] == 512 * (2 * ON_GRID) ** 2
+    assert second["conditions"]["off_grid_keep"] and not second["enter"]
+
+    # zero outputs take the inner level QS, so E = D: far off the grid
+    run = GridRun(seed=67)
+    zero = np.zeros((4, run.model.S), dtype=np.int64)
+    for _ in range(140):
+        run.step(True, zero)
+    first = run.decided()[0]
+    assert first["DX"] == first["EX"] == 512 * 57 ** 2 and first["qam_all"]
+    assert first["conditions"]["off_grid_keep"] and not first["enter"]
+
+    # with QAM_SCALE 0 as well, D = E = 0 and the window is on the grid
+    run = GridRun(extra=[(nm.REG_CR, 4)], seed=68)
+    for _ in range(140):
+        run.step(True, zero)
+    first = run.decided()[0]
+    assert first["DX"] == 0 and first["EX"] == 0 and first["qam_all"]
+    assert not first["conditions"]["off_grid"] and first["enter"]
+
+
+def test_decision_error_absent_without_16qam():
+    # the same off-grid outputs in a build without 16QAM: no window is tested
+    run = GridRun(en_16qam=False, extra=[(nm.REG_DEC_LIM, 0)], seed=69)
+    assert run.write(nm.REG_CTRL, CTRL_FMT | CTRL_FREEZE | CTRL_CR_BYPASS)
+    run.beats(200, BEYOND, BEYOND)
+    for record in run.decided()[:2]:
+        assert not record["qam"] and not record["qam_all"]
+        assert not record["conditions"]["off_grid"] and not record["conditions"]["off_grid_keep"]
+    assert run.decided()[0]["enter"]
