@@ -34,6 +34,7 @@ shorter CI test checks the same rule. They are listed below with that test.
 Long-tier test            CI test that checks the same rule
 ========================  ==============================================================
 top_corner_limits         top_corner_limits_p4 (lock follows DISP_LIM, at P = 4)
+top_qam_polstep           top_qam_polstep_p4 (the same 16QAM rotation step at P = 4)
 top_qam_phase             top_qam_phase_p4 (16QAM and QPSK phases without noise, and the
                           1 GHz offset, at P = 4), top_qam_gap (16QAM at P = 48)
 top_regs_no16qam          unit_regs_no16qam, top_model_no16qam (register map and data
@@ -307,6 +308,21 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
        unit_supervisor_p4 (limits placed on the count in test_boundaries),
        the model self-test test_dispersion_limits_programmed
      -
+   * - Decision error test of windows whose beats are all 16QAM, against
+       DEC_LIM as active in t_bN + 61: off the grid keeps a window from
+       good, far off the grid makes it bad, a window with a QPSK beat and
+       the build without 16QAM are not tested
+     - the model self-tests test_decision_error_* (both limits on each
+       output, the shift of the pair, the sampling cycle, a QPSK beat,
+       aborted windows, D = 0, no 16QAM), top_qam_polstep_p4
+     -
+   * - A 16QAM rotation step under lock that leaves a wrong combination on
+       the rings: lock lost within two windows, never set over PRBS-flagged
+       bits after them, and back with clean bits within 50,000 symbols
+       without a restart (Relock time)
+     - top_qam_polstep_p4, top_qam_polstep (20 degrees, PRBS31 at 22 dB,
+       carrier offset and phase noise, reset values but CTRL and STEP)
+     -
    * - Software restart and tap load from ACQUIRE and TRACK
      - top_cover_sup_p4 (cover_restarts)
      - c_restart_sw_acquire, c_restart_sw_track, c_load_acquire,
@@ -395,6 +411,10 @@ unit testbench.
    * - Command order, counters, interrupts (7.5, 7.6)
      - unit_regs_p4 (test_event_counters, test_counter_saturation,
        test_interrupts), top_model
+     -
+   * - DEC_LIM reset value, fields and shadow in every build (7.2 to 7.4)
+     - top_regs_p4, top_regs_no16qam, the model self-test
+       test_decision_error_register
      -
    * - LOS_CTRL and DISP_LIM fields through the commit, STATUS.LOS and
        interrupt bit 8 in the second byte (7.2, 7.6)
