@@ -11,6 +11,7 @@ the window's output bits.
 
 import argparse
 import concurrent.futures
+import json
 import math
 import os
 import sys
@@ -271,6 +272,7 @@ def main():
     parser.add_argument("--dec-lim", type=lambda s: int(s, 0), default=None)
     parser.add_argument("--rows", type=int, default=0, help="windows printed per run")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--json", help="file for every run's windows")
     args = parser.parse_args()
 
     jobs = [(seed, P, deg, args.dec_lim) for P in args.builds for deg in args.steps for seed in args.seeds]
@@ -282,6 +284,9 @@ def main():
                 print_rows(r, count=args.rows)
                 print(flush=True)
     summary(results)
+    if args.json:
+        with open(args.json, "w") as handle:
+            json.dump(results, handle, default=float)
     return 0
 
 
