@@ -1125,10 +1125,10 @@ class NnqModel:
         self._count_events(self._events_now)
         self._events_now = 0
 
-        # decision error limits of the window decided three cycles on
+        # decision error limits and bypass of the window decided three cycles on
         due = self._decisions_due.get(t + OFS_SUP_DECIDE - OFS_DEC_LIM)
         if due is not None:
-            due["dec_lim"] = (cfg.dec_good, cfg.dec_keep)
+            due["dec_lim"] = (cfg.dec_good, cfg.dec_keep, cfg.cr_bypass)
 
         # decision of this cycle and software requests, for the next cycle
         decision = self._decide(t, cfg, self._cfg_last)

@@ -179,10 +179,11 @@ def conditions(window, taps, cfg, win_log2, G=8, compare_cfg=None):
     mixed = disp > cfg.disp_good[window["qam"]]
     mixed_keep = disp > cfg.disp_keep[window["qam"]]
 
-    # decision error of a window whose beats are all 16QAM, per output
+    # decision error of a window whose beats are all 16QAM, per output, not
+    # made with the carrier recovery bypassed
     grid = grid_keep = False
-    if window.get("qam_all"):
-        dec_good, dec_keep = window["dec_lim"]
+    if window.get("qam_all") and not window["dec_lim"][2]:
+        dec_good, dec_keep, _ = window["dec_lim"]
         pairs = ((window["EX"], window["DX"]), (window["EY"], window["DY"]))
         grid = any(off_grid(e, d, dec_good) for e, d in pairs)
         grid_keep = any(off_grid(e, d, dec_keep) for e, d in pairs)

@@ -2233,7 +2233,7 @@ def test_loss_of_signal_by_hand():
 # =============================================================================
 
 
-def grid_window(ex, dx, ey, dy, qam_all=True, limits=(32, 48)):
+def grid_window(ex, dx, ey, dy, qam_all=True, limits=(32, 48, 0)):
     window = window_of(56000 * 128, 56000 * 128, error=10, qam=True)
     window.update(EX=ex, DX=dx, EY=ey, DY=dy, qam_all=qam_all, dec_lim=limits)
     return window
@@ -2278,6 +2278,10 @@ def test_decision_error_edges_by_hand():
     cond = sup.conditions(grid_window(100, 0, 0, 0), GRID_TAPS, SupConfig, 7)
     assert cond["off_grid"] and cond["off_grid_keep"] and cond["bad"] and not cond["good"]
 
+    # nor is a window decided with the carrier recovery bypassed
+    cond = sup.conditions(grid_window(100, 0, 0, 0, limits=(32, 48, 1)), GRID_TAPS, SupConfig, 7)
+    assert not cond["off_grid"] and not cond["off_grid_keep"] and cond["good"]
+
     # a window with a QPSK beat, or of a build without 16QAM, is not tested
     cond = sup.conditions(grid_window(1 << 20, 1 << 20, 1 << 20, 1 << 20, qam_all=False),
                           GRID_TAPS, SupConfig, 7)
@@ -2307,22 +2311,29 @@ def test_decision_error_register():
     assert plain.apb_read(nm.REG_DEC_LIM) == (0x1234, False)
 
 
-# Soft magnitudes and their E/D per component against QS = 57 (l = 171):
-# 86 sits on the grid (1 / 29241), 68 lies between the reset limits
-# (1225 / 29241, 42.9 in 1/1024) and 60 beyond both (2601 / 29241, 91.1)
-ON_GRID, BETWEEN, BEYOND = 86, 68, 60
+# 16QAM symbols of random inner and outer levels (soft magnitudes) after the
+# carrier recovery: on the grid of QS = 57 (28, 86), shrunk to about 25 /
+# 1024 (24, 72), which lies inside the reset DEC_GOOD, and to about 95 /
+# 1024 (20, 60), beyond both reset limits
+ON_GRID, NEAR, BEYOND = (28, 86), (24, 72), (20, 60)
+
+
+def off_by_hand(error, decision, limit):
+    """1024 E' > limit D', with the pair shifted to 15 bits by its larger value."""
+    shift = max(0, max(error, decision).bit_length() - 15)
+    return 1024 * (error >> shift) > limit * (decision >> shift)
 
 
 class GridRun:
-    """Pure-delay beats of random-sign symbols with soft values of given
-    magnitudes, with every output kept by the arrival of its beat."""
+    """Pure-delay beats of random 16QAM symbols at given levels, with every
+    output kept by the arrival of its beat."""
 
-    def __init__(self, en_16qam=True, extra=(), seed=60):
+    def __init__(self, en_16qam=True, extra=(), seed=60, bypass=False):
         self.model = NnqModel(P=4, G=4, B=4, en_16qam=en_16qam)
         self.rng = np.random.default_rng(seed)
         self.soft = {}
-        ctrl = CTRL_FREEZE | CTRL_CR_BYPASS | (CTRL_FMT if en_16qam else 0)
-        supervisor_setup(self.model, ctrl=ctrl, sup_ctrl=0x06, extra=list(extra))
+        self.ctrl = CTRL_FREEZE | (CTRL_FMT if en_16qam else 0) | (CTRL_CR_BYPASS if bypass else 0)
+        supervisor_setup(self.model, ctrl=self.ctrl, sup_ctrl=0x06, extra=list(extra))
         load_taps(self.model, SPIKE, 0)
 
     def step(self, valid, lanes=None):
@@ -2332,16 +2343,17 @@ class GridRun:
             self.soft[t - nm.LATENCY] = np.asarray(out["soft"], dtype=np.int64)
         return t
 
-    def beat(self, level_x, level_y):
+    def beat(self, levels_x, levels_y):
         P, S = self.model.P, self.model.S
         lanes = np.zeros((4, S), dtype=np.int64)
-        for pol, level in enumerate((level_x, level_y)):
-            signs = self.rng.choice((-1, 1), (2, P))
-            lanes[2 * pol:2 * pol + 2] = np.repeat(signs * (level // 2), 2, axis=1)
+        for pol, (inner, outer) in enumerate((levels_x, levels_y)):
+            outer_part = self.rng.integers(0, 2, (2, P)) == 1
+            halves = np.where(outer_part, outer // 2, inner // 2)
+            lanes[2 * pol:2 * pol + 2] = np.repeat(self.rng.choice((-1, 1), (2, P)) * halves, 2, axis=1)
         return self.step(True, lanes)
 
-    def beats(self, count, level_x, level_y):
-        return [self.beat(level_x, level_y) for _ in range(count)]
+    def beats(self, count, levels_x, levels_y):
+        return [self.beat(levels_x, levels_y) for _ in range(count)]
 
     def write(self, addr, data):
         err = self.model.apb_write(addr, data)
@@ -2365,94 +2377,131 @@ class GridRun:
             total[:, 1] += ((2 * v - level) ** 2).sum(axis=1)
         return [int(total[0, 0]), int(total[0, 1]), int(total[1, 0]), int(total[1, 1])]
 
+    def expect(self, record, limits):
+        """(off_grid, off_grid_keep) by hand from the outputs, for a tested window."""
+        dx, ex, dy, ey = self.sums(record)
+        return tuple(off_by_hand(ex, dx, limit) or off_by_hand(ey, dy, limit) for limit in limits)
+
     def decided(self):
         return [d for d in self.model.decisions if "aborted_in" not in d]
 
 
-@pytest.mark.parametrize("level_x, level_y, off, keep", [
+def grid_flags(record):
+    return record["conditions"]["off_grid"], record["conditions"]["off_grid_keep"]
+
+
+@pytest.mark.parametrize("levels_x, levels_y, off, keep", [
     (ON_GRID, ON_GRID, False, False),
-    (BETWEEN, ON_GRID, True, False),
-    (ON_GRID, BETWEEN, True, False),
+    (NEAR, NEAR, False, False),
     (BEYOND, ON_GRID, True, True),
     (ON_GRID, BEYOND, True, True),
 ])
-def test_decision_error_of_soft_outputs(level_x, level_y, off, keep):
+def test_decision_error_of_soft_outputs(levels_x, levels_y, off, keep):
     run = GridRun()
-    run.beats(200, level_x, level_y)
-    for record in run.decided()[:2]:
-        assert record["qam_all"] and record["dec_lim"] == (32, 48)
+    run.beats(300, levels_x, levels_y)
+    for record in run.decided()[:4]:
+        assert record["qam_all"] and record["dec_lim"] == (32, 48, 0)
         assert [record[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(record)
+        assert grid_flags(record) == run.expect(record, (32, 48))
         cond = record["conditions"]
         assert not cond["mixed"] and not cond["singular"] and not cond["quiet"]
+        assert cond["good"] == (not cond["off_grid"]) and cond["bad"] == cond["off_grid_keep"]
 
-    # the second window holds only full-level outputs
-    second = run.decided()[1]
-    cond = second["conditions"]
-    assert second["EX"] == 512 * grid_error(level_x) and second["DY"] == 512 * 29241
-    assert (cond["off_grid"], cond["off_grid_keep"]) == (off, keep)
-    assert cond["good"] == (not off)
-
-
-def grid_error(level, qs=57):
-    l = 3 * qs if level >= qs else qs
-    return (2 * level - l) ** 2
+    # the third window on each side of the limits, as the levels were chosen
+    third = run.decided()[2]
+    assert grid_flags(third) == (off, keep)
 
 
 def test_decision_error_limits_programmed():
-    # 64 beats of 4 symbols with two components: E = 512 * 1225 and
-    # D = 512 * 29241 (24 bits), shifted by 9 to 1225 and 29241. 1024 * 1225
-    # lies between 42 and 43 times 29241.
-    for good, off in ((42, True), (43, False)):
-        run = GridRun(extra=[(nm.REG_DEC_LIM, (255 << 8) | good)], seed=61)
-        run.beats(200, BETWEEN, ON_GRID)
-        second = run.decided()[1]
-        assert second["EX"] == 512 * 1225 and second["DX"] == 512 * 29241
-        assert second["conditions"]["off_grid"] == off
-        assert not second["conditions"]["off_grid_keep"]
+    # DEC_GOOD on both sides of the E/D of the third window on the NEAR levels
+    run = GridRun(seed=61)
+    run.beats(300, NEAR, NEAR)
+    third = run.decided()[2]
+    dx, ex, dy, ey = run.sums(third)
+    ratio = max(1024 * ex / dx, 1024 * ey / dy)
+    below, above = math.floor(ratio), math.ceil(ratio)
+    assert 16 < below < above < 32
+    for limit, off in ((below, True), (above, False)):
+        run = GridRun(extra=[(nm.REG_DEC_LIM, (255 << 8) | limit)], seed=61)
+        run.beats(300, NEAR, NEAR)
+        record = run.decided()[2]
+        assert record["dec_lim"] == (limit, 255, 0)
+        assert grid_flags(record) == (off, False) == run.expect(record, (limit, 255))
+
+    # DEC_KEEP likewise makes the window bad
+    run = GridRun(extra=[(nm.REG_DEC_LIM, (below << 8) | below)], seed=61)
+    run.beats(300, NEAR, NEAR)
+    record = run.decided()[2]
+    assert grid_flags(record) == (True, True) and record["conditions"]["bad"]
 
 
 @pytest.mark.parametrize("active, applies", [(61, True), (62, False)])
 def test_decision_error_limits_sampled_at_61(active, applies):
-    # DEC_GOOD drops from 48 to 16 with a commit in cycle c, active from
-    # c + 2 with a beat in every cycle. The second window, at 42.9 / 1024,
-    # is off the grid only when the new limit is active in t_bN + 61.
-    run = GridRun(extra=[(nm.REG_DEC_LIM, (255 << 8) | 48)], seed=62)
-    arrivals = run.beats(128, BETWEEN, ON_GRID)
+    # DEC_GOOD drops from 255 to 1 with a commit in cycle c, active from
+    # c + 2 with a beat in every cycle. The second window is off the grid
+    # only when the new limit is active in t_bN + 61.
+    run = GridRun(extra=[(nm.REG_DEC_LIM, (255 << 8) | 255)], seed=62)
+    arrivals = run.beats(128, NEAR, NEAR)
     last = arrivals[-1]
-    assert not run.model.apb_write(nm.REG_DEC_LIM, (255 << 8) | 16)
+    assert not run.model.apb_write(nm.REG_DEC_LIM, (255 << 8) | 1)
     while run.model.cycle < last + active - 2:
-        run.beat(BETWEEN, ON_GRID)
+        run.beat(NEAR, NEAR)
     assert not run.model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
-    run.beats(10, BETWEEN, ON_GRID)
+    run.beats(10, NEAR, NEAR)
     second = run.decided()[1]
     assert second["last_beat"] == last and second["cycle"] == last + 64
-    assert second["dec_lim"] == ((16, 255) if applies else (48, 255))
-    assert second["conditions"]["off_grid"] == applies
+    assert second["dec_lim"] == ((1, 255, 0) if applies else (255, 255, 0))
+    assert grid_flags(second) == (applies, False)
+
+
+@pytest.mark.parametrize("active, tested", [(61, False), (62, True)])
+def test_decision_error_not_made_with_bypass(active, tested):
+    # CR_BYPASS set by a commit active in t_bN + 61 turns the test off for
+    # the window of bN; one cycle later it does not
+    run = GridRun(seed=63)
+    arrivals = run.beats(128, BEYOND, BEYOND)
+    last = arrivals[-1]
+    assert not run.model.apb_write(nm.REG_CTRL, run.ctrl | CTRL_CR_BYPASS)
+    while run.model.cycle < last + active - 2:
+        run.beat(BEYOND, BEYOND)
+    assert not run.model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    run.beats(10, BEYOND, BEYOND)
+    first, second = run.decided()[:2]
+    assert grid_flags(first) == (True, True)
+    assert second["last_beat"] == last and second["dec_lim"][2] == int(not tested)
+    assert grid_flags(second) == ((True, True) if tested else (False, False))
+    assert run.expect(second, (32, 48)) == (True, True)
+
+    # with the bypass throughout, no window is tested
+    run = GridRun(seed=63, bypass=True)
+    run.beats(200, BEYOND, BEYOND)
+    for record in run.decided()[:2]:
+        assert record["qam_all"] and grid_flags(record) == (False, False)
 
 
 def test_decision_error_skips_window_with_qpsk_beat():
-    # one QPSK beat in the second window: not tested although every output
-    # is off the grid, and the 16QAM dispersion limits still apply to it
-    run = GridRun(seed=63)
+    # one QPSK beat in the second window: not tested although its outputs lie
+    # beyond both limits, and the 16QAM dispersion limits still apply to it
+    run = GridRun(seed=64)
     run.beats(90, BEYOND, BEYOND)
-    run.commit([(nm.REG_CTRL, CTRL_FREEZE | CTRL_CR_BYPASS)])
+    run.commit([(nm.REG_CTRL, run.ctrl & ~CTRL_FMT)])
     run.beat(BEYOND, BEYOND)
-    run.commit([(nm.REG_CTRL, CTRL_FMT | CTRL_FREEZE | CTRL_CR_BYPASS)])
+    run.commit([(nm.REG_CTRL, run.ctrl)])
     run.beats(200, BEYOND, BEYOND)
     first, second, third = run.decided()[:3]
-    assert first["qam_all"] and first["conditions"]["off_grid_keep"] and not first["enter"]
+    assert first["qam_all"] and grid_flags(first) == (True, True) and not first["enter"]
     assert second["qam"] and not second["qam_all"]
     assert [second[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(second)
-    assert not second["conditions"]["off_grid"] and not second["conditions"]["off_grid_keep"]
-    assert second["conditions"]["good"] and second["enter"]
-    assert third["qam_all"] and third["conditions"]["off_grid_keep"]
+    assert run.expect(second, (32, 48)) == (True, True)
+    assert grid_flags(second) == (False, False) and second["enter"]
+    assert third["qam_all"] and grid_flags(third) == (True, True)
     assert third["conditions"]["bad"] and third["lost"]
 
 
 def test_decision_error_of_aborted_window():
     # a software load in mid-window aborts it, and the next window sums only
     # its own beats
-    run = GridRun(seed=64)
+    run = GridRun(seed=65)
     run.beats(40, BEYOND, BEYOND)
     a = issue(run.model, nm.REG_CMD, nm.CMD_TAP_LOAD) + 1
     run.beats(8, BEYOND, BEYOND)
@@ -2460,53 +2509,76 @@ def test_decision_error_of_aborted_window():
     first = run.decided()[0]
     assert first["first_beat"] == a - 7
     assert [first[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(first)
+    assert grid_flags(first) == run.expect(first, (32, 48))
 
     # an abort after the window closed drops its decision and its sums, and
     # the next window on the grid locks
-    run = GridRun(seed=65)
+    run = GridRun(seed=66)
     run.beats(64 + 30, BEYOND, BEYOND)
     issue(run.model, nm.REG_CMD, nm.CMD_TAP_LOAD)
-    run.beats(200, ON_GRID, ON_GRID)
+    run.beats(250, ON_GRID, ON_GRID)
     aborted = [d for d in run.model.decisions if "aborted_in" in d]
     assert len(aborted) == 1 and "beats" not in aborted[0] and "conditions" not in aborted[0]
-    after = run.decided()[0]
-    assert after["first_beat"] > aborted[0]["last_beat"]
-    assert [after[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(after)
-    assert not after["conditions"]["off_grid"] and after["enter"]
+    later = [d for d in run.decided() if d["first_beat"] > aborted[0]["last_beat"]]
+    for record in later:
+        assert [record[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(record)
+        assert grid_flags(record) == run.expect(record, (32, 48))
+    assert grid_flags(later[1]) == (False, False) and later[1]["conditions"]["good"]
+    assert run.model.lock
 
 
 def test_decision_error_with_no_decision_power():
     # QAM_SCALE 0 puts every level at 0, so D = 0 and any output is off the grid
-    run = GridRun(extra=[(nm.REG_CR, 4)], seed=66)
-    run.beats(200, ON_GRID, ON_GRID)
-    second = run.decided()[1]
-    assert second["DX"] == 0 and second["DY"] == 0 and second["EX"] == 512 * (2 * ON_GRID) ** 2
-    assert second["conditions"]["off_grid_keep"] and not second["enter"]
+    run = GridRun(extra=[(nm.REG_CR, 4)], seed=67, bypass=True)
+    run.commit([(nm.REG_CTRL, run.ctrl & ~CTRL_CR_BYPASS)])
+    run.beats(300, ON_GRID, ON_GRID)
+    third = run.decided()[2]
+    assert third["DX"] == 0 and third["DY"] == 0 and third["EX"] > 0
+    assert grid_flags(third) == (True, True) and not third["enter"]
 
     # zero outputs take the inner level QS, so E = D: far off the grid
-    run = GridRun(seed=67)
+    run = GridRun(seed=68)
     zero = np.zeros((4, run.model.S), dtype=np.int64)
     for _ in range(140):
         run.step(True, zero)
     first = run.decided()[0]
     assert first["DX"] == first["EX"] == 512 * 57 ** 2 and first["qam_all"]
-    assert first["conditions"]["off_grid_keep"] and not first["enter"]
+    assert grid_flags(first) == (True, True) and not first["enter"]
 
     # with QAM_SCALE 0 as well, D = E = 0 and the window is on the grid
-    run = GridRun(extra=[(nm.REG_CR, 4)], seed=68)
+    run = GridRun(extra=[(nm.REG_CR, 4)], seed=69)
     for _ in range(140):
         run.step(True, zero)
     first = run.decided()[0]
     assert first["DX"] == 0 and first["EX"] == 0 and first["qam_all"]
-    assert not first["conditions"]["off_grid"] and first["enter"]
+    assert grid_flags(first) == (False, False) and first["enter"]
 
 
 def test_decision_error_absent_without_16qam():
-    # the same off-grid outputs in a build without 16QAM: no window is tested
-    run = GridRun(en_16qam=False, extra=[(nm.REG_DEC_LIM, 0)], seed=69)
-    assert run.write(nm.REG_CTRL, CTRL_FMT | CTRL_FREEZE | CTRL_CR_BYPASS)
+    # outputs beyond both limits in a build without 16QAM: no window is tested
+    run = GridRun(en_16qam=False, extra=[(nm.REG_DEC_LIM, 0)], seed=70)
+    assert run.write(nm.REG_CTRL, run.ctrl | CTRL_FMT)
     run.beats(200, BEYOND, BEYOND)
     for record in run.decided()[:2]:
         assert not record["qam"] and not record["qam_all"]
-        assert not record["conditions"]["off_grid"] and not record["conditions"]["off_grid_keep"]
-    assert run.decided()[0]["enter"]
+        assert grid_flags(record) == (False, False)
+
+
+@pytest.mark.parametrize("command, state", [(nm.CMD_RESTART, sup.RESTART), (nm.CMD_TAP_LOAD, sup.ACQUIRE)])
+def test_decision_in_cycle_of_restart_does_not_lock(command, state):
+    # a good window decided in cycle d, the cycle of a RESTART or TAP_LOAD
+    # command, whose action is made in d + 1: no TRACK, no lock event
+    run = GridRun(seed=71)
+    arrivals = run.beats(64, ON_GRID, ON_GRID)
+    decide = arrivals[-1] + 64
+    while run.model.cycle < decide:
+        run.beat(ON_GRID, ON_GRID)
+    issue(run.model, nm.REG_CMD, command)
+    run.beats(4, ON_GRID, ON_GRID)
+    first = run.decided()[0]
+    assert first["cycle"] == decide and first["conditions"]["good"] and first["state"] == sup.ACQUIRE
+    assert run.model.state_at(decide) == (sup.ACQUIRE, 0)
+    assert run.model.state_at(decide + 1) == (state, 0)
+    assert run.model.state_at(decide + 2) == (sup.ACQUIRE, 0)
+    assert run.model.apb_read(nm.REG_CNT_LOCK)[0] == 0
+    assert run.model.apb_read(nm.REG_SUP_ERR)[0] == first["E"]
