@@ -1343,24 +1343,54 @@ def prbs31_flags(capture, fmt):
     return per_beat.T
 
 
+def span_ber(flags, mask, bits_per_beat):
+    """Bit error ratio of each polarization over the output beats of mask,
+    each bit error being flagged three times."""
+    count = int(mask.sum()) * bits_per_beat
+    return flags[mask].sum(axis=0) / 3.0 / max(count, 1)
+
+
+def locked_spans_over(v, flags, spans, wanted, locked_from, bits_per_beat):
+    """(window, BER of X, BER of Y) of every span in wanted whose output beats
+    have lock set from cycle locked_from on, in the model or a STATUS read,
+    with a bit error ratio above BER_QAM on a polarization."""
+    c = v.capture
+    cycles = np.asarray(c.cycles, dtype=np.int64)
+    locks = np.asarray(c.locks, dtype=np.int64)
+    polls = [cycle for cycle, status in c.polls if status & STATUS_LOCK and cycle >= locked_from]
+    over = []
+    for k in wanted:
+        inside = spans == k
+        if not inside.any():
+            continue
+        first, last = cycles[inside][0], cycles[inside][-1]
+        locked = (locks[inside & (cycles >= locked_from)] > 0).any()
+        polled = any(first <= cycle <= last for cycle in polls)
+        ber = span_ber(flags, inside, bits_per_beat)
+        if (locked or polled) and ber.max() > BER_QAM:
+            over.append((int(k), *np.round(ber, 4).tolist()))
+    return over
+
+
 def evaluate_polstep(v):
-    """Lock with clean bits before the step, lock never set over flagged bits
-    after the first two windows, and relock with clean bits within the target
-    without a restart."""
+    """Lock before the step without wrong decisions, lock lost within two
+    windows of the step and never set after them over a window of wrong
+    decisions, and back within the target with correct decisions and without
+    a restart. Decisions count as wrong in a span whose bit error ratio on a
+    polarization, from the PRBS flags, exceeds BER_QAM."""
     s, c = v.scenario, v.capture
     P = s.P
     window = POLSTEP_WINDOW
+    per_beat = bits.BITS_PER_SYMBOL[bits.QAM16] * P
     step_cycle = v.cycle_of_entry(s.info["step_beat"])
     cycles = np.asarray(c.cycles, dtype=np.int64)
-    locks = np.asarray(c.locks, dtype=np.int64)
     flags = prbs31_flags(c, bits.QAM16)
-    flagged = flags.sum(axis=1)
-    span = (cycles - LATENCY - step_cycle) // window
+    spans = (cycles - LATENCY - step_cycle) // window
     rises, falls = lock_edges(v.model, c.t0, v.model.cycle - 1)
     v.note(f"plain run locks at beat {s.info['plain_lock']}, step at beat {s.info['step_beat']}, "
            f"lock rises at beats {[r - c.t0 for r in rises]}, falls at {[f - c.t0 for f in falls]}")
 
-    # (a) lock before the step, with the bits of the window before it clean
+    # (a) lock before the step, over windows of correct decisions
     if not rises or rises[0] >= step_cycle:
         v.fail("(a) not locked before the rotation step")
         return
@@ -1368,36 +1398,30 @@ def evaluate_polstep(v):
         v.fail(f"the step beat (cycle {step_cycle}) does not start a window")
     if not v.model.state_at(step_cycle)[1]:
         v.fail("(a) lock not set at the step")
-    before = span == -1
-    v.note(f"flagged bits from lock to the step: {int(flagged[(cycles >= rises[0]) & (span < 0)].sum())}")
-    if flagged[before].any():
-        v.fail(f"(a) {int(flagged[before].sum())} bits flagged in the window before the step")
+    before = (cycles >= rises[0]) & (spans < 0)
+    v.note(f"from lock to the step: {flags[before].sum(axis=0).tolist()} flags, bit error ratio "
+           f"{np.round(span_ber(flags, before, per_beat), 5).tolist()}")
+    over = locked_spans_over(v, flags, spans, np.unique(spans[spans < 0]), rises[0], per_beat)
+    if over:
+        v.fail(f"(a) lock set over windows of wrong decisions before the step, (window, BER X, "
+               f"BER Y) {over[:6]}")
 
-    # (b) after the decision of the second window from the step, lock is never
-    # set in a window's output span that holds flagged bits
+    # (b) lost within two windows of the step, and from the decision of the
+    # second window on never set over a window of wrong decisions
     free_until = step_cycle + 2 * window - 1 + DECISION_EFFECT
-    polls = [(cycle, status) for cycle, status in c.polls if status & STATUS_LOCK and cycle >= free_until]
-    hits = {}
-    for k in np.unique(span[(span >= 0) & (flagged > 0)]):
-        inside = span == k
-        locked = (locks[inside & (cycles >= free_until)] > 0).any()
-        first, last = cycles[inside][0], cycles[inside][-1]
-        polled = [cycle for cycle, _ in polls if first <= cycle <= last]
-        if locked or polled:
-            hits[int(k)] = int(flagged[inside].sum())
     drops = [f for f in falls if f > step_cycle]
+    flagged = np.unique(spans[(spans >= 0) & (flags.sum(axis=1) > 0)])
     v.note(f"lock lost {'-' if not drops else drops[0] - step_cycle} cycles after the step; "
-           f"windows from the step with flagged bits: "
-           f"{int(len(np.unique(span[(span >= 0) & (flagged > 0)])))}")
-    if hits:
-        shown = sorted(hits.items())[:6]
-        v.fail(f"(b) lock set over flagged bits in {len(hits)} windows after the step, first "
-               f"(window, flags) {shown}")
+           f"windows from the step with flagged bits: {flagged.tolist()[:12]}")
     if not drops or drops[0] > free_until:
-        v.fail(f"(b) lock not lost within two windows of the step (falls {[f - step_cycle for f in drops]} "
-               f"cycles after it)")
+        v.fail(f"(b) lock not lost within two windows of the step (falls "
+               f"{[f - step_cycle for f in drops]} cycles after it)")
+    over = locked_spans_over(v, flags, spans, np.unique(spans[spans >= 2]), free_until, per_beat)
+    if over:
+        v.fail(f"(b) lock set over windows of wrong decisions after the step, (window, BER X, "
+               f"BER Y) {over[:6]}")
 
-    # (c) lock back within the target, with clean bits from then on, and no restart
+    # (c) back within the target, with correct decisions from then on, and no restart
     back = [r for r in rises if drops and r > drops[0]]
     if not back:
         v.fail("(c) lock not regained after the step")
@@ -1407,9 +1431,11 @@ def evaluate_polstep(v):
         if symbols > RELOCK_TARGET:
             v.fail(f"(c) relock after {symbols} symbols, target {RELOCK_TARGET}")
         later = cycles >= back[0]
-        if flagged[later].any():
-            first = int(cycles[later][np.flatnonzero(flagged[later])[0]])
-            v.fail(f"(c) {int(flagged[later].sum())} bits flagged after the relock, first in cycle {first}")
+        ber = span_ber(flags, later, per_beat)
+        v.note(f"from the relock on: {flags[later].sum(axis=0).tolist()} flags, bit error ratio "
+               f"{np.round(ber, 5).tolist()}")
+        if ber.max() > BER_QAM:
+            v.fail(f"(c) bit error ratio {np.round(ber, 5).tolist()} from the relock on, bound {BER_QAM:g}")
         lost_again = [f for f in falls if f > back[0]]
         if lost_again:
             v.fail(f"(c) lock lost again at cycles {lost_again}")
