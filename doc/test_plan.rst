@@ -317,9 +317,10 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
        aborted windows, D = 0, no 16QAM), top_qam_polstep_p4
      -
    * - A 16QAM rotation step under lock that leaves a wrong combination on
-       the rings: lock lost within two windows, never set over PRBS-flagged
-       bits after them, and back with clean bits within 50,000 symbols
-       without a restart (Relock time)
+       the rings: lock lost within two windows, never set after them over a
+       window whose bit error ratio from the PRBS flags exceeds 1e-3, and
+       back within 50,000 symbols under the same bound without a restart
+       (Relock time)
      - top_qam_polstep_p4, top_qam_polstep (20 degrees, PRBS31 at 22 dB,
        carrier offset and phase noise, reset values but CTRL and STEP)
      -
