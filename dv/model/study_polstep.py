@@ -142,9 +142,10 @@ def window_rows(model, tracker, t0, step_cycle):
 
 
 def run(job):
-    seed, P, step_deg, dec_lim = job
+    seed, P, step_deg, dec_lim, snr_db = job
     Pb, G, B = BUILDS[P]
-    plain = channel.generate(channel.ChannelConfig(symbols=SYMBOLS[P], seed=seed, **CHANNEL))
+    link = dict(CHANNEL, snr_db=snr_db)
+    plain = channel.generate(channel.ChannelConfig(symbols=SYMBOLS[P], seed=seed, **link))
     beats = channel.to_beats(plain.lanes, P)
     model = nm.NnqModel(Pb, G, B)
     model.log_enabled = False
@@ -157,7 +158,7 @@ def run(job):
         return m.lock == 1
 
     end = feed(model, beats, 0, beats.shape[1], tracker, locked)
-    result = {"seed": seed, "P": P, "step_deg": step_deg, "dec_lim": dec_lim}
+    result = {"seed": seed, "P": P, "step_deg": step_deg, "dec_lim": dec_lim, "snr_db": snr_db}
     if not model.lock:
         result.update(lock_symbols=None)
         return result
@@ -177,7 +178,7 @@ def run(job):
     step_symbol = step_beat * P + P // 2
     last = step_beat + (RELOCK_SYMBOLS + TAIL_SYMBOLS) // P
     stepped = channel.generate(channel.ChannelConfig(symbols=SYMBOLS[P], seed=seed, step_symbol=step_symbol,
-                                                     step_deg=step_deg, **CHANNEL))
+                                                     step_deg=step_deg, **link))
     beats = channel.to_beats(stepped.lanes, P)
     if last > beats.shape[1]:
         raise RuntimeError(f"channel of {SYMBOLS[P]} symbols too short for a step at beat {step_beat}")
@@ -223,7 +224,7 @@ def run(job):
 
 def print_rows(result, first=-4, count=40):
     print(f"seed {result['seed']} P {result['P']} step {result['step_deg']} deg "
-          f"DEC_LIM {result['dec_lim']}: lock at {result['lock_symbols']} symbols, "
+          f"DEC_LIM {result['dec_lim']} {result['snr_db']} dB: lock at {result['lock_symbols']} symbols, "
           f"step at beat {result.get('step_beat')}, actions {result.get('actions')}")
     print(f"{'beat':>7s} {'E':>8s} {'disp':>4s} {'E/D x':>7s} {'E/D y':>7s} {'flag x':>6s} "
           f"{'flag y':>6s} {'state':>5s} {'good':>4s} {'bad':>4s} {'outcome':>8s}")
@@ -270,12 +271,14 @@ def main():
     parser.add_argument("--builds", type=int, nargs="+", default=[4, 48], choices=sorted(BUILDS))
     parser.add_argument("--steps", type=float, nargs="+", default=[15.0, 20.0, 25.0])
     parser.add_argument("--dec-lim", type=lambda s: int(s, 0), default=None)
+    parser.add_argument("--snr", type=float, default=CHANNEL["snr_db"], help="Es/N0 in dB")
     parser.add_argument("--rows", type=int, default=0, help="windows printed per run")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--json", help="file for every run's windows")
     args = parser.parse_args()
 
-    jobs = [(seed, P, deg, args.dec_lim) for P in args.builds for deg in args.steps for seed in args.seeds]
+    jobs = [(seed, P, deg, args.dec_lim, args.snr) for P in args.builds for deg in args.steps
+            for seed in args.seeds]
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
         results = []
         for r in pool.map(run, jobs):
