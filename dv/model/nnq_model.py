@@ -278,7 +278,7 @@ def shadow_reset_values(P, G):
         REG_NORM_MIN:   32768,
         REG_PWR_MIN:    16384,
         REG_DISP_LIM:   (100 << 24) | (94 << 16) | (84 << 8) | 77,
-        REG_DEC_LIM:    (48 << 8) | 32,
+        REG_DEC_LIM:    (40 << 8) | 32,
         REG_SNR_CTRL:   10,
         REG_TED_CTRL:   (7 << 16) | (0 << 8),
         REG_PRBS_CTRL:  3,

@@ -2294,11 +2294,11 @@ def test_decision_error_edges_by_hand():
 
 def test_decision_error_register():
     model = NnqModel(P=4, G=4, B=4)
-    assert model.apb_read(nm.REG_DEC_LIM) == ((48 << 8) | 32, False)
-    assert (model.config.dec_good, model.config.dec_keep) == (32, 48)
+    assert model.apb_read(nm.REG_DEC_LIM) == ((40 << 8) | 32, False)
+    assert (model.config.dec_good, model.config.dec_keep) == (32, 40)
     model.apb_write(nm.REG_DEC_LIM, 0xFFFF2A10)
     assert model.apb_read(nm.REG_DEC_LIM) == (0x2A10, False)
-    assert (model.config.dec_good, model.config.dec_keep) == (32, 48)
+    assert (model.config.dec_good, model.config.dec_keep) == (32, 40)
     model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
     model.step(False)
     model.step(True, *[np.zeros(8, dtype=np.int64)] * 4)
@@ -2306,7 +2306,7 @@ def test_decision_error_register():
 
     # a build without 16QAM keeps the register
     plain = NnqModel(P=4, G=4, B=4, en_16qam=False)
-    assert plain.apb_read(nm.REG_DEC_LIM) == ((48 << 8) | 32, False)
+    assert plain.apb_read(nm.REG_DEC_LIM) == ((40 << 8) | 32, False)
     assert not plain.apb_write(nm.REG_DEC_LIM, 0x1234)
     assert plain.apb_read(nm.REG_DEC_LIM) == (0x1234, False)
 
@@ -2314,7 +2314,7 @@ def test_decision_error_register():
 # 16QAM symbols of random inner and outer levels (soft magnitudes) after the
 # carrier recovery: on the grid of QS = 57 (28, 86), shrunk to about 25 /
 # 1024 (24, 72), which lies inside the reset DEC_GOOD, and to about 95 /
-# 1024 (20, 60), beyond both reset limits
+# 1024 (20, 60), beyond both reset limits (32 and 40)
 ON_GRID, NEAR, BEYOND = (28, 86), (24, 72), (20, 60)
 
 
@@ -2400,9 +2400,9 @@ def test_decision_error_of_soft_outputs(levels_x, levels_y, off, keep):
     run = GridRun()
     run.beats(300, levels_x, levels_y)
     for record in run.decided()[:4]:
-        assert record["qam_all"] and record["dec_lim"] == (32, 48, 0)
+        assert record["qam_all"] and record["dec_lim"] == (32, 40, 0)
         assert [record[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(record)
-        assert grid_flags(record) == run.expect(record, (32, 48))
+        assert grid_flags(record) == run.expect(record, (32, 40))
         cond = record["conditions"]
         assert not cond["mixed"] and not cond["singular"] and not cond["quiet"]
         assert cond["good"] == (not cond["off_grid"]) and cond["bad"] == cond["off_grid_keep"]
@@ -2470,7 +2470,7 @@ def test_decision_error_not_made_with_bypass(active, tested):
     assert grid_flags(first) == (True, True)
     assert second["last_beat"] == last and second["dec_lim"][2] == int(not tested)
     assert grid_flags(second) == ((True, True) if tested else (False, False))
-    assert run.expect(second, (32, 48)) == (True, True)
+    assert run.expect(second, (32, 40)) == (True, True)
 
     # with the bypass throughout, no window is tested
     run = GridRun(seed=63, bypass=True)
@@ -2492,7 +2492,7 @@ def test_decision_error_skips_window_with_qpsk_beat():
     assert first["qam_all"] and grid_flags(first) == (True, True) and not first["enter"]
     assert second["qam"] and not second["qam_all"]
     assert [second[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(second)
-    assert run.expect(second, (32, 48)) == (True, True)
+    assert run.expect(second, (32, 40)) == (True, True)
     assert grid_flags(second) == (False, False) and second["enter"]
     assert third["qam_all"] and grid_flags(third) == (True, True)
     assert third["conditions"]["bad"] and third["lost"]
@@ -2509,7 +2509,7 @@ def test_decision_error_of_aborted_window():
     first = run.decided()[0]
     assert first["first_beat"] == a - 7
     assert [first[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(first)
-    assert grid_flags(first) == run.expect(first, (32, 48))
+    assert grid_flags(first) == run.expect(first, (32, 40))
 
     # an abort after the window closed drops its decision and its sums, and
     # the next window on the grid locks
@@ -2522,7 +2522,7 @@ def test_decision_error_of_aborted_window():
     later = [d for d in run.decided() if d["first_beat"] > aborted[0]["last_beat"]]
     for record in later:
         assert [record[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(record)
-        assert grid_flags(record) == run.expect(record, (32, 48))
+        assert grid_flags(record) == run.expect(record, (32, 40))
     assert grid_flags(later[1]) == (False, False) and later[1]["conditions"]["good"]
     assert run.model.lock
 

@@ -202,7 +202,7 @@ def reg_table(P, G, B, en_16qam=True, en_prbs=True):
         Reg("CNT_RST_DIV",  0x0D0, "RC",  0, 0xFFFF),
         Reg("CNT_RST_TMO",  0x0D4, "RC",  0, 0xFFFF),
         Reg("CNT_RST_SW",   0x0D8, "RC",  0, 0xFFFF),
-        Reg("DEC_LIM",      0x0DC, "RW",  (48 << 8) | 32, 0xFFFF),
+        Reg("DEC_LIM",      0x0DC, "RW",  (40 << 8) | 32, 0xFFFF),
         Reg("SUP_ERR",      0x0E0, "RO",  0, 0),
         Reg("SNR_CTRL",     0x100, "RW",  10, 0xF),
         Reg("SNR_X",        0x104, "RO",  0, 0),
