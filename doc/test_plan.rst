@@ -34,6 +34,7 @@ shorter CI test checks the same rule. They are listed below with that test.
 Long-tier test            CI test that checks the same rule
 ========================  ==============================================================
 top_corner_limits         top_corner_limits_p4 (lock follows DISP_LIM, at P = 4)
+top_qam_polstep           top_qam_polstep_p4 (the same 16QAM rotation step at P = 4)
 top_qam_phase             top_qam_phase_p4 (16QAM and QPSK phases without noise, and the
                           1 GHz offset, at P = 4), top_qam_gap (16QAM at P = 48)
 top_regs_no16qam          unit_regs_no16qam, top_model_no16qam (register map and data
@@ -312,17 +313,28 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
        the model self-test test_dispersion_limits_programmed
      -
    * - Decision error of a window whose beats are all 16QAM against
-       DEC_LIM, off the grid at X or at Y, limits on, under and over the
-       ratio, a window with one QPSK beat not tested, beats in flight of a
+       DEC_LIM as active in t_bN + 61, off the grid at X or at Y: off the
+       grid keeps a window from good, far off the grid makes it bad. Limits
+       on, under and over the ratio, a window with one QPSK beat not
+       tested, none with CR_BYPASS set in t_bN + 61, beats in flight of a
        window aborted by a tap write or a loss of signal kept out of the
-       next one, and D = 0
+       next one, D = 0, and the build without 16QAM
      - unit_supervisor, unit_supervisor_p4 (test_grid_outputs,
        test_grid_limits, test_grid_qpsk_beat, test_grid_abort,
        test_grid_loss_of_signal, test_grid_zero_decision, and DEC_LIM
        placed on the ratio in test_boundaries), unit_snr_p4, unit_snr_p48
-       (D_b and E_b of every beat)
+       (D_b and E_b of every beat), the model self-tests
+       test_decision_error_*, top_qam_polstep_p4
      - c_off_grid_acquire, c_off_grid_keep_acquire, c_off_grid_track,
        c_off_grid_keep_track
+   * - A 16QAM rotation step under lock that leaves a wrong combination on
+       the rings: lock lost within two windows, never set after them over a
+       window whose bit error ratio from the PRBS flags exceeds 1e-3, and
+       back within 50,000 symbols under the same bound without a restart
+       (Relock time)
+     - top_qam_polstep_p4, top_qam_polstep (20 degrees, PRBS31 at 22 dB,
+       carrier offset and phase noise, reset values but CTRL and STEP)
+     -
    * - Software restart and tap load from ACQUIRE and TRACK
      - top_cover_sup_p4 (cover_restarts)
      - c_restart_sw_acquire, c_restart_sw_track, c_load_acquire,
@@ -420,7 +432,8 @@ unit testbench.
    * - DEC_LIM in every build, shadowed, with its reset value and fields in
        the register header (7.2, 7.3, 7.4)
      - unit_regs, unit_regs_no16qam, unit_regs_p4 (test_reset_values,
-       test_commit_activation, test_register_header)
+       test_commit_activation, test_register_header), top_regs_p4,
+       top_regs_no16qam, the model self-test test_decision_error_register
      -
    * - LOS_CTRL and DISP_LIM fields through the commit, STATUS.LOS and
        interrupt bit 8 in the second byte (7.2, 7.6)

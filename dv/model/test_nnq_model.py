@@ -1661,8 +1661,10 @@ def fine_target(sums, last, dphi, L, width):
 def test_16qam_sub_block_frequency_term():
     P = 4
     model = NnqModel(P=P, G=4, B=4)
+    # the constant-modulus samples lie off the 16QAM grid, so the decision
+    # error test is set to pass them
     supervisor_setup(model, ctrl=CTRL_FMT | CTRL_FREQ_EN | CTRL_FREEZE, sup_ctrl=0x06,
-                     extra=[(nm.REG_CR, (57 << 8) | 2)])
+                     extra=[(nm.REG_CR, (57 << 8) | 2), (nm.REG_DEC_LIM, 0xFFFF)])
     load_taps(model, SPIKE, 0)
     rng = np.random.default_rng(37)
     cfg = model._cfg
@@ -2225,3 +2227,378 @@ def test_loss_of_signal_by_hand():
     for _ in range(40):
         model.step(True, *dead)
     assert not model.los_state
+
+# =============================================================================
+# Decision error test of 16QAM windows
+# =============================================================================
+
+
+def grid_window(ex, dx, ey, dy, qam_all=True, limits=(32, 48, 0)):
+    window = window_of(56000 * 128, 56000 * 128, error=10, qam=True)
+    window.update(EX=ex, DX=dx, EY=ey, DY=dy, qam_all=qam_all, dec_lim=limits)
+    return window
+
+
+GRID_TAPS = {"NRM": 131072, "DET": (65536, 0), "S0": 131072, "S1": 0}
+
+
+def test_decision_error_edges_by_hand():
+    # D = 29241 fits 15 bits, so no shift: 1024 E > 32 D from E = 914
+    assert 1024 * 913 <= 32 * 29241 < 1024 * 914
+    assert not sup.off_grid(913, 29241, 32) and sup.off_grid(914, 29241, 32)
+    assert 1024 * 1370 <= 48 * 29241 < 1024 * 1371
+    assert not sup.off_grid(1370, 29241, 48) and sup.off_grid(1371, 29241, 48)
+
+    # each limit on each output, the other output on the grid
+    for output in (0, 1):
+        for e, off, keep in ((913, False, False), (914, True, False), (1370, True, False),
+                             (1371, True, True)):
+            pair = [(0, 29241), (0, 29241)]
+            pair[output] = (e, 29241)
+            cond = sup.conditions(grid_window(pair[0][0], pair[0][1], pair[1][0], pair[1][1]),
+                                  GRID_TAPS, SupConfig, 7)
+            assert (cond["off_grid"], cond["off_grid_keep"]) == (off, keep)
+            assert cond["good"] == (not off) and cond["bad"] == keep
+
+    # the pair is shifted by the larger of the two: D of 24 bits loses 9,
+    # so E = 914 * 512 + 511 still reads 914 and 913 * 512 + 511 reads 913
+    d = 29241 << 9
+    assert sup.norm_shift([913 << 9, d]) == 9
+    assert not sup.off_grid((913 << 9) + 511, d, 32)
+    assert sup.off_grid(914 << 9, d, 32)
+
+    # E larger than D sets the shift, and a small E can shift away to 0
+    assert sup.off_grid(1 << 30, 1 << 20, 255)
+    assert not sup.off_grid(0, 1 << 40, 0) and sup.off_grid(1, 1 << 14, 0)
+    assert not sup.off_grid(3, 1 << 16, 0)
+
+    # D = 0: no output power is on the grid, any error power is off it
+    assert not sup.off_grid(0, 0, 0) and not sup.off_grid(0, 0, 255)
+    assert sup.off_grid(1, 0, 255)
+    cond = sup.conditions(grid_window(100, 0, 0, 0), GRID_TAPS, SupConfig, 7)
+    assert cond["off_grid"] and cond["off_grid_keep"] and cond["bad"] and not cond["good"]
+
+    # nor is a window decided with the carrier recovery bypassed
+    cond = sup.conditions(grid_window(100, 0, 0, 0, limits=(32, 48, 1)), GRID_TAPS, SupConfig, 7)
+    assert not cond["off_grid"] and not cond["off_grid_keep"] and cond["good"]
+
+    # a window with a QPSK beat, or of a build without 16QAM, is not tested
+    cond = sup.conditions(grid_window(1 << 20, 1 << 20, 1 << 20, 1 << 20, qam_all=False),
+                          GRID_TAPS, SupConfig, 7)
+    assert not cond["off_grid"] and not cond["off_grid_keep"] and cond["good"] and not cond["bad"]
+
+    # a window without the sums, as the QPSK hand cases above, is not tested
+    cond = sup.conditions(window_of(56000 * 128, 56000 * 128, error=10), GRID_TAPS, SupConfig, 7)
+    assert not cond["off_grid"] and cond["good"]
+
+
+def test_decision_error_register():
+    model = NnqModel(P=4, G=4, B=4)
+    assert model.apb_read(nm.REG_DEC_LIM) == ((40 << 8) | 32, False)
+    assert (model.config.dec_good, model.config.dec_keep) == (32, 40)
+    model.apb_write(nm.REG_DEC_LIM, 0xFFFF2A10)
+    assert model.apb_read(nm.REG_DEC_LIM) == (0x2A10, False)
+    assert (model.config.dec_good, model.config.dec_keep) == (32, 40)
+    model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    model.step(False)
+    model.step(True, *[np.zeros(8, dtype=np.int64)] * 4)
+    assert (model.config.dec_good, model.config.dec_keep) == (0x10, 0x2A)
+
+    # a build without 16QAM keeps the register
+    plain = NnqModel(P=4, G=4, B=4, en_16qam=False)
+    assert plain.apb_read(nm.REG_DEC_LIM) == ((40 << 8) | 32, False)
+    assert not plain.apb_write(nm.REG_DEC_LIM, 0x1234)
+    assert plain.apb_read(nm.REG_DEC_LIM) == (0x1234, False)
+
+
+# 16QAM symbols of random inner and outer levels (soft magnitudes) after the
+# carrier recovery: on the grid of QS = 57 (28, 86), shrunk to about 25 /
+# 1024 (24, 72), which lies inside the reset DEC_GOOD, and to about 95 /
+# 1024 (20, 60), beyond both reset limits (32 and 40)
+ON_GRID, NEAR, BEYOND = (28, 86), (24, 72), (20, 60)
+
+
+def off_by_hand(error, decision, limit):
+    """1024 E' > limit D', with the pair shifted to 15 bits by its larger value."""
+    shift = max(0, max(error, decision).bit_length() - 15)
+    return 1024 * (error >> shift) > limit * (decision >> shift)
+
+
+class GridRun:
+    """Pure-delay beats of random 16QAM symbols at given levels, with every
+    output kept by the arrival of its beat."""
+
+    def __init__(self, en_16qam=True, extra=(), seed=60, bypass=False):
+        self.model = NnqModel(P=4, G=4, B=4, en_16qam=en_16qam)
+        self.rng = np.random.default_rng(seed)
+        self.soft = {}
+        self.ctrl = CTRL_FREEZE | (CTRL_FMT if en_16qam else 0) | (CTRL_CR_BYPASS if bypass else 0)
+        supervisor_setup(self.model, ctrl=self.ctrl, sup_ctrl=0x06, extra=list(extra))
+        load_taps(self.model, SPIKE, 0)
+
+    def step(self, valid, lanes=None):
+        t = self.model.cycle
+        out = self.model.step(valid, *lanes) if valid else self.model.step(False)
+        if out["valid"]:
+            self.soft[t - nm.LATENCY] = np.asarray(out["soft"], dtype=np.int64)
+        return t
+
+    def beat(self, levels_x, levels_y):
+        P, S = self.model.P, self.model.S
+        lanes = np.zeros((4, S), dtype=np.int64)
+        for pol, (inner, outer) in enumerate((levels_x, levels_y)):
+            outer_part = self.rng.integers(0, 2, (2, P)) == 1
+            halves = np.where(outer_part, outer // 2, inner // 2)
+            lanes[2 * pol:2 * pol + 2] = np.repeat(self.rng.choice((-1, 1), (2, P)) * halves, 2, axis=1)
+        return self.step(True, lanes)
+
+    def beats(self, count, levels_x, levels_y):
+        return [self.beat(levels_x, levels_y) for _ in range(count)]
+
+    def write(self, addr, data):
+        err = self.model.apb_write(addr, data)
+        self.step(False)
+        return err
+
+    def commit(self, writes):
+        for addr, data in writes:
+            assert not self.write(addr, data)
+        assert not self.write(nm.REG_CMD, nm.CMD_COMMIT)
+
+    def sums(self, record, qs=57):
+        """(DX, EX, DY, EY) from the soft outputs of the record's beats."""
+        total = np.zeros((2, 2), dtype=np.int64)
+        for t in range(record["first_beat"], record["last_beat"] + 1):
+            if t not in self.soft:
+                continue
+            v = np.abs(self.soft[t]).reshape(2, -1)
+            level = np.where(v >= qs, 3 * qs, qs)
+            total[:, 0] += (level * level).sum(axis=1)
+            total[:, 1] += ((2 * v - level) ** 2).sum(axis=1)
+        return [int(total[0, 0]), int(total[0, 1]), int(total[1, 0]), int(total[1, 1])]
+
+    def expect(self, record, limits):
+        """(off_grid, off_grid_keep) by hand from the outputs, for a tested window."""
+        dx, ex, dy, ey = self.sums(record)
+        return tuple(off_by_hand(ex, dx, limit) or off_by_hand(ey, dy, limit) for limit in limits)
+
+    def decided(self):
+        return [d for d in self.model.decisions if "aborted_in" not in d]
+
+
+def grid_flags(record):
+    return record["conditions"]["off_grid"], record["conditions"]["off_grid_keep"]
+
+
+@pytest.mark.parametrize("levels_x, levels_y, off, keep", [
+    (ON_GRID, ON_GRID, False, False),
+    (NEAR, NEAR, False, False),
+    (BEYOND, ON_GRID, True, True),
+    (ON_GRID, BEYOND, True, True),
+])
+def test_decision_error_of_soft_outputs(levels_x, levels_y, off, keep):
+    run = GridRun()
+    run.beats(300, levels_x, levels_y)
+    for record in run.decided()[:4]:
+        assert record["qam_all"] and record["dec_lim"] == (32, 40, 0)
+        assert [record[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(record)
+        assert grid_flags(record) == run.expect(record, (32, 40))
+        cond = record["conditions"]
+        assert not cond["mixed"] and not cond["singular"] and not cond["quiet"]
+        assert cond["good"] == (not cond["off_grid"]) and cond["bad"] == cond["off_grid_keep"]
+
+    # the third window on each side of the limits, as the levels were chosen
+    third = run.decided()[2]
+    assert grid_flags(third) == (off, keep)
+
+
+def test_decision_error_limits_programmed():
+    # DEC_GOOD on both sides of the E/D of the third window on the NEAR levels
+    run = GridRun(seed=61)
+    run.beats(300, NEAR, NEAR)
+    third = run.decided()[2]
+    dx, ex, dy, ey = run.sums(third)
+    ratio = max(1024 * ex / dx, 1024 * ey / dy)
+    below, above = math.floor(ratio), math.ceil(ratio)
+    assert 16 < below < above < 32
+    for limit, off in ((below, True), (above, False)):
+        run = GridRun(extra=[(nm.REG_DEC_LIM, (255 << 8) | limit)], seed=61)
+        run.beats(300, NEAR, NEAR)
+        record = run.decided()[2]
+        assert record["dec_lim"] == (limit, 255, 0)
+        assert grid_flags(record) == (off, False) == run.expect(record, (limit, 255))
+
+    # DEC_KEEP likewise makes the window bad
+    run = GridRun(extra=[(nm.REG_DEC_LIM, (below << 8) | below)], seed=61)
+    run.beats(300, NEAR, NEAR)
+    record = run.decided()[2]
+    assert grid_flags(record) == (True, True) and record["conditions"]["bad"]
+
+
+@pytest.mark.parametrize("active, applies", [(61, True), (62, False)])
+def test_decision_error_limits_sampled_at_61(active, applies):
+    # DEC_GOOD drops from 255 to 1 with a commit in cycle c, active from
+    # c + 2 with a beat in every cycle. The second window is off the grid
+    # only when the new limit is active in t_bN + 61.
+    run = GridRun(extra=[(nm.REG_DEC_LIM, (255 << 8) | 255)], seed=62)
+    arrivals = run.beats(128, NEAR, NEAR)
+    last = arrivals[-1]
+    assert not run.model.apb_write(nm.REG_DEC_LIM, (255 << 8) | 1)
+    while run.model.cycle < last + active - 2:
+        run.beat(NEAR, NEAR)
+    assert not run.model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    run.beats(10, NEAR, NEAR)
+    second = run.decided()[1]
+    assert second["last_beat"] == last and second["cycle"] == last + 64
+    assert second["dec_lim"] == ((1, 255, 0) if applies else (255, 255, 0))
+    assert grid_flags(second) == (applies, False)
+
+
+@pytest.mark.parametrize("active, tested", [(61, False), (62, True)])
+def test_decision_error_not_made_with_bypass(active, tested):
+    # CR_BYPASS set by a commit active in t_bN + 61 turns the test off for
+    # the window of bN; one cycle later it does not
+    run = GridRun(seed=63)
+    arrivals = run.beats(128, BEYOND, BEYOND)
+    last = arrivals[-1]
+    assert not run.model.apb_write(nm.REG_CTRL, run.ctrl | CTRL_CR_BYPASS)
+    while run.model.cycle < last + active - 2:
+        run.beat(BEYOND, BEYOND)
+    assert not run.model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    run.beats(10, BEYOND, BEYOND)
+    first, second = run.decided()[:2]
+    assert grid_flags(first) == (True, True)
+    assert second["last_beat"] == last and second["dec_lim"][2] == int(not tested)
+    assert grid_flags(second) == ((True, True) if tested else (False, False))
+    assert run.expect(second, (32, 40)) == (True, True)
+
+    # with the bypass throughout, no window is tested
+    run = GridRun(seed=63, bypass=True)
+    run.beats(200, BEYOND, BEYOND)
+    for record in run.decided()[:2]:
+        assert record["qam_all"] and grid_flags(record) == (False, False)
+
+
+def test_decision_error_skips_window_with_qpsk_beat():
+    # one QPSK beat in the second window: not tested although its outputs lie
+    # beyond both limits, and the 16QAM dispersion limits still apply to it
+    run = GridRun(seed=64)
+    run.beats(90, BEYOND, BEYOND)
+    run.commit([(nm.REG_CTRL, run.ctrl & ~CTRL_FMT)])
+    run.beat(BEYOND, BEYOND)
+    run.commit([(nm.REG_CTRL, run.ctrl)])
+    run.beats(200, BEYOND, BEYOND)
+    first, second, third = run.decided()[:3]
+    assert first["qam_all"] and grid_flags(first) == (True, True) and not first["enter"]
+    assert second["qam"] and not second["qam_all"]
+    assert [second[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(second)
+    assert run.expect(second, (32, 40)) == (True, True)
+    assert grid_flags(second) == (False, False) and second["enter"]
+    assert third["qam_all"] and grid_flags(third) == (True, True)
+    assert third["conditions"]["bad"] and third["lost"]
+
+
+def test_decision_error_of_aborted_window():
+    # a software load in mid-window aborts it, and the next window sums only
+    # its own beats
+    run = GridRun(seed=65)
+    run.beats(40, BEYOND, BEYOND)
+    a = issue(run.model, nm.REG_CMD, nm.CMD_TAP_LOAD) + 1
+    run.beats(8, BEYOND, BEYOND)
+    run.beats(200, ON_GRID, ON_GRID)
+    first = run.decided()[0]
+    assert first["first_beat"] == a - 7
+    assert [first[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(first)
+    assert grid_flags(first) == run.expect(first, (32, 40))
+
+    # an abort after the window closed drops its decision and its sums, and
+    # the next window on the grid locks
+    run = GridRun(seed=66)
+    run.beats(64 + 30, BEYOND, BEYOND)
+    issue(run.model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    run.beats(250, ON_GRID, ON_GRID)
+    aborted = [d for d in run.model.decisions if "aborted_in" in d]
+    assert len(aborted) == 1 and "beats" not in aborted[0] and "conditions" not in aborted[0]
+    later = [d for d in run.decided() if d["first_beat"] > aborted[0]["last_beat"]]
+    for record in later:
+        assert [record[k] for k in ("DX", "EX", "DY", "EY")] == run.sums(record)
+        assert grid_flags(record) == run.expect(record, (32, 40))
+    assert grid_flags(later[1]) == (False, False) and later[1]["conditions"]["good"]
+    assert run.model.lock
+
+
+def test_decision_error_with_no_decision_power():
+    # QAM_SCALE 0 puts every level at 0, so D = 0 and any output is off the grid
+    run = GridRun(extra=[(nm.REG_CR, 4)], seed=67, bypass=True)
+    run.commit([(nm.REG_CTRL, run.ctrl & ~CTRL_CR_BYPASS)])
+    run.beats(300, ON_GRID, ON_GRID)
+    third = run.decided()[2]
+    assert third["DX"] == 0 and third["DY"] == 0 and third["EX"] > 0
+    assert grid_flags(third) == (True, True) and not third["enter"]
+
+    # zero outputs take the inner level QS, so E = D: far off the grid
+    run = GridRun(seed=68)
+    zero = np.zeros((4, run.model.S), dtype=np.int64)
+    for _ in range(140):
+        run.step(True, zero)
+    first = run.decided()[0]
+    assert first["DX"] == first["EX"] == 512 * 57 ** 2 and first["qam_all"]
+    assert grid_flags(first) == (True, True) and not first["enter"]
+
+    # with QAM_SCALE 0 as well, D = E = 0 and the window is on the grid
+    run = GridRun(extra=[(nm.REG_CR, 4)], seed=69)
+    for _ in range(140):
+        run.step(True, zero)
+    first = run.decided()[0]
+    assert first["DX"] == 0 and first["EX"] == 0 and first["qam_all"]
+    assert grid_flags(first) == (False, False) and first["enter"]
+
+
+def test_decision_error_absent_without_16qam():
+    # outputs beyond both limits in a build without 16QAM: no window is tested
+    run = GridRun(en_16qam=False, extra=[(nm.REG_DEC_LIM, 0)], seed=70)
+    assert run.write(nm.REG_CTRL, run.ctrl | CTRL_FMT)
+    run.beats(200, BEYOND, BEYOND)
+    for record in run.decided()[:2]:
+        assert not record["qam"] and not record["qam_all"]
+        assert grid_flags(record) == (False, False)
+
+
+@pytest.mark.parametrize("command, state", [(nm.CMD_RESTART, sup.RESTART), (nm.CMD_TAP_LOAD, sup.ACQUIRE)])
+def test_decision_in_cycle_of_restart_does_not_lock(command, state):
+    # a good window decided in cycle d, the cycle of a RESTART or TAP_LOAD
+    # command, whose action is made in d + 1: no TRACK, no lock event
+    run = GridRun(seed=71)
+    arrivals = run.beats(64, ON_GRID, ON_GRID)
+    decide = arrivals[-1] + 64
+    while run.model.cycle < decide:
+        run.beat(ON_GRID, ON_GRID)
+    issue(run.model, nm.REG_CMD, command)
+    run.beats(4, ON_GRID, ON_GRID)
+    first = run.decided()[0]
+    assert first["cycle"] == decide and first["conditions"]["good"] and first["state"] == sup.ACQUIRE
+    assert run.model.state_at(decide) == (sup.ACQUIRE, 0)
+    assert run.model.state_at(decide + 1) == (state, 0)
+    assert run.model.state_at(decide + 2) == (sup.ACQUIRE, 0)
+    assert run.model.apb_read(nm.REG_CNT_LOCK)[0] == 0
+    assert run.model.apb_read(nm.REG_SUP_ERR)[0] == first["E"]
+
+
+@pytest.mark.parametrize("first_w, second_w, change_at", [(7, 6, 100), (6, 7, 30)])
+def test_window_keeps_its_length(first_w, second_w, change_at):
+    # WIN_LOG2 changed in mid-window takes effect with the next window, and
+    # E and the dispersion test use the W the window opened with
+    model = NnqModel(P=4, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=first_w)
+    rng = np.random.default_rng(72)
+    arrivals = run_beats(model, change_at, rng)
+    assert not model.apb_write(nm.REG_SUP_CTRL, (1 << 8) | second_w)
+    assert not model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
+    arrivals += run_beats(model, 400, rng)
+    first, second = model.decisions[:2]
+    assert first["first_beat"] == arrivals[0] and first["win_log2"] == first_w
+    assert first["last_beat"] == arrivals[(1 << first_w) - 1]
+    powers = sum(int(model.log[t]["errpow"]) for t in arrivals[:1 << first_w])
+    assert first["E"] == powers >> first_w
+    assert second["first_beat"] == arrivals[1 << first_w] and second["win_log2"] == second_w
+    assert second["last_beat"] == arrivals[(1 << first_w) + (1 << second_w) - 1]
