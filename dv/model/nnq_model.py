@@ -1238,7 +1238,6 @@ class NnqModel:
         window["count"] += 1
         if window["first"] is None:
             window["first"] = beat.t
-            window["win_log2"] = cfg.win_log2
         window["E"] += beat.errpow
         px, py, qx, qy, corr = sup.beat_sums(beat.y, beat.pos, self.P)
         window["PX"] += px
@@ -1252,9 +1251,8 @@ class NnqModel:
             total[0] += re
             total[1] += im
 
-        # close with the 2^W-th beat of the W the window opened with, against
-        # the bank in force now, W(t - 8)
-        win_log2 = window["win_log2"]
+        # close with the 2^W-th beat, against the bank in force now, W(t - 8)
+        win_log2 = cfg.win_log2
         if window["count"] < (1 << win_log2):
             return
         taps = self._acc >> ACC_FRAC

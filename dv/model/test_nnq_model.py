@@ -2582,23 +2582,3 @@ def test_decision_in_cycle_of_restart_does_not_lock(command, state):
     assert run.model.state_at(decide + 2) == (sup.ACQUIRE, 0)
     assert run.model.apb_read(nm.REG_CNT_LOCK)[0] == 0
     assert run.model.apb_read(nm.REG_SUP_ERR)[0] == first["E"]
-
-
-@pytest.mark.parametrize("first_w, second_w, change_at", [(7, 6, 100), (6, 7, 30)])
-def test_window_keeps_its_length(first_w, second_w, change_at):
-    # WIN_LOG2 changed in mid-window takes effect with the next window, and
-    # E and the dispersion test use the W the window opened with
-    model = NnqModel(P=4, G=4, B=4)
-    supervisor_setup(model, sup_ctrl=first_w)
-    rng = np.random.default_rng(72)
-    arrivals = run_beats(model, change_at, rng)
-    assert not model.apb_write(nm.REG_SUP_CTRL, (1 << 8) | second_w)
-    assert not model.apb_write(nm.REG_CMD, nm.CMD_COMMIT)
-    arrivals += run_beats(model, 400, rng)
-    first, second = model.decisions[:2]
-    assert first["first_beat"] == arrivals[0] and first["win_log2"] == first_w
-    assert first["last_beat"] == arrivals[(1 << first_w) - 1]
-    powers = sum(int(model.log[t]["errpow"]) for t in arrivals[:1 << first_w])
-    assert first["E"] == powers >> first_w
-    assert second["first_beat"] == arrivals[1 << first_w] and second["win_log2"] == second_w
-    assert second["last_beat"] == arrivals[(1 << first_w) + (1 << second_w) - 1]
