@@ -799,7 +799,7 @@ A 16QAM rotation step under lock showed that row 13's fix did not cover its
 own case. The supervisor's lock test gained a decision error test, and the
 change was given with the requirements to a reviewer who had no part in it.
 Rows 59 to 63 are that review's findings, and rows 64 and 65 came from the
-model study of the step.
+model study of the step. Row 60 is still open.
 
 .. list-table:: Decision error findings
    :header-rows: 1
@@ -843,10 +843,11 @@ model study of the step.
        are shifted by 6, so the dispersion count of a mixed output reads
        64/101 of its value and the window can be decided good.
      - medium
-     - A window keeps the W it opened with, and a change of WIN_LOG2 takes
-       effect with the next window.
-     - unit_supervisor (WIN_LOG2 lowered and raised in mid-window), model
-       self-test.
+     - Open. A window that keeps the W it opened with was built and passed
+       its unit case, but with it the supervisor's window proof ran past
+       the limit of make formal, so the rule of each cycle stands and the
+       case is listed in the README's known issues.
+     - None yet.
    * - 61
      - A TAP_LOAD of a singular set completes in cycle t_bN + 63, so the
        load and the decision of a good window fall in one cycle. The
