@@ -180,6 +180,8 @@ load), so they measure the register reset values.
 | 45-degree equal-power coupling, DP-QPSK at 12 dB | lock within 100,000 symbols, never on mixed outputs | lock at 33,792, 39,936, 58,368 and 46,080 symbols on seeds 1 to 4, none on a mixed output, bit error ratio 1.5e-4 to 2.8e-4 after lock | `make test TIER=long` (top_corner_coupling45, _s2 to _s4) |
 | Lock reported while both outputs carry one polarization | never | never, in every test that runs the supervisor | `make test` |
 | 16QAM without noise, four fixed phases and a 1 GHz carrier offset, P = 48 | no bit error (test) | no bit error after 30,000 symbols on seeds 1 to 4; the model gives none on seeds 1 to 8 | `make test TIER=long` (top_qam_phase, _s2 to _s4) |
+| Rotation step of 20 degrees under DP-16QAM lock, 22 dB, channel of target 2 with a carrier offset and phase noise, 16QAM step values | lock dropped within two windows while the bits are wrong, back in lock within 50,000 symbols, no restart | lock lost in the decision of the window that holds the step (192 cycles after it), back after 3,328 symbols at P = 4 and 33,792 at P = 48, no restart, bit error ratio at most 1e-3 in every window under lock after the two windows; before the decision error test lock held over 13 to 15 % bit errors | `make test` (top_qam_polstep_p4), `make test TIER=long` (top_qam_polstep) |
+| The same on the model, steps of 15, 20 and 25 degrees, seeds 1 to 4 | as above | lock lost in the window that holds the step in all 24 runs, back after 3,328 to 3,840 symbols (P = 4) and 33,792 to 39,936 (P = 48), no restart; E/D of separated outputs 6.9 to 19.1 /1024, of the mis-converged state 57 to 80 /1024 | `dv/model/study_polstep.py` (outside CI) |
 | 16QAM without noise, 26-degree carrier step during an input gap | no bit error after the fill of the gap (the sub-blocks whose search window holds outputs formed before the gap, 16 symbols here), but bits 1 and 0 of the next symbol (specification section 6.5) | 5 symbols in error in the fill, none elsewhere (seed 1); 7 in the fill and bits 1 and 0 of the next symbol (seed 4) | `make test` (top_qam_gap), `make test TIER=long` (top_qam_gap_s4) |
 | 16QAM at 22 dB with the 16QAM step values (STEP_ACQ 7, STEP_TRK 9), bit error ratio from symbol 60,000 | test bound 1e-3 | no bit error in 480,000 bits on each of seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
 | 16QAM at 22 dB in the layout build (P = 4), bits from 10,000 symbols after lock | test bound 1e-3 | no bit error in 151,072 bits (seed 1) | `make test` (top_qam_noise_p4), `make test TIER=long` (_s2, _s3) |
@@ -379,7 +381,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Slice borders at P = 48 | In the tap update built alone the rebuild path between two tap filters missed by 6 ps and the gradient slice sum by 33 ps. The skew engine is now pipelined (operand split into two half products, three coefficients interleaved, a run still done well before the swap at t_a + 128): alone at P = 4 it meets with 208 ps to spare (`make synth-unit UNIT=skew_engine`, medium effort). The ingest alone at P = 48 was not synthesized again on this RTL. With the configuration registers of the second round it missed by 8 ps (was 91), on the fan-out of the lane's gain register into its multiply. The tap update alone was not synthesized again. |
 | Proof of the top level's glue | The equivalence checker finds no partner for the reset synchronizer's second flop and gives no answer under its rule against pulses on clears, so that one proof runs without the rule and does not check pulses on the reset net. |
 | Window length changed in mid-window | A supervisor window closes with its 2^W-th beat for the W of each cycle, and one whose count is already past 2^W when WIN_LOG2 is lowered closes with its next beat (specification section 6.8). E and the output power means of such a window are then shifted by the new W, so lowering WIN_LOG2 from 7 to 6 after 100 beats reads E at 101/64 of its mean and the dispersion count at 64/101 of its value, and a mixed output can be decided good. A window that keeps the W it opened with was built and passed its unit case, but with it the supervisor's window proof ran past the limit of `make formal`, so it is not part of this revision. |
-| 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep (seed 1, 20 degrees) pass on the RTL, bit-exact with the model: the window that holds the step is decided bad, and lock returns without a restart 3,328 symbols (P = 4) and 33,792 symbols (P = 48) after the step. Their checks take a window under lock as wrong when a polarization's bit error ratio exceeds 1e-3. On the model, with the same checks and DEC_KEEP 48, 4 of the 12 runs at P = 4 (seeds 1 to 4, steps of 15, 20 and 25 degrees) exceed that bound in one window right after the relock (0.18 to 0.28 %, 4 to 6 bit errors in the 2,048 bits of a window), because the equalizer is still settling. The model study gives the same lock, relock and flagged windows on these runs with the reset DEC_KEEP of 40. After steps of 10 degrees the equalizer can re-converge under lock through a few windows of 0.1 to 0.9 % bit errors at P = 4, which no test row covers. |
+| 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, 4 of the 12 runs at P = 4 (seeds 1 to 4, steps of 15, 20 and 25 degrees) exceed a bit error ratio of 1e-3 in one window right after the relock (0.18 to 0.28 %, 4 to 6 bit errors in the 2,048 bits of a window), because the equalizer is still settling when the decision error first passes DEC_GOOD, and no limit of the decision error separates such windows from clean ones. After steps of 10 degrees the equalizer can re-converge under lock through a few windows of 0.1 to 0.9 % bit errors at P = 4, which no test row covers. 16QAM below 18 dB was not measured. |
 | Noiseless 16QAM gap channel, slow seeds | With the 16QAM step values the gap case of seed 22 had passed (top_qam_gap_still_s22, long tier). Since the decision error test it fails again with 6 symbols in error at symbol 40,136 and is marked known: a window of E/D 59 in 1/1024 no longer counts as good, so lock comes one window later, after the gap, and the window before it runs at STEP_ACQ. Of the seeds that had not converged after the 30,000 settling symbols, 24 and 35 still give 2 and 76 bit errors on the model before their lock. These channels couple 0.43 to 0.59 of the power across, near equal-power coupling, and no requirement sets a 16QAM acquisition time. They have no row in the test list. |
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
