@@ -89,6 +89,14 @@ export HOLD_SLACK_MARGIN  ?= 25
 export HOLD_BUFFER_PERCENT ?= 100
 export POST_CTS_TCL         = $(PNR_ROOT)/pnr/hold.tcl
 
+# The platform's hold buffers, which its list of barred cells holds back,
+# are let into that second repair where plain buffers run out of their share
+# or take the layout past 40,000 cells
+HOLD_BUFFER_CELLS_nnq_butterfly_glue  = HB*xp67_ASAP7_75t_R
+HOLD_BUFFER_CELLS_nnq_sup_energy_band = HB*xp67_ASAP7_75t_R
+HOLD_BUFFER_CELLS_nnq_sup_taps_glue   = HB*xp67_ASAP7_75t_R
+export HOLD_BUFFER_CELLS ?= $(HOLD_BUFFER_CELLS_$(PNR_NAME))
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
