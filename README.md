@@ -251,9 +251,9 @@ synchronized reset crosses the top level's buffer tree from the top glue to
 every other layout and has a budget of its own, with 400 ps for that tree
 (1600 ps at the top glue's output, 685 ps at every other layout's `rst_n`).
 The wiring, the skew and the reset tree are budgets for the block's
-integration, which no layout of this repository measures. The units, slices and their parameters
-are listed in `pnr/units.mk`, and `make pnr-unit UNIT=NAME` runs one of
-them.
+integration, which no layout of this repository measures. The units, slices
+and their parameters are listed in `pnr/units.mk`, and `make pnr-unit
+UNIT=NAME` runs one of them.
 
 The table below shows how the laid-out units and slices cover the layout
 build. Cells in the build are those of `make synth-layout`.
@@ -288,68 +288,62 @@ type parameters and cannot be boxes, so the top level's glue (the reset
 synchronizer and the ready flop) is proved together with their own logic as
 synthesized, with their slices as boxes.
 
-The results are listed below. Each unit or slice was run by `make
-pnr-unit UNIT=NAME` (its own synthesis, the layout and the equivalence
-proof), one at a time, and the table was written by the script of `make
-pnr-report` over these rows.
-`make pnr` itself was not run as one command. The rows were laid out on
-commits 000e258 to 8b9410e, and at each of them the RTL of the laid-out
-module differs from this revision in comments only. The glue layouts of
-`pnr/units.mk` close the table. They were laid out and proved on commits
-03abc3a to 5823c65, and their own logic differs from this revision in
-comments only. The proof of nnq_tap_update_glue ran again after the last
-change inside its boxes. Each figure is
-measured on the routed design with extracted parasitics, at 1875 ps, at
-the WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). Setup is
-required at WC and hold at BC, and the other two columns are given for
-reference. Cells are the logic cells after layout, without fillers and
-taps. Every port of every row has both a minimum and a maximum input or
-output delay. The report script (`scripts/pnr_report.py`) fails on a
-missing report or figure and on any figure past its limit.
+Under these budgets every path from a flop to an output port of a layout,
+and every input port, must hold for about 237.5 ps at the BC corner, which
+the layout's own clock tree and clock-to-output delay cover only in part. The
+repair after the clock tree (`pnr/hold.tcl`) therefore pads each such path
+and may insert up to as many hold buffers as the layout has cells, with 25
+ps in hand for the difference between global and detailed routes. The wide
+glue layouts of the butterfly and of the supervisor's tap metrics and the
+in-band energy slice need more delay per buffer than the plain buffers give,
+and their repair may use the platform's hold buffers (HB1xp67 to HB4xp67),
+which the platform's list of barred cells otherwise excludes. Their router
+DRC is 0, but the choice is a setting of this repository that the platform's
+owner should confirm.
 
-| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Unrouted nets | Router DRC | Equivalence |
-|---|---|---|---|---|---|---|---|---|
-| nnq_timing | 5,082 | 156.4 | 11.1 | 862.1 | 40.0 | 0 | 0 | equivalent |
-| nnq_decision | 2,156 | 816.6 | 5.9 | 952.7 | 47.0 | 0 | 0 | equivalent |
-| nnq_prbs_check | 1,219 | 631.5 | 10.7 | 917.9 | 50.6 | 0 | 0 | equivalent |
-| nnq_snr_est | 20,483 | 232.4 | 11.6 | 785.4 | 42.6 | 0 | 0 | equivalent |
-| nnq_regs | 21,623 | 165.0 | 26.9 | 257.2 | 43.6 | 0 | 0 | equivalent |
-| nnq_error | 25,362 | 94.3 | 17.1 | 884.3 | 40.8 | 0 | 0 | equivalent |
-| nnq_sup_quot_walk | 532 | 104.3 | 15.1 | 673.7 | 76.7 | 0 | 0 | equivalent |
-| nnq_sup_quot_det | 543 | 113.3 | 13.7 | 674.0 | 76.2 | 0 | 0 | equivalent |
-| nnq_sup_quot_corr | 568 | 84.2 | 14.2 | 633.4 | 70.8 | 0 | 0 | equivalent |
-| nnq_nco | 771 | 588.1 | 9.2 | 930.5 | 56.7 | 0 | 0 | equivalent |
-| nnq_skew_engine | 954 | 145.2 | 10.8 | 862.7 | 52.8 | 0 | 0 | equivalent |
-| nnq_sup_fsm | 1,201 | 90.6 | 9.7 | 215.0 | 76.8 | 0 | 0 | equivalent |
-| nnq_sup_disp | 1,344 | 264.0 | 16.2 | 707.6 | 46.2 | 0 | 0 | equivalent |
-| nnq_grad_select | 8,908 | 557.8 | 37.0 | 812.7 | 115.2 | 0 | 0 | equivalent |
-| nnq_phase_vv | 7,744 | 76.2 | 11.8 | 603.6 | 42.6 | 0 | 0 | equivalent |
-| nnq_sup_ratio | 8,042 | 114.9 | 15.7 | 621.4 | 47.0 | 0 | 0 | equivalent |
-| nnq_sup_accum | 8,478 | 61.9 | 23.4 | 202.6 | 31.5 | 0 | 0 | equivalent |
-| nnq_rotator_phase | 11,286 | 355.0 | 26.3 | 931.1 | 44.4 | 0 | 0 | equivalent |
-| nnq_rotator_freq | 12,068 | 358.9 | 25.1 | 924.4 | 44.7 | 0 | 0 | equivalent |
-| nnq_ingest_lane | 15,941 | 378.4 | 11.5 | 877.9 | 25.4 | 0 | 0 | equivalent |
-| nnq_freq_est | 22,693 | 113.1 | 13.3 | 914.7 | 43.9 | 0 | 0 | equivalent |
-| nnq_tap_filter_spike | 32,654 | 100.8 | 29.1 | 684.7 | 29.1 | 0 | 0 | equivalent |
-| nnq_tap_filter_zero | 33,094 | 87.8 | 25.2 | 660.0 | 23.0 | 0 | 0 | equivalent |
-| nnq_bf_slice | 26,514 | 145.8 | 14.2 | 638.4 | 48.2 | 0 | 0 | equivalent |
-| nnq_sup_beat | 29,350 | 102.3 | 11.7 | 840.3 | 42.6 | 0 | 0 | equivalent |
-| nnq_grad_slice_t7 | 27,520 | 246.3 | 45.3 | 905.8 | 34.5 | 0 | 0 | equivalent |
-| nnq_grad_slice_t8 | 31,615 | 240.7 | 42.9 | 900.5 | 25.9 | 0 | 0 | equivalent |
-| nnq_sup_energy_tap | 21,888 | 287.2 | 9.7 | 711.4 | 35.1 | 0 | 0 | equivalent |
-| nnq_sup_energy_band | 30,646 | 183.4 | 10.3 | 669.2 | 38.5 | 0 | 0 | equivalent |
-| nnq_bps_search | 13,995 | 167.0 | 11.4 | 909.6 | 40.9 | 0 | 0 | equivalent |
-| nnq_bps_cost_g0 | 15,044 | 121.8 | 11.9 | 629.7 | 42.4 | 0 | 0 | equivalent |
-| nnq_bps_cost_g1 | 14,769 | 137.9 | 8.9 | 636.7 | 38.8 | 0 | 0 | equivalent |
-| nnq_bps_cost_g2 | 13,519 | 136.0 | 9.2 | 634.3 | 37.8 | 0 | 0 | equivalent |
-| nnq_bps_cost_g3 | 14,977 | 127.4 | 11.7 | 625.4 | 42.2 | 0 | 0 | equivalent |
-| nnq_sup_taps_glue | 39,316 | 161.4 | 10.6 | 705.4 | 37.9 | 0 | 0 | equivalent |
-| nnq_butterfly_glue | 10,113 | 248.9 | 13.2 | 293.2 | 19.9 | 0 | 0 | equivalent |
-| nnq_ingest_glue | 2,862 | 691.6 | 8.2 | 886.6 | 47.8 | 0 | 0 | equivalent |
-| nnq_supervisor_glue | 11 | 813.2 | 11.4 | 962.4 | 58.8 | 0 | 0 | equivalent |
-| nnq_tap_update_glue | 16,432 | 10.4 | 6.5 | 159.3 | 26.4 | 0 | 0 | equivalent |
-| nnq_carrier_glue | 16,915 | 790.7 | 8.0 | 928.0 | 34.4 | 0 | 0 | equivalent |
-| nnq_top_glue | 16 | 189.1 | 10.8 | 268.2 | 58.7 | 0 | 0 | equivalent (control rule off) |
+The results are listed below. Each row was run by `make pnr-unit
+UNIT=NAME` (its own synthesis, the layout and the equivalence proof), one at
+a time, on the RTL of this revision under the budgets above, and `make pnr`
+was not run as one command. Each figure is measured on the routed design
+with extracted parasitics, at 1875 ps, at the WC corner (0.63 V, 100 C) and
+the BC corner (0.77 V, 25 C). Setup is required at WC and hold at BC, and
+the other two columns are given for reference. Cells are the logic cells
+after layout, without fillers and taps, hold buffers included. Every row has
+0 unrouted nets and 0 router DRC violations, and every routed netlist was
+proved equal to its RTL.
+
+| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Equivalence |
+|---|---|---|---|---|---|---|
+| nnq_tap_filter_spike | 38,217 | 50.0 | 6.8 | 430.3 | 42.6 | equivalent |
+| nnq_tap_filter_zero | 38,615 | 38.0 | 10.2 | 431.7 | 38.6 | equivalent |
+| nnq_tap_update_glue | 24,463 | 244.2 | 11.8 | 537.9 | 55.3 | equivalent |
+| nnq_butterfly_glue | 22,045 | 206.0 | 6.4 | 531.8 | 44.0 | equivalent |
+| nnq_carrier_glue | 28,986 | 245.7 | 18.8 | 542.8 | 44.1 | equivalent |
+| nnq_bf_slice | 28,394 | 70.9 | 26.2 | 472.6 | 65.2 | equivalent |
+| nnq_phase_vv | 8,075 | 74.1 | 20.7 | 475.8 | 67.3 | equivalent |
+| nnq_sup_ratio | 9,533 | 65.3 | 22.0 | 477.2 | 48.2 | equivalent |
+| nnq_sup_quot_corr | 676 | 34.6 | 24.5 | 439.9 | 73.4 | equivalent |
+| nnq_sup_energy_tap | 32,426 | 113.2 | 7.0 | 493.2 | 56.7 | equivalent |
+| nnq_sup_energy_band | 39,032 | 34.3 | 1.4 | 468.5 | 57.0 | equivalent |
+| nnq_sup_taps_glue | 51,161 | 15.6 | 9.4 | 460.0 | 47.2 | equivalent |
+| nnq_bps_cost_g0 | 24,529 | 79.6 | 18.4 | 481.7 | 61.6 | equivalent |
+| nnq_bps_cost_g1 | 24,013 | 93.2 | 18.0 | 491.8 | 63.7 | equivalent |
+| nnq_bps_cost_g2 | 22,674 | 139.3 | 17.0 | 509.9 | 61.3 | equivalent |
+| nnq_bps_cost_g3 | 24,584 | 126.4 | 15.1 | 496.5 | 64.4 | equivalent |
+| nnq_grad_select | 15,698 | 16.5 | 3.8 | 435.3 | 103.4 | equivalent |
+
+The other layouts of `pnr/units.mk` have not run under these budgets:
+nnq_grad_slice_t7, nnq_grad_slice_t8, nnq_sup_beat, nnq_error,
+nnq_ingest_lane, nnq_rotator_phase, nnq_rotator_freq, nnq_bps_search,
+nnq_ingest_glue, nnq_timing, nnq_decision, nnq_prbs_check,
+nnq_sup_quot_walk, nnq_sup_quot_det, nnq_nco, nnq_skew_engine,
+nnq_sup_disp, nnq_snr_est, nnq_sup_fsm, nnq_sup_accum, nnq_supervisor_glue,
+nnq_regs and nnq_top_glue, and the new decision error unit nnq_sup_grid has
+no row yet. nnq_freq_est (63,206 cells alone) needs slices before it can be
+laid out. Synthesized alone under these budgets, every layout of the list
+has no path from an input to an output but nnq_regs, nnq_sup_fsm,
+nnq_sup_accum and nnq_top_glue (known issues). `make pnr-report` fails on
+the rows not run and on the cell count of nnq_sup_taps_glue.
 
 The netlist of `make synth-layout` runs in the simulator on the platform's
 cell models (`make pnr-gate`, `dv/gate/testlist`). Started from an unknown
@@ -358,9 +352,9 @@ state, with unknown data inputs, it must leave reset with `out_valid_o`,
 known for 200 clocks (gate_reset_x). It must also pass top_model_p4
 bit-exact against the reference model at a scale of 0.05 (gate_model_p4),
 shorter than the CI's 0.25 because the netlist runs at about 0.8 seconds
-per clock. Both tests ran on the netlist of commit d857b2d, whose RTL is
-that of this revision, and gate_model_p4 took 33 minutes for 5,069 ns of
-simulated time. One simulation of the netlist takes about 10 GB of memory, so the two tests
+per clock. Both tests ran on the netlist of commit d857b2d, before the
+decision error test and the border changes of this revision, and have not
+run again. gate_model_p4 took 33 minutes for 5,069 ns of simulated time. One simulation of the netlist takes about 10 GB of memory, so the two tests
 run one at a time. The results are listed below.
 
 | Netlist test | Result |
