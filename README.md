@@ -338,8 +338,8 @@ nnq_ingest_lane, nnq_rotator_phase, nnq_rotator_freq, nnq_bps_search,
 nnq_ingest_glue, nnq_timing, nnq_decision, nnq_prbs_check,
 nnq_sup_quot_walk, nnq_sup_quot_det, nnq_nco, nnq_skew_engine,
 nnq_sup_disp, nnq_snr_est, nnq_sup_fsm, nnq_sup_accum, nnq_supervisor_glue,
-nnq_regs and nnq_top_glue, and the new decision error unit nnq_sup_grid has
-no row yet. nnq_freq_est (63,206 cells alone) needs slices before it can be
+nnq_regs and nnq_top_glue. The decision error unit nnq_sup_grid lies in the
+supervisor's glue layout. nnq_freq_est (63,206 cells alone) needs slices before it can be
 laid out. Synthesized alone under these budgets, every layout of the list
 has no path from an input to an output but nnq_regs, nnq_sup_fsm,
 nnq_sup_accum and nnq_top_glue (known issues). `make pnr-report` fails on
@@ -380,7 +380,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout and netlist of the changed units | `make pnr` and the netlist tests ran on the RTL of release 1.0. Since then the ingest lane and its glue (detector), nnq_sup_accum and nnq_sup_fsm (loss of signal, lock limits), nnq_regs, the tap update's glue, nnq_freq_est, the phase search (nnq_bps_cost, nnq_bps_search and the new nnq_bps_refine), the skew engine, the new port module nnq_apb_slave, and the carrier's and top level's glue have changed, and `make synth-layout` was not run again. The frequency estimate has been redesigned since its last layout. |
+| Layout under the composed port budgets | 17 of the 41 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 23 have not. Synthesized alone, four of those still have a path from an input straight to an output, which cannot meet the budgets: nnq_regs (`apb_i` to `prbs_clear_o`, -278.5 ps with ideal clocks, the clear pulse decoded from the write), nnq_sup_fsm (`sw_restart_i` and `load_req_i` to the actions, state and events, -244 to -295 ps), nnq_sup_accum (`win_log2_i` to `close_o`, -333.6 ps) and nnq_top_glue (`adc_valid_i` to the ingest's valid through `ready_q`, -192.3 ps). Their input-to-register paths in nnq_sup_accum and nnq_regs also miss the synthesizer's estimate by 18.9 and 23.1 ps. nnq_sup_taps_glue needs 51,161 cells with its hold buffers, over the 40,000 cells of one layout, after two attempts (59,904 with plain buffers), and needs another cut. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run in full on this revision. On its RTL, before the pipelined skew engine and the supervisor accumulator's single loss-of-signal input, top_qam, _s2 to _s4, top_qam_phase_s2 to _s4, top_qam_gap_still_s22, unit_carrier_wander_p4 and unit_carrier_wander_p48 ran and passed; on the RTL of the 16QAM changes before they were merged, top_qam_phase, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3 and top_corner_switch_s2 passed, and after the loss-of-signal change top_corner_dead_stuck and top_corner_dead_s2. The other rows of the results table that name the long tier were measured on earlier revisions. |
