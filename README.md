@@ -9,16 +9,18 @@ no backpressure.
 
 The equalizer reached release 1.0 on an earlier revision. Later revisions
 added a loss-of-signal detector in the ingest, programmable limits of the
-lock test and frequency loop settings that follow the build. This revision
-adds a second stage to the 16QAM phase search, a 16QAM frequency term from
-the fourth powers of sub-block sums after the NCO, 16QAM step values under
-which the equalizer has converged before the search decides, and one APB4
-slave port shared by the register files of both blocks. The features below
-are built and tested at the top level, every target of the requirements
-stands beside its measured figure and the make target that measured it, and
-the known issues are listed at the end of the equalizer's part. The layout
-and netlist figures were measured on the RTL of release 1.0, and the known
-issues name the units changed since.
+lock test, frequency loop settings that follow the build, a second stage of
+the 16QAM phase search, a 16QAM frequency term from sub-block sums after the
+NCO, 16QAM step values and one APB4 slave port shared by both blocks. This
+revision adds a decision error test of 16QAM windows to the supervisor's
+lock test, so that lock is neither kept nor gained on an output that has
+converged to a wrong combination of the inputs, and port budgets that
+compose across the borders of the layouts, with the RTL changes that keep
+every border driven from a flop. The features below are built and tested
+at the top level, every target of the requirements stands beside its
+measured figure and the make target that measured it, and the known issues
+are listed at the end of the equalizer's part. The layouts of the changed
+budgets are not all run yet (section Layout).
 
 The repository also holds the first companion block, the chromatic-dispersion
 compensator `nnq_cdc_top` ([CD compensator](#cd-compensator)), which can run
