@@ -15,8 +15,9 @@ NCO, 16QAM step values and one APB4 slave port shared by both blocks. This
 revision adds a decision error test of 16QAM windows to the supervisor's
 lock test, so that lock is neither kept nor gained on an output that has
 converged to a wrong combination of the inputs, and port budgets that
-compose across the borders of the layouts, with the RTL changes that keep
-every border driven from a flop. The features below are built and tested
+compose across the borders of the layouts, with RTL changes that take the
+logic off the borders of the tap update, butterfly, carrier recovery and
+compensator layouts. The features below are built and tested
 at the top level, every target of the requirements stands beside its
 measured figure and the make target that measured it, and the known issues
 are listed at the end of the equalizer's part. The layouts of the changed
