@@ -274,7 +274,7 @@ bind nnq_cdc_top nnq_cdc_formal #(
     .swap_pending(swap_pending),
     .swap_taken  (swap_taken),
     .take_stamp  (take_stamp),
-    .beat_valid  (in_beat.valid),
+    .beat_valid  (beat_taken),
     .spectrum_tag(spectrum.tag),
     .product_tag (product.tag),
     .out_valid_o (out_valid_o)

@@ -33,11 +33,9 @@ module nnq_cdc_bank
     input  logic          [         ADDR_W-1:0] active_addr_i,
     output nnq_cdc_coef_t                       active_data_o,
     output nnq_cdc_coef_t [              N-1:0] active_set_o,
-    output logic          [NNQ_CDC_STAMP_W-1:0] take_stamp_o,
     output logic                                pending_o,
     output nnq_cdc_src_e                        source_o,
-    output logic          [NNQ_CDC_STAMP_W-1:0] count_o,
-    output logic                                swap_o
+    output logic          [NNQ_CDC_STAMP_W-1:0] count_o
 );
 
   // ---------------------------------------------------------------------------
@@ -64,6 +62,11 @@ module nnq_cdc_bank
   // ---------------------------------------------------------------------------
   // Swap and pending
   // ---------------------------------------------------------------------------
+
+  // Every output comes from a flop, because the units on the other side are
+  // laid out apart. The multiply takes the count one cycle after the take,
+  // when it already holds a swap of the take cycle, and the register file
+  // finds the swap from the pending flag and the tag itself.
 
   logic         pending_q;
   nnq_cdc_src_e pending_source_q;
@@ -102,11 +105,9 @@ module nnq_cdc_bank
     end
   end
 
-  assign take_stamp_o = count_q + stamp_t'(swap);
-  assign pending_o    = pending_q;
-  assign source_o     = source_q;
-  assign count_o      = count_q;
-  assign swap_o       = swap;
+  assign pending_o = pending_q;
+  assign source_o  = source_q;
+  assign count_o   = count_q;
 
   // ---------------------------------------------------------------------------
   // Staging set
@@ -148,7 +149,8 @@ module nnq_cdc_bank
   // Active set
   // ---------------------------------------------------------------------------
 
-  coef_set_t active_q;
+  coef_set_t     active_q;
+  nnq_cdc_coef_t active_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,8 +160,22 @@ module nnq_cdc_bank
     end
   end
 
+  // Readback is registered from the set as it will be after this cycle's
+  // swap. The register file samples it in the wait cycle of a read, when
+  // the address has not moved since the cycle before, so the value is the
+  // one that a direct read would give.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_data_q <= ResetSet[0];
+    end else if (swap) begin
+      active_data_q <= staging_q[active_addr_i];
+    end else begin
+      active_data_q <= active_q[active_addr_i];
+    end
+  end
+
   assign active_set_o  = active_q;
-  assign active_data_o = active_q[active_addr_i];
+  assign active_data_o = active_data_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -171,12 +187,16 @@ module nnq_cdc_bank
   // (a_) run in every simulation. The block's proofs check the same rules
   // from their own harness.
 
+  stamp_t    take_stamp;
   logic      started_q;
   logic      even_taken_q;
   logic      swap_q;
   stamp_t    take_stamp_q;
   stamp_t    count_prev_q;
   coef_set_t active_prev_q;
+
+  // Stamp of a half taken in this cycle, the count after its swap
+  assign take_stamp = count_q + stamp_t'(swap);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,7 +210,7 @@ module nnq_cdc_bank
       started_q     <= 1'b1;
       even_taken_q  <= take_tag_i.valid && !take_tag_i.odd;
       swap_q        <= swap;
-      take_stamp_q  <= take_stamp_o;
+      take_stamp_q  <= take_stamp;
       count_prev_q  <= count_q;
       active_prev_q <= active_q;
     end
@@ -217,7 +237,7 @@ module nnq_cdc_bank
   f_swap_on_even_half :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    !swap_o || (take_tag_i.valid && !take_tag_i.odd && pending_q)
+    !swap || (take_tag_i.valid && !take_tag_i.odd && pending_q)
   );
 
   // The active set and the count change only at a swap, by one
@@ -234,7 +254,7 @@ module nnq_cdc_bank
   f_one_stamp_per_block :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    !(take_tag_i.valid && take_tag_i.odd) || (even_taken_q && take_stamp_o == take_stamp_q)
+    !(take_tag_i.valid && take_tag_i.odd) || (even_taken_q && take_stamp == take_stamp_q)
   );
 
 `ifndef FORMAL
@@ -256,7 +276,7 @@ module nnq_cdc_bank
   a_swap_on_even_half :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    swap_o |-> take_tag_i.valid && !take_tag_i.odd && pending_q
+    swap |-> take_tag_i.valid && !take_tag_i.odd && pending_q
   );
 
   a_active_changes_on_swap :
@@ -265,28 +285,37 @@ module nnq_cdc_bank
   ) || count_q != $past(
       count_q
   )) |-> $past(
-      swap_o
+      swap
   ));
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_o |=> count_q == $past(count_q) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) swap |=> count_q == $past(count_q) + 1'b1);
 
   a_one_stamp_per_block :
   assert property (@(posedge clk) disable iff (!rst_n) take_tag_i.valid && take_tag_i.odd |-> $past(
       take_tag_i.valid && !take_tag_i.odd
-  ) && take_stamp_o == $past(
-      take_stamp_o
+  ) && take_stamp == $past(
+      take_stamp
   ));
 
   // The set is copied only between engine writes
   a_no_swap_while_writing :
-  assert property (@(posedge clk) disable iff (!rst_n) swap_o |-> !engine_write_i);
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> !engine_write_i);
+
+  // The registered readback is the set of this cycle at the address of the
+  // cycle before
+  a_readback_registered :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    started_q |-> active_data_o == active_q[$past(
+      active_addr_i
+  )]);
 
   // A pending swap waits for an even half or a commit
   a_pending_holds :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    pending_q && !swap_o && !commit_i |=> pending_q
+    pending_q && !swap && !commit_i |=> pending_q
   );
 `endif
 `endif

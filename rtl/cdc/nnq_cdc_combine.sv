@@ -82,11 +82,12 @@ module nnq_cdc_combine
         .FIRST(slice * Lanes),
         .LANES(Lanes)
     ) u_slice (
-        .clk        (clk),
-        .take_even_i(take_even),
-        .points_i   (odd),
-        .low_o      (low),
-        .high_o     (high)
+        .clk     (clk),
+        .valid_i (half_i.tag.valid),
+        .odd_i   (half_i.tag.odd),
+        .points_i(odd),
+        .low_o   (low),
+        .high_o  (high)
     );
   end
 

@@ -11,7 +11,8 @@ module nnq_cdc_combine_slice
     localparam int unsigned  N     = CFG.FFT_SIZE
 ) (
     input  logic                                        clk,
-    input  logic                                        take_even_i,
+    input  logic                                        valid_i,
+    input  logic                                        odd_i,
     input  nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][LANES-1:0] points_i,
     // y[n] and y[n + N/2] of each lane n
     output nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][LANES-1:0] low_o,
@@ -52,6 +53,11 @@ module nnq_cdc_combine_slice
 
   nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][LANES-1:0] low_q;
   nnq_cdc_spec_t [NNQ_CDC_POLS-1:0][LANES-1:0] high_q;
+  logic                                        take_even;
+
+  // The even half is found here from the tag, so the tag's flops drive the
+  // slice directly
+  assign take_even = valid_i && !odd_i;
 
   for (genvar pol = 0; pol < NNQ_CDC_POLS; pol++) begin : g_pol
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -67,7 +73,7 @@ module nnq_cdc_combine_slice
 
       // The even half waits one cycle for its odd half
       always_ff @(posedge clk) begin
-        if (take_even_i) begin
+        if (take_even) begin
           even_q <= points_i[pol][lane];
         end
       end

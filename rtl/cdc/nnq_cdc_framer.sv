@@ -50,19 +50,34 @@ module nnq_cdc_framer
   // Input register
   // ---------------------------------------------------------------------------
 
+  logic                                               ready_q;
+  logic                                               beat_valid;
   logic                                               in_valid_q;
   logic [NNQ_CDC_LANES-1:0][S-1:0][NNQ_CDC_SMP_W-1:0] in_lanes_q;
+
+  // Beats are accepted from the cycle after the reset release. The gate sits
+  // here, beside the register it feeds, so the top level's port drives this
+  // unit with no logic between them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign beat_valid = beat_i.valid && ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q <= 1'b0;
     end else begin
-      in_valid_q <= beat_i.valid;
+      in_valid_q <= beat_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_i.valid) begin
+    if (beat_valid) begin
       in_lanes_q <= beat_i.lanes;
     end
   end
@@ -178,7 +193,7 @@ module nnq_cdc_framer
   a_one_half_per_valid_beat : assert property (
     @(posedge clk) disable iff (!rst_n)
     rst_n && $past(rst_n) && $past(rst_n, 2)
-    |-> half_o.tag.valid == $past(beat_i.valid, 2)
+    |-> half_o.tag.valid == $past(beat_valid, 2)
   );
 
   a_phase_moves_on_valid_beats : assert property (

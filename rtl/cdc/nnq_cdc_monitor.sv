@@ -122,7 +122,7 @@ module nnq_cdc_monitor
   // half. The odd selects are held from the even half's cycle, so a block
   // never mixes two settings.
   nnq_cdc_mon_sel_t [Units-1:0] odd_sel_q;
-  nnq_cdc_mon_sel_t [Units-1:0] unit_sel;
+  nnq_cdc_mon_sel_t [Units-1:0] even_sel;
   block_t                       block_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,7 +133,8 @@ module nnq_cdc_monitor
     end
   end
 
-  assign unit_sel = half_i.tag.odd ? odd_sel_q : cfg_m.sel[Units-1:0];
+  // Each slice picks the even or the odd selects by the tag itself
+  assign even_sel = cfg_m.sel[Units-1:0];
 
   assign block_in.valid = even_in;
   assign block_in.restart = restart_pending_q;
@@ -166,7 +167,9 @@ module nnq_cdc_monitor
     ) u_slice (
         .clk       (clk),
         .points_i  (half_i.points),
-        .unit_sel_i(unit_sel[slice*SliceUnits+:SliceUnits]),
+        .odd_i     (half_i.tag.odd),
+        .even_sel_i(even_sel[slice*SliceUnits+:SliceUnits]),
+        .odd_sel_i (odd_sel_q[slice*SliceUnits+:SliceUnits]),
         .group_o   (slice_group)
     );
 

@@ -13,7 +13,10 @@ module nnq_cdc_monitor_slice
 ) (
     input  logic                                                             clk,
     input  nnq_cdc_spec_t    [NNQ_CDC_POLS-1:0][     H-1:0]                  points_i,
-    input  nnq_cdc_mon_sel_t [       UNITS-1:0]                              unit_sel_i,
+    input  logic                                                             odd_i,
+    // Selects of the even and of the odd half of each unit
+    input  nnq_cdc_mon_sel_t [       UNITS-1:0]                              even_sel_i,
+    input  nnq_cdc_mon_sel_t [       UNITS-1:0]                              odd_sel_i,
     // Real and imaginary sum of each group of two units
     output logic             [NNQ_CDC_POLS-1:0][Groups-1:0][1:0][GroupW-1:0] group_o
 );
@@ -50,14 +53,19 @@ module nnq_cdc_monitor_slice
   // Pair select
   // ---------------------------------------------------------------------------
 
-  pair_t [NNQ_CDC_POLS-1:0][UNITS-1:0] pair_q;
+  pair_t            [NNQ_CDC_POLS-1:0][UNITS-1:0] pair_q;
+  nnq_cdc_mon_sel_t [       UNITS-1:0]            unit_sel;
+
+  // The half is told from the tag here, beside the register it steers, so
+  // the flops of the tag and of the selects drive the slice directly
+  assign unit_sel = odd_i ? odd_sel_i : even_sel_i;
 
   always_ff @(posedge clk) begin
     for (int pol = 0; pol < NNQ_CDC_POLS; pol++) begin
       for (int u = 0; u < UNITS; u++) begin
-        if (unit_sel_i[u].enable) begin
-          pair_q[pol][u].low  <= points_i[pol][{unit_sel_i[u].pair[PairW-1:0], 1'b0}];
-          pair_q[pol][u].high <= points_i[pol][{unit_sel_i[u].pair[PairW-1:0], 1'b1}];
+        if (unit_sel[u].enable) begin
+          pair_q[pol][u].low  <= points_i[pol][{unit_sel[u].pair[PairW-1:0], 1'b0}];
+          pair_q[pol][u].high <= points_i[pol][{unit_sel[u].pair[PairW-1:0], 1'b1}];
         end else begin
           pair_q[pol][u] <= '0;
         end

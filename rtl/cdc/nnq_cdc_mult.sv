@@ -19,7 +19,7 @@ module nnq_cdc_mult
     input  logic                                rst_n,
     // verilator lint_on SYNCASYNCNET
     input  spec_half_t                          half_i,
-    input  logic          [NNQ_CDC_STAMP_W-1:0] take_stamp_i,
+    input  logic          [NNQ_CDC_STAMP_W-1:0] swap_count_i,
     input  nnq_cdc_coef_t [              N-1:0] active_set_i,
     output spec_half_t                          half_o
 );
@@ -56,17 +56,17 @@ module nnq_cdc_mult
   // Take (cycle m)
   // ---------------------------------------------------------------------------
 
-  // The stamp is the bank's count after a swap of this same cycle
-  nnq_cdc_tag_t take_tag_q;
-  points_t      take_points_q;
+  logic    take_valid_q;
+  logic    take_odd_q;
+  points_t take_points_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      take_tag_q <= '0;
+      take_valid_q <= 1'b0;
+      take_odd_q   <= 1'b0;
     end else begin
-      take_tag_q.valid <= half_i.tag.valid;
-      take_tag_q.odd   <= half_i.tag.odd;
-      take_tag_q.stamp <= take_stamp_i;
+      take_valid_q <= half_i.tag.valid;
+      take_odd_q   <= half_i.tag.odd;
     end
   end
 
@@ -82,15 +82,20 @@ module nnq_cdc_mult
   nnq_cdc_tag_t prod_tag_q;
   nnq_cdc_tag_t out_tag_q;
 
+  // The stamp is the bank's count after a swap of the take cycle, which the
+  // bank's own flop holds in the cycle after it. It is taken from there so
+  // that no logic lies between the bank's flop and this one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       select_tag_q <= '0;
       prod_tag_q   <= '0;
       out_tag_q    <= '0;
     end else begin
-      select_tag_q <= take_tag_q;
-      prod_tag_q   <= select_tag_q;
-      out_tag_q    <= prod_tag_q;
+      select_tag_q.valid <= take_valid_q;
+      select_tag_q.odd   <= take_odd_q;
+      select_tag_q.stamp <= swap_count_i;
+      prod_tag_q         <= select_tag_q;
+      out_tag_q          <= prod_tag_q;
     end
   end
 
@@ -128,7 +133,7 @@ module nnq_cdc_mult
       .LANES(Lanes)
   ) u_low (
       .clk        (clk),
-      .odd_i      (take_tag_q.odd),
+      .odd_i      (take_odd_q),
       .points_i   (low_points),
       .even_coef_i(even_coef[Lanes-1:0]),
       .odd_coef_i (odd_coef[Lanes-1:0]),
@@ -140,7 +145,7 @@ module nnq_cdc_mult
       .LANES(Lanes)
   ) u_high (
       .clk        (clk),
-      .odd_i      (take_tag_q.odd),
+      .odd_i      (take_odd_q),
       .points_i   (high_points),
       .even_coef_i(even_coef[H-1:Lanes]),
       .odd_coef_i (odd_coef[H-1:Lanes]),
@@ -193,7 +198,7 @@ module nnq_cdc_mult
   ) && half_o.tag.odd == $past(
       half_i.tag.odd, Latency
   ) && half_o.tag.stamp == $past(
-      take_stamp_i, Latency
+      swap_count_i, Latency - 1
   ));
 
   a_odd_follows_even :

@@ -32,7 +32,10 @@ module nnq_cdc_regs
     input  logic                                  swap_pending_i,
     input  nnq_cdc_src_e                          swap_source_i,
     input  logic            [NNQ_CDC_STAMP_W-1:0] swap_count_i,
-    input  logic                                  swap_taken_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The stamp of the tag is not read
+    input  nnq_cdc_tag_t                          take_tag_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                                  stage_write_o,
     output logic            [           BinW-1:0] stage_addr_o,
     output nnq_cdc_coef_t                         stage_data_o,
@@ -199,11 +202,16 @@ module nnq_cdc_regs
   // in the completing cycle. Both are predicted from the cycle before: a
   // commit or a run keeps the engine busy or leaves a swap pending, and only
   // a swap releases a pending set.
+  logic swap_taken;
   logic stage_locked_next;
   logic refused;
 
+  // The swap is found here from the bank's pending flag and the tag at the
+  // multiply, as the bank finds it, so that both inputs come from flops
+  assign swap_taken = swap_pending_i && take_tag_i.valid && !take_tag_i.odd;
+
   assign stage_locked_next = commit_o.start || swap_request_o || engine_busy_i
-      || (swap_pending_i && !swap_taken_i);
+      || (swap_pending_i && !swap_taken);
   assign refused = decode.error || (decode.refusable && stage_locked_next);
 
   // ---------------------------------------------------------------------------
@@ -348,7 +356,7 @@ module nnq_cdc_regs
   always_comb begin
     irq_events                      = '0;
     irq_events[NNQ_CDC_IRQ_ENGINE]  = engine_done_i;
-    irq_events[NNQ_CDC_IRQ_SWAP]    = swap_taken_i;
+    irq_events[NNQ_CDC_IRQ_SWAP]    = swap_taken;
     irq_events[NNQ_CDC_IRQ_MONITOR] = mon_done_i;
     irq_events[NNQ_CDC_IRQ_SAT]     = sat_event_i;
   end

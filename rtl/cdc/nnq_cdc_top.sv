@@ -85,24 +85,15 @@ module nnq_cdc_top
   // Assertions sample the synchronized reset on the clock
   logic rst_sync_n;
   // verilator lint_on SYNCASYNCNET
-  logic ready_q;
 
+  // Beats and transfers are accepted from the cycle after the reset release.
+  // The framer and the register file each hold a flop of their own for it,
+  // so the reset tree stays off the port paths.
   nnq_reset_sync u_reset_sync (
       .clk   (clk),
       .rst_ni(rst_n),
       .rst_no(rst_sync_n)
   );
-
-  // Beats are accepted from the cycle after the reset release, from a flop of
-  // their own so the reset tree stays off the port paths. The register file
-  // holds its own copy of this flop for the APB ports.
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Port packing
@@ -113,8 +104,7 @@ module nnq_cdc_top
   nnq_apb_req_t apb_req;
   nnq_apb_rsp_t apb_rsp;
 
-  // Beats are dropped while the block is in reset
-  assign in_beat.valid                  = adc_valid_i & ready_q;
+  assign in_beat.valid                  = adc_valid_i;
   assign in_beat.lanes[NNQ_CDC_LANE_XI] = adc_xi_i;
   assign in_beat.lanes[NNQ_CDC_LANE_XQ] = adc_xq_i;
   assign in_beat.lanes[NNQ_CDC_LANE_YI] = adc_yi_i;
@@ -148,7 +138,6 @@ module nnq_cdc_top
   logic                                                     swap_pending;
   nnq_cdc_src_e                                             swap_source;
   logic            [NNQ_CDC_STAMP_W-1:0]                    swap_count;
-  logic                                                     swap_taken;
   logic                                                     stage_write;
   logic            [$clog2(N)-1:0]                          stage_addr;
   nnq_cdc_coef_t                                            stage_data;
@@ -163,6 +152,7 @@ module nnq_cdc_top
   logic            [NNQ_CDC_POLS-1:0][NNQ_CDC_SATCNT_W-1:0] sat_count;
   logic            [NNQ_CDC_POLS-1:0]                       sat_clear;
   logic                                                     sat_event;
+  spec_half_t                                               spectrum;
 
   nnq_cdc_regs #(
       .CFG      (CFG),
@@ -179,7 +169,7 @@ module nnq_cdc_top
       .swap_pending_i (swap_pending),
       .swap_source_i  (swap_source),
       .swap_count_i   (swap_count),
-      .swap_taken_i   (swap_taken),
+      .take_tag_i     (spectrum.tag),
       .stage_write_o  (stage_write),
       .stage_addr_o   (stage_addr),
       .stage_data_o   (stage_data),
@@ -202,7 +192,6 @@ module nnq_cdc_top
   // ---------------------------------------------------------------------------
 
   frame_half_t frame_half;
-  spec_half_t  spectrum;
 
   nnq_cdc_framer #(
       .CFG         (CFG),
@@ -230,7 +219,6 @@ module nnq_cdc_top
   // Coefficients and spectral multiply
   // ---------------------------------------------------------------------------
 
-  logic          [NNQ_CDC_STAMP_W-1:0]     take_stamp;
   nnq_cdc_coef_t [              N-1:0]     active_set;
   logic                                    engine_write;
   logic          [        $clog2(N)-1:0]   engine_addr;
@@ -269,11 +257,9 @@ module nnq_cdc_top
       .active_addr_i (active_addr),
       .active_data_o (active_data),
       .active_set_o  (active_set),
-      .take_stamp_o  (take_stamp),
       .pending_o     (swap_pending),
       .source_o      (swap_source),
-      .count_o       (swap_count),
-      .swap_o        (swap_taken)
+      .count_o       (swap_count)
   );
 
   nnq_cdc_mult #(
@@ -283,7 +269,7 @@ module nnq_cdc_top
       .clk         (clk),
       .rst_n       (rst_sync_n),
       .half_i      (spectrum),
-      .take_stamp_i(take_stamp),
+      .swap_count_i(swap_count),
       .active_set_i(active_set),
       .half_o      (product)
   );
@@ -348,6 +334,28 @@ module nnq_cdc_top
     else $fatal(1, "latency over 40 clocks");
   end
 
+  // Accepted beats and taken swaps, as the framer and the register file see
+  // them, for the checks below and the bound checkers
+  logic                       ready_q;
+  logic                       beat_taken;
+  logic                       swap_taken;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the proof harness only
+  logic [NNQ_CDC_STAMP_W-1:0] take_stamp;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign beat_taken = in_beat.valid && ready_q;
+  assign swap_taken = swap_pending && spectrum.tag.valid && !spectrum.tag.odd;
+  assign take_stamp = swap_count + NNQ_CDC_STAMP_W'(swap_taken);
+
   a_no_valid_in_reset :
   assert property (@(posedge clk) !rst_sync_n |-> !out_valid_o);
 
@@ -396,7 +404,7 @@ module nnq_cdc_top
   logic [ BlockW-1:0] in_flight_q;
   logic [SettleW-1:0] settle_q;
 
-  assign b_beat    = in_beat.valid && b_phase_q;
+  assign b_beat    = beat_taken && b_phase_q;
   assign pair_done = out_valid_o && out_second_q;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -406,7 +414,7 @@ module nnq_cdc_top
       in_flight_q  <= '0;
       settle_q     <= '0;
     end else begin
-      b_phase_q    <= b_phase_q ^ in_beat.valid;
+      b_phase_q    <= b_phase_q ^ beat_taken;
       out_second_q <= out_second_q ^ out_valid_o;
       in_flight_q  <= in_flight_q + BlockW'(b_beat) - BlockW'(pair_done);
       if (settle_q != SettleW'(Latency + 2)) begin

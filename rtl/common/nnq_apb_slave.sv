@@ -95,6 +95,20 @@ module nnq_apb_slave #(
     end
   end
 
+  // A write completes in the access phase after its setup phase, or in the
+  // first ready cycle if it was set up in reset, because it never waits. Its
+  // effects are therefore taken from a flop set in the cycle before, so that
+  // no path runs from PSEL or PENABLE to the units that the effects reach.
+  logic write_access_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_access_q <= 1'b0;
+    end else begin
+      write_access_q <= apb_i.psel && apb_i.pwrite && !complete;
+    end
+  end
+
   // A read set up before the ports are ready waits in the first ready cycle.
   // The error is taken again in every selected cycle, so a transfer set up in
   // reset still reports it after the release, and a refusal that depends on
@@ -130,7 +144,7 @@ module nnq_apb_slave #(
   assign wdata_o       = wdata_q;
   assign byte_mask_o   = byte_mask;
   assign complete_o    = complete;
-  assign write_ok_o    = complete && write_q && !pslverr_q;
+  assign write_ok_o    = write_access_q && ready_q && !pslverr_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -173,6 +187,11 @@ module nnq_apb_slave #(
   a_read_error_gives_zero : assert property (
     @(posedge clk) disable iff (!rst_n)
     complete && !write_q && apb_o.pslverr |-> apb_o.prdata == '0
+  );
+
+  a_write_ok_predicted : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    write_ok_o == (complete && write_q && !pslverr_q)
   );
 
   a_write_only_when_accepted : assert property (

@@ -17,7 +17,7 @@ bind nnq_cdc_top nnq_cdc_top_cover #(
     .pstrb       (pstrb_i),
     .pready      (pready_o),
     .pslverr     (pslverr_o),
-    .in_valid    (in_beat.valid),
+    .in_valid    (beat_taken),
     .held_a      (u_framer.phase_q),
     .frame_tag   (frame_half.tag),
     .take_tag    (spectrum.tag),
