@@ -122,6 +122,12 @@ if {$opt(keep_size) > 0} {
 set_thread_count $opt(threads)
 read_sdc $opt(sdc)
 
+# A share of the period under 1 builds the paths for less than the clock, so
+# that layout has time in hand to pad the short paths from the inputs for hold
+if {[info exists opt(aim)]} {
+  set_layout_estimate -figures [list aim $opt(aim)]
+}
+
 # -----------------------------------------------------------------------------
 # Synthesis and results
 # -----------------------------------------------------------------------------
