@@ -86,6 +86,15 @@ export TNS_END_PERCENT     = 100
 export SETUP_SLACK_MARGIN ?= $(or $(GLUE_SETUP_MARGIN_$(PNR_NAME)),0)
 export HOLD_SLACK_MARGIN  ?= 5
 
+# The compensator's inputs may change right at the clock edge, so every path
+# from an input needs the delay of the clock tree. That takes more buffers
+# than the repair after the tree may insert, and it is run again with room
+# for a chain on each such path.
+ifneq ($(filter nnq_cdc_%,$(PNR_NAME)),)
+export POST_CTS_TCL        = $(PNR_ROOT)/pnr/hold_repair.tcl
+export HOLD_BUFFER_PERCENT = 100
+endif
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------

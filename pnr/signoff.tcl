@@ -108,3 +108,18 @@ foreach corner $::env(CORNERS) {
 }
 close $out
 puts "signoff figures in $signoff_file"
+
+# Worst ends of each check at each corner, with their start points
+set paths_file $::env(REPORTS_DIR)/6_worst_paths.rpt
+set out [open $paths_file w]
+close $out
+foreach corner $::env(CORNERS) {
+  foreach path {max min} {
+    set out [open $paths_file a]
+    puts $out "== $corner $path"
+    close $out
+    report_checks -corner $corner -path_delay $path -group_path_count 10 -endpoint_path_count 1 \
+      -format end -digits 1 >> $paths_file
+    report_checks -corner $corner -path_delay $path -digits 1 >> $paths_file
+  }
+}
