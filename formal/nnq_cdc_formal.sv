@@ -31,11 +31,10 @@ module nnq_cdc_formal
     input logic                       stage_write,
     input logic                       swap_request,
     input logic                       swap_pending,
-    input logic                       swap_taken,
-    input logic [NNQ_CDC_STAMP_W-1:0] take_stamp,
+    input logic [NNQ_CDC_STAMP_W-1:0] swap_count,
 
     // Stream
-    input logic         beat_valid,
+    input logic         adc_valid_i,
     input nnq_cdc_tag_t spectrum_tag,
     input nnq_cdc_tag_t product_tag,
     input logic         out_valid_o
@@ -104,7 +103,29 @@ module nnq_cdc_formal
   logic                       product_even_q;
   logic [NNQ_CDC_STAMP_W-1:0] product_stamp_q;
   logic [NNQ_CDC_STAMP_W-1:0] take_stamp_q;
+  logic [NNQ_CDC_STAMP_W-1:0] swap_count_q;
+  logic                       swap_taken_q;
   logic [           AgeW-1:0] age_q;
+
+  // Beats are accepted from the cycle after the reset release. A swap is due
+  // with a valid even half at the multiply while one is pending, and the
+  // stamp of a half taken there is the bank's count after that swap.
+  logic                       ready_q;
+  logic                       beat_valid;
+  logic                       swap_taken;
+  logic [NNQ_CDC_STAMP_W-1:0] take_stamp;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign beat_valid = adc_valid_i && ready_q;
+  assign swap_taken = swap_pending && spectrum_tag.valid && !spectrum_tag.odd;
+  assign take_stamp = swap_count + NNQ_CDC_STAMP_W'(swap_taken);
 
   // Beats alternate A and B from reset, counted on the beats the block accepts
   assign b_beat    = beat_valid && phase_b_q;
@@ -120,6 +141,8 @@ module nnq_cdc_formal
       product_even_q  <= 1'b0;
       product_stamp_q <= '0;
       take_stamp_q    <= '0;
+      swap_count_q    <= '0;
+      swap_taken_q    <= 1'b0;
       age_q           <= AgeW'(RunIdle);
     end else begin
       phase_b_q       <= phase_b_q ^ beat_valid;
@@ -130,6 +153,8 @@ module nnq_cdc_formal
       product_even_q  <= product_tag.valid && !product_tag.odd;
       product_stamp_q <= product_tag.stamp;
       take_stamp_q    <= take_stamp;
+      swap_count_q    <= swap_count;
+      swap_taken_q    <= swap_taken;
       if (commit_start) begin
         age_q <= AgeW'(1);
       end else if (age_q != AgeW'(RunIdle)) begin
@@ -161,11 +186,12 @@ module nnq_cdc_formal
 `endif
 
 `ifdef NNQ_CDC_FORMAL_SWAP
-  // A swap only with a valid even half at the multiply, never in a run
+  // The bank's count moves only after a swap, that is with a valid even half
+  // at the multiply, and then by one. A swap never falls in a run.
   f_swap_on_even_half :
   assert property (
-    @(posedge clk) !rst_sync_n || !swap_taken ||
-      (spectrum_tag.valid && !spectrum_tag.odd && swap_pending)
+    @(posedge clk) !rst_sync_n ||
+      swap_count == swap_count_q + NNQ_CDC_STAMP_W'(swap_taken_q)
   );
   f_no_swap_in_run :
   assert property (@(posedge clk) !rst_sync_n || !(swap_taken && (engine_write || engine_busy)));
@@ -272,9 +298,8 @@ bind nnq_cdc_top nnq_cdc_formal #(
     .stage_write (stage_write),
     .swap_request(swap_request),
     .swap_pending(swap_pending),
-    .swap_taken  (swap_taken),
-    .take_stamp  (take_stamp),
-    .beat_valid  (beat_taken),
+    .swap_count  (swap_count),
+    .adc_valid_i (adc_valid_i),
     .spectrum_tag(spectrum.tag),
     .product_tag (product.tag),
     .out_valid_o (out_valid_o)
