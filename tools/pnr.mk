@@ -105,7 +105,7 @@ pnr-netlist:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_MODULE) UNIT_PARAMS="$(PNR_PARAMS)" \
 	  SYN_DIR=$(PNR_SYN_DIR) SYN_THREADS=$(PNR_CORES) \
-	  SYN_OPTIONS="stages $(PNR_STAGES)$(if $(PNR_BOXES), blackbox $(PNR_BOX_WORD))$(if $(PNR_KEEP), keep $(subst $(space),$(comma),$(PNR_KEEP)))$(if $(PNR_PERIOD_SHARE), aim $(PNR_PERIOD_SHARE))"
+	  SYN_OPTIONS="stages $(PNR_STAGES)$(if $(PNR_BOXES), blackbox $(PNR_BOX_WORD))$(if $(PNR_KEEP), keep_ports $(subst $(space),$(comma),$(PNR_KEEP)))$(if $(PNR_PERIOD_SHARE), aim $(PNR_PERIOD_SHARE))"
 ifneq ($(PNR_BOXES),)
 	@rm -rf $(PNR_GLUE_DIR) && mkdir -p $(PNR_GLUE_DIR)
 	@$(REF_RUN) -o $(PNR_GLUE_DIR)/ref.v > $(PNR_GLUE_DIR)/ref.log 2>&1 \

@@ -111,6 +111,15 @@ if {[llength $kept]} {
   set_keep_hierarchy $kept
 }
 
+# Modules kept beside the boxes of a glue layout keep the ports of the text,
+# so that no cell of theirs moves into the glue across their borders
+if {[info exists opt(keep_ports)]} {
+  set kept_ports [present [split $opt(keep_ports) ", "] $modules $opt(top)]
+  if {[llength $kept_ports]} {
+    set_keep_hierarchy -ports $kept_ports
+  }
+}
+
 # Slices built once for all their places, which keeps the full build in memory
 if {[llength $once]} {
   set_keep_hierarchy -ports $once
