@@ -92,7 +92,7 @@ export HOLD_SLACK_MARGIN  ?= 5
 # for a chain on each such path.
 ifneq ($(filter nnq_cdc_%,$(PNR_NAME)),)
 export POST_CTS_TCL        = $(PNR_ROOT)/pnr/hold_repair.tcl
-export HOLD_BUFFER_PERCENT = 100
+export HOLD_BUFFER_PERCENT = 1000
 endif
 
 # -----------------------------------------------------------------------------
