@@ -5,7 +5,7 @@
 CDC_REDUCED := CFG=nnq_cdc_pkg::NNQ_CDC_CFG_REDUCED
 
 # Every path from an input needs as much delay as the clock tree of its
-# layout, about 100 ps, because the inputs may change right at the edge. Each
+# layout, 60 to 135 ps, because the inputs may change right at the edge. Each
 # unit is synthesized for 85% of the period, so that the paths from the
 # inputs that are also long, the adders and multiplies of the stages, leave
 # layout the time to pad their short branches.
