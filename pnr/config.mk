@@ -76,15 +76,18 @@ endif
 # Repair
 # -----------------------------------------------------------------------------
 
-# Setup is repaired on every late end, not on the worst few. The tap
-# update's glue fans the load request out to every action input of the tap
-# bank, and repair is asked for 20 ps more there, so that the buffer tree of
-# that select is built for the whole port budget.
-GLUE_SETUP_MARGIN_nnq_tap_update_glue = 20
-
+# Setup is repaired on every late end, not on the worst few
 export TNS_END_PERCENT     = 100
-export SETUP_SLACK_MARGIN ?= $(or $(GLUE_SETUP_MARGIN_$(PNR_NAME)),0)
-export HOLD_SLACK_MARGIN  ?= 5
+export SETUP_SLACK_MARGIN ?= 0
+# Hold is repaired on the wires of global routing. The detailed routes of
+# the padded port paths came out up to 20 ps faster at BC (nnq_tap_filter_zero,
+# mirror_re_o), so repair keeps 25 ps in hand.
+export HOLD_SLACK_MARGIN  ?= 25
+
+# Hold repair after the clock tree may add buffers up to this share of the
+# cells, above the default of the flow, for the wide buses at the ports
+export HOLD_BUFFER_PERCENT ?= 100
+export POST_CTS_TCL         = $(PNR_ROOT)/pnr/hold.tcl
 
 # The compensator's inputs may change right at the clock edge, so every path
 # from an input needs the delay of the clock tree. That takes more buffers
