@@ -4,13 +4,6 @@
 
 CDC_REDUCED := CFG=nnq_cdc_pkg::NNQ_CDC_CFG_REDUCED
 
-# Every path from an input needs as much delay as the clock tree of its
-# layout, 60 to 135 ps, because the inputs may change right at the edge. Each
-# unit is synthesized for 85% of the period, so that the paths from the
-# inputs that are also long, the adders and multiplies of the stages, leave
-# layout the time to pad their short branches.
-PNR_PERIOD_SHARE ?= 0.85
-
 # Whole units, smallest first, then the stages of both transforms
 PNR_UNITS ?= cdc_regs cdc_engine cdc_framer cdc_bank cdc_output
 PNR_UNITS += cdc_fft_s1 cdc_fft_s2 cdc_ifft_s1 cdc_ifft_s2 cdc_split \

@@ -89,16 +89,6 @@ export HOLD_SLACK_MARGIN  ?= 25
 export HOLD_BUFFER_PERCENT ?= 100
 export POST_CTS_TCL         = $(PNR_ROOT)/pnr/hold.tcl
 
-# The compensator's inputs may change right at the clock edge, so every path
-# from an input needs the delay of the clock tree. That takes more buffers
-# than the repair after the tree may insert, and it is run again in rounds
-# with room for a chain on each such path.
-ifneq ($(filter nnq_cdc_%,$(PNR_NAME)),)
-export POST_CTS_TCL        = $(PNR_ROOT)/pnr/hold_repair.tcl
-export HOLD_BUFFER_PERCENT = 100
-export HOLD_REPAIR_ROUNDS  = 4
-endif
-
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
