@@ -89,6 +89,12 @@ export HOLD_SLACK_MARGIN  ?= 25
 export HOLD_BUFFER_PERCENT ?= 100
 export POST_CTS_TCL         = $(PNR_ROOT)/pnr/hold.tcl
 
+# The compensator's stages and glue pad nearly every output, more than one
+# repair may insert, so their repair runs in rounds
+ifneq ($(filter nnq_cdc_%,$(PNR_NAME)),)
+export HOLD_REPAIR_ROUNDS   = 4
+endif
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
