@@ -97,6 +97,12 @@ HOLD_BUFFER_CELLS_nnq_sup_energy_band = HB*xp67_ASAP7_75t_R
 HOLD_BUFFER_CELLS_nnq_sup_taps_glue   = HB*xp67_ASAP7_75t_R
 export HOLD_BUFFER_CELLS ?= $(HOLD_BUFFER_CELLS_$(PNR_NAME))
 
+# The compensator's stages and glue pad nearly every output, more than one
+# repair may insert, so their repair runs in rounds
+ifneq ($(filter nnq_cdc_%,$(PNR_NAME)),)
+export HOLD_REPAIR_ROUNDS   = 4
+endif
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------

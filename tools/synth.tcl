@@ -111,6 +111,15 @@ if {[llength $kept]} {
   set_keep_hierarchy $kept
 }
 
+# Modules kept beside the boxes of a glue layout keep the ports of the text,
+# so that no cell of theirs moves into the glue across their borders
+if {[info exists opt(keep_ports)]} {
+  set kept_ports [present [split $opt(keep_ports) ", "] $modules $opt(top)]
+  if {[llength $kept_ports]} {
+    set_keep_hierarchy -ports $kept_ports
+  }
+}
+
 # Slices built once for all their places, which keeps the full build in memory
 if {[llength $once]} {
   set_keep_hierarchy -ports $once
@@ -121,6 +130,12 @@ if {$opt(keep_size) > 0} {
 
 set_thread_count $opt(threads)
 read_sdc $opt(sdc)
+
+# A share of the period under 1 builds the paths for less than the clock, so
+# that layout has time in hand to pad the short paths from the inputs for hold
+if {[info exists opt(aim)]} {
+  set_layout_estimate -figures [list aim $opt(aim)]
+}
 
 # -----------------------------------------------------------------------------
 # Synthesis and results
