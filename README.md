@@ -489,7 +489,7 @@ of the plan.
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
 | Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, 335,387 registers, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, on the RTL before the multiply, monitor and combine were cut into slices and before the shared APB4 port) | `make synth-cdc` |
 | Synthesis of the reduced build | synthesizes | 215,338 cells, 34,074 registers, met with 6 ps to spare by the estimate (RTL of this revision) | `make synth-cdc-reduced` |
-| Layout of the reduced build, unit by unit and slice by slice | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | 22 layouts (section Layout below): every net routed, no router DRC and no negative setup at WC in any; hold at BC negative in nnq_cdc_mult_glue (-1.4 ps); 20 proved equal, the proof of nnq_cdc_combine_high unfinished | `make cdc-pnr-unit UNIT=NAME` for each, `make cdc-pnr-report` |
+| Layout of the reduced build, unit by unit and slice by slice, under port budgets that compose between layouts | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | 6 of 22 layouts run (section Layout below): every net routed, no router DRC, no negative setup at WC; hold at BC met by nnq_cdc_bank, nnq_cdc_regs and nnq_cdc_ifft_s8 and missed by nnq_cdc_fft_s1 (-104.4 ps), nnq_cdc_mult_glue (-138.0 ps) and nnq_cdc_top_glue (-148.8 ps); 4 proved equal | `make cdc-pnr-unit UNIT=NAME` for each |
 | Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, on the netlist of this revision: cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
 
 ### Layout
@@ -497,48 +497,51 @@ of the plan.
 The reduced build (N = 32) has 215,338 cells, far more than one layout may
 hold, so `make cdc-pnr` lays it out unit by unit from `pnr/cdc_units.mk`,
 with the project's one layout config (`pnr/config.mk`) and the block's
-constraints, in the same way as the equalizer (section Layout of the
-equalizer). The framer, bank, engine, output, split and registers are laid
-out whole, and so is each stage of both transforms. The multiply, the
-monitor and the combine are built from two slices of half their lanes, each
-laid out once for both places, and their own logic and that of the top level
-are glue layouts. Each row below was run by `make cdc-pnr-unit UNIT=NAME`
-(its synthesis, the layout and the equivalence proof) on the RTL of this
-revision, and the table was written by `make cdc-pnr-report`. `make cdc-pnr`
-was not run as one command. The figures are those of the routed design with
-extracted parasitics at 1875 ps.
+constraints, in the same way as the equalizer and under the same port
+budgets (section Layout of the equalizer). The framer, bank, engine, output,
+split and registers are laid out whole, and so is each stage of both
+transforms. The multiply, the monitor and the combine are built from two
+slices of half their lanes, each laid out once for both places, and their
+own logic and that of the top level are glue layouts. Every border between
+them is driven from a flop or has its logic on one side: the bank registers
+its readback and no longer sends the swap and stamp, which the multiply and
+the register file form from the bank's count and the pending flag, the APB
+slave forms its write effects from a flop, the slices decode the half-block
+tag themselves and the framer holds its own ready flop. The stages and glue
+layouts pad nearly every output for hold, and their repair after the clock
+tree runs in up to four rounds.
 
-| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Unrouted nets | Router DRC | Equivalence |
-|---|---|---|---|---|---|---|---|---|
-| nnq_cdc_regs | 1,709 | 117.6 | 10.8 | 226.8 | 70.7 | 0 | 0 | equivalent |
-| nnq_cdc_engine | 2,315 | 188.4 | 10.3 | 928.4 | 47.2 | 0 | 0 | equivalent |
-| nnq_cdc_framer | 4,900 | 842.4 | 5.5 | 956.9 | 66.8 | 0 | 0 | equivalent |
-| nnq_cdc_bank | 6,725 | 0.9 | 28.1 | 164.7 | 70.7 | 0 | 0 | equivalent |
-| nnq_cdc_output | 6,963 | 368.6 | 22.6 | 744.7 | 54.9 | 0 | 0 | equivalent |
-| nnq_cdc_fft_s1 | 7,296 | 222.5 | 3.2 | 679.3 | 85.6 | 0 | 0 | equivalent |
-| nnq_cdc_fft_s2 | 7,303 | 220.2 | 5.1 | 674.6 | 83.6 | 0 | 0 | equivalent |
-| nnq_cdc_ifft_s1 | 7,346 | 198.1 | 3.5 | 657.7 | 86.5 | 0 | 0 | equivalent |
-| nnq_cdc_ifft_s2 | 7,363 | 205.1 | 1.2 | 659.2 | 84.5 | 0 | 0 | equivalent |
-| nnq_cdc_split | 17,516 | 142.9 | 18.6 | 886.0 | 39.9 | 0 | 0 | equivalent |
-| nnq_cdc_fft_s4 | 12,665 | 72.7 | 11.8 | 689.0 | 41.3 | 0 | 0 | equivalent |
-| nnq_cdc_fft_s8 | 13,936 | 139.5 | 13.7 | 696.0 | 27.9 | 0 | 0 | equivalent |
-| nnq_cdc_ifft_s4 | 13,866 | 125.0 | 19.2 | 628.7 | 40.0 | 0 | 0 | equivalent |
-| nnq_cdc_ifft_s8 | 15,170 | 63.8 | 16.8 | 602.3 | 50.0 | 0 | 0 | equivalent |
-| nnq_cdc_combine_low | 17,283 | 95.3 | 27.9 | 609.5 | 41.6 | 0 | 0 | equivalent |
-| nnq_cdc_combine_high | 17,259 | 104.5 | 29.6 | 613.5 | 33.4 | 0 | 0 | inconclusive |
-| nnq_cdc_monitor_slice | 22,637 | 125.5 | 29.3 | 877.1 | 75.9 | 0 | 0 | equivalent |
-| nnq_cdc_mult_slice | 30,200 | 137.2 | 32.7 | 904.5 | 35.7 | 0 | 0 | equivalent |
-| nnq_cdc_combine_glue | 69 | 277.9 | 8.9 | 307.5 | 59.1 | 0 | 0 | equivalent |
-| nnq_cdc_mult_glue | 3,179 | 826.7 | -1.4 | 954.5 | 45.3 | 0 | 0 | equivalent |
-| nnq_cdc_monitor_glue | 6,490 | 117.6 | 14.9 | 241.1 | 29.8 | 0 | 0 | equivalent |
-| nnq_cdc_top_glue | 19 | 288.6 | 11.0 | 312.9 | 57.9 | 0 | 0 | equivalent |
+The rows below ran by `make cdc-pnr-unit UNIT=NAME` on the RTL of this
+revision under the port budgets of this revision, except that the reset
+input of each had a maximum delay of 685 ps (now 885 ps, 200 ps less for
+the layout's own reset tree) and the top glue's reset output 1600 ps (now
+1400 ps). The figures are those of the routed design with extracted
+parasitics at 1875 ps, with 0 unrouted nets and 0 router DRC violations in
+every row.
+
+| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Equivalence |
+|---|---|---|---|---|
+| nnq_cdc_bank | 13,432 | 230.7 | 19.5 | equivalent |
+| nnq_cdc_regs | 3,044 | 115.7 | 4.1 | equivalent |
+| nnq_cdc_ifft_s8 | 23,800 | 26.1 | 15.3 | not decided (stopped after 5 minutes) |
+| nnq_cdc_fft_s1 | 13,929 | 13.2 | -104.4 | equivalent on an earlier run of the same settings |
+| nnq_cdc_mult_glue | 6,813 | 217.8 | -138.0 | not run |
+| nnq_cdc_top_glue | 9 | 21.9 | -148.8 | equivalent |
+
+The other 16 layouts of `pnr/cdc_units.mk` have not run under these
+budgets. The misses of nnq_cdc_fft_s1 and nnq_cdc_mult_glue are in the hold
+padding of their outputs, which the repair did not finish in either of two
+attempts (one repair, then rounds), although those paths have about 720 ps
+of setup slack. The top glue's reset output could not meet both its maximum
+of 1600 ps and the hold padding of its minimum, which the reset budget of
+1400 ps now leaves room for, and it has not run again.
 
 ### Known issues
 
 | Item | State |
 |---|---|
-| Layout | Of the 22 layouts, nnq_cdc_mult_glue misses hold at BC by 1.4 ps (a run with a hold margin of 20 ps in its repair, instead of 5, missed by 5.1 ps, so the margin was left at 5), and the proof of nnq_cdc_combine_high had not ended after 30 minutes of its one-hour budget, so the table shows it as inconclusive (its twin nnq_cdc_combine_low was proved equal). The lower combine slice had also ended without an answer on an earlier run, with the synthesis stages as hints and the same budget, so the proof of these slices is near the checker's limit. nnq_cdc_top_glue is proved with the checker's control rule off, for the same reason as the equalizer's top glue. The undecided points are the registers after the constant twiddle multiply, some of whose bits synthesis merged. |
-| Timing of the units alone | Built alone under the port budgets of the SDC, the bank's estimate missed by 33 ps on paths that run straight from its inputs to its outputs; routed, it met setup at WC with 0.9 ps to spare. The split, the combine slices and the monitor glue also met their estimates by 0 to 9 ps only. |
+| Layout | Under the port budgets of this revision 6 of the 22 layouts ran (section Layout), three of them miss hold at BC by 104 to 149 ps, and 16 have not run. Under an earlier split of the hold budget, which also composes (input minimum delay 0, output minimum delay -93.75 ps), with a synthesis aim of 85% of the period and a hold repair of its own that this revision no longer holds, all 22 layouts met setup and hold at both corners and 21 were proved equal (329,473 cells in all, 1.48 times the layouts under the former budgets); the proof of nnq_cdc_combine_high was stopped undecided after 31 minutes. The netlist tests were not run on this revision's RTL. |
+| Timing of the units alone | Timed alone without wires under the port budgets, the input-to-register paths of the transform stages, the combine slices, the output stage and the monitor glue needed 31 to 165 ps more than the 842.5 ps of their side, while the synthesizer's estimate met them by 0 to 6 ps. The layouts that ran met setup, but the other stages have not run under these budgets. |
 | Timing on the final RTL | `make synth-cdc` has not run on this revision's RTL. The slicing moves logic into submodules that synthesis flattens, but a rerun is needed to show it. |
 | Margin of the dispersion search | Each sweep point's result varies by 1.3% (one standard deviation) at T = 11, against a fall of 0.8 to 2.7% within 300 ps/nm of the peak, and the data (PRBS15) repeats about six times in a window, so a single noiseless record moves the peak by about 60 ps/nm. The peak offsets of the search hold for N = 256 and a roll-off of 0.1 only. Fifteen channel and seed results are a small sample. |
 | Random initial state under coverage | cdc_top_random_init_n32 runs on the simulator only. Under Verilator's random start the synchronized reset can start low and its flops keep random values until the first clock edge. |
