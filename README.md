@@ -488,9 +488,9 @@ of the plan.
 | Formal properties at N = 32 | proved | staging owner, swap only with an even half and one stamp per block, two output beats per block at the fixed latency, blocks in flight bounded, engine done within N + 8 clocks; all unbounded | `make cdc-formal` |
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
 | Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, 335,387 registers, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, on the RTL before the multiply, monitor and combine were cut into slices and before the shared APB4 port) | `make synth-cdc` |
-| Synthesis of the reduced build | synthesizes | 215,338 cells, 34,074 registers, met with 6 ps to spare by the estimate (RTL of this revision) | `make synth-cdc-reduced` |
+| Synthesis of the reduced build | synthesizes | 215,338 cells, 34,074 registers, met with 6 ps to spare by the estimate (RTL before the border changes of this revision, not run again) | `make synth-cdc-reduced` |
 | Layout of the reduced build, unit by unit and slice by slice, under port budgets that compose between layouts | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | 6 of 22 layouts run (section Layout below): every net routed, no router DRC, no negative setup at WC; hold at BC met by nnq_cdc_bank, nnq_cdc_regs and nnq_cdc_ifft_s8 and missed by nnq_cdc_fft_s1 (-104.4 ps), nnq_cdc_mult_glue (-138.0 ps) and nnq_cdc_top_glue (-148.8 ps); 4 proved equal | `make cdc-pnr-unit UNIT=NAME` for each |
-| Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, on the netlist of this revision: cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
+| Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, on the netlist of the RTL before the border changes of this revision, not run again: cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
 
 ### Layout
 
