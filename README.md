@@ -386,7 +386,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Layout under the composed port budgets | 17 of the 41 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 23 have not. Synthesized alone, four of those still have a path from an input straight to an output, which cannot meet the budgets: nnq_regs (`apb_i` to `prbs_clear_o`, -278.5 ps with ideal clocks, the clear pulse decoded from the write), nnq_sup_fsm (`sw_restart_i` and `load_req_i` to the actions, state and events, -244 to -295 ps), nnq_sup_accum (`win_log2_i` to `close_o`, -333.6 ps) and nnq_top_glue (`adc_valid_i` to the ingest's valid through `ready_q`, -192.3 ps). Their input-to-register paths in nnq_sup_accum and nnq_regs also miss the synthesizer's estimate by 18.9 and 23.1 ps. nnq_sup_taps_glue needs 51,161 cells with its hold buffers, over the 40,000 cells of one layout, after two attempts (59,904 with plain buffers), and needs another cut. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
-| Long tier | Not run in full on this revision. On its RTL, before the pipelined skew engine and the supervisor accumulator's single loss-of-signal input, top_qam, _s2 to _s4, top_qam_phase_s2 to _s4, top_qam_gap_still_s22, unit_carrier_wander_p4 and unit_carrier_wander_p48 ran and passed; on the RTL of the 16QAM changes before they were merged, top_qam_phase, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3 and top_corner_switch_s2 passed, and after the loss-of-signal change top_corner_dead_stuck and top_corner_dead_s2. The other rows of the results table that name the long tier were measured on earlier revisions. |
+| Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
 | CI time on two CPUs | On two CPUs of an 8-core machine the equalizer's steps of this revision took 37.3 minutes and the compensator's 5.0 (Running the checks). On two CPUs of a slower machine, revision 08de6d6, before the changes of the test list and the mutant runner, took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
