@@ -117,32 +117,30 @@ and simulator and passed. The run of a faulty copy stops at its first failed
 test case, which already catches the fault.
 
 The times below were measured by running `.ci/run` on a clean clone with an
-empty HOME and `CI=true`, each run pinned to some CPUs of one 8-core machine.
-Revision e1b6e4a, whose RTL and tests are those of this revision, ran on two
-CPUs (`taskset -c 0,1`) while layouts, netlist simulations and an
-equivalence proof kept the other six CPUs busy. Revision 560fb0c, with the
-same RTL and tests, ran on the other six CPUs (`taskset -c 2-7`) while a long
-16QAM unit test ran beside it. Revision 10cb20e ran on two CPUs while other
-work kept the other six busy. It holds every CI row of the equalizer's test
-list as it stands now, but not the phase search refinement, the sub-block
-frequency term, the pipelined skew engine and the compensator's slices.
+empty HOME and `CI=true`. Revision b2c4cc9, whose RTL and tests are those of
+this revision, ran on all eight CPUs of an 8-core machine with nothing else
+running. Revision e1b6e4a, before the decision error test and the border
+changes, ran on two CPUs (`taskset -c 0,1`) while other work kept the other
+six busy. A two-CPU run of this revision was not measured. It adds one CI
+row (top_qam_polstep_p4, about 100 s alone on the simulator) and the new
+unit cases to the rows of e1b6e4a.
 
-| Step | 2 CPUs (e1b6e4a) | 6 CPUs (560fb0c) | 2 CPUs (10cb20e) |
-|---|---|---|---|
-| System and Python packages, tool check | 10 s | 15 s | 10 s |
-| `make lint-elab` (lint and elaboration of the four builds) | 106 s | 80 s | 116 s |
-| `make test` (64 tests of the CI tier and the model self-tests) | 1,127 s | 427 s | 1,059 s |
-| `make coverage` (33 tests under Verilator) | 483 s | 256 s | 617 s |
-| `make formal` | 123 s | 137 s | 74 s |
-| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 398 s | 194 s | 321 s |
-| The equalizer's steps | 37.3 min | 18.2 min | 36.5 min |
-| `make cdc-lint-elab` | 19 s | 22 s | 22 s |
-| `make cdc-test` (19 tests and the model self-tests) | 72 s | 47 s | 89 s |
-| `make cdc-coverage` (8 runs under Verilator) | 129 s | 92 s | 213 s |
-| `make cdc-formal` | 24 s | 18 s | 31 s |
-| `make cdc-mutants` (30 rows) | 58 s | 27 s | 100 s |
-| The compensator's steps | 5.0 min | 3.4 min | 7.6 min |
-| `make ci` | 42.3 min | 21.7 min | 44.0 min |
+| Step | 8 CPUs (b2c4cc9) | 2 CPUs (e1b6e4a) |
+|---|---|---|
+| System and Python packages, tool check | 29 s | 10 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 76 s | 106 s |
+| `make test` (65 tests of the CI tier and the model self-tests) | 525 s | 1,127 s |
+| `make coverage` (33 tests under Verilator) | 360 s | 483 s |
+| `make formal` | 139 s | 123 s |
+| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 235 s | 398 s |
+| The equalizer's steps | 22.3 min | 37.3 min |
+| `make cdc-lint-elab` | 28 s | 19 s |
+| `make cdc-test` (19 tests and the model self-tests) | 74 s | 72 s |
+| `make cdc-coverage` (8 runs under Verilator) | 97 s | 129 s |
+| `make cdc-formal` | 33 s | 24 s |
+| `make cdc-mutants` (30 rows) | 44 s | 58 s |
+| The compensator's steps | 4.6 min | 5.0 min |
+| `make ci` | 26.9 min | 42.3 min |
 
 | Target | What it runs |
 |---|---|
@@ -197,7 +195,7 @@ load), so they measure the register reset values.
 | Relock after a dead input (1,536 beats of constant codes after lock, ACQ_TIMEOUT 8) | within 50,000 symbols after the signal returns, no clipped ingest output sample | 22,224 symbols on seeds 1 and 2 and with lanes stuck at -128 and +100 (seed 3); loss of signal set 19 beats after the input went dead and released 19 beats after it returned; gain, DC, taps and frequency estimate unchanged across the loss; no restart; no clipped sample; P = 4: 1,852 symbols | `make test` (top_corner_dead_p4, top_corner_dead_stuck_p4), `make test TIER=long` (top_corner_dead, top_corner_dead_s2, top_corner_dead_stuck) |
 | Lock under programmed dispersion limits | lock follows DISP_LIM | limits of 64 (below the 72 to 73 of separated outputs): no lock; reset limits: lock 384 beats after the commit; 64 under lock: lock lost 128 beats later with no action; 255: lock 384 beats later; the same at P = 4 | `make test` (top_corner_limits_p4), `make test TIER=long` (top_corner_limits) |
 | 3 LSB rms input at P = 4, reset LOS_FLOOR | no loss of signal | none in 4,000 beats, gain from 1.0 to 1.89 | `make test` (top_los_weak_p4) |
-| Line and branch coverage | 90% | 99.2% of lines (3,053 of 3,079) and 98.9% of branches (845 of 854), with the 20 reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
+| Line and branch coverage | 90% | 99.1% of lines (3,134 of 3,162) and 99.0% of branches (867 of 876), 89 of 89 cover points, with the 20 reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 85 of 85 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 47 rows, 24 of them in control logic: 38 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
@@ -483,7 +481,7 @@ of the plan.
 | Engine time from a commit to a complete staging set | within N + 64 clocks | N + 8 (264 clocks at N = 256) | `make cdc-test` (cdc_top_targets, unit_cdc_engine_n32, unit_cdc_engine_n256) |
 | Compensator in front of the equalizer, both default builds, DP-QPSK at 12 dB, the equalizer's lock channel with +2,000 and -2,000 ps/nm | lock within 100,000 symbols, bit error ratio at most 1e-3 after convergence, SNR estimate within 0.3 dB of the chain with the floating-point compensator | lock after 27,648 symbols at both, bit error ratio 2.5e-4 and 2.6e-4, SNR estimate within 0.043 and 0.039 dB of the twin chain, every equalizer output beat equal to the bit-exact model chain | `make cdc-test TIER=long` (system_cdc_eq_p2000, system_cdc_eq_m2000) |
 | Monitor sweep in steps of 100 ps/nm, 12 dB, 20 ppm sampling-clock offset, T = 11, each swept value committed at the block window's peak offset (specification section 8.4) | largest result within 300 ps/nm of the channel's dispersion, across the range | for channels of -2,500, -1,300, 0, +1,200 and +2,500 ps/nm, largest result at -2,500, -1,200, -100, +1,300 and +2,400 (seed 1), -2,500, -1,400, +100, +1,200 and +2,500 (seed 2), -2,400, -1,200, -100, +1,200 and +2,500 (seed 3), so within 100 ps/nm on every channel and seed; about 53 minutes a seed on the model with three seeds at once | `make cdc-test TIER=long` (dv/cdc/model/test_search_target.py on the bit-exact model); the RTL equals the model on three sweep points (top_cdc_search_m2500, _p1200, _p2500) and on a short point in CI (top_cdc_search_short) |
-| Line and branch coverage of `rtl/cdc` and `rtl/common` | 90% | 100% of lines (716) and branches (166) with the 15 reasoned exclusions of `dv/cdc/coverage_exclusions.txt` (119 points) | `make cdc-coverage` |
+| Line and branch coverage of `rtl/cdc` and `rtl/common` | 90% | 100% of lines (735) and branches (170) with the 15 reasoned exclusions of `dv/cdc/coverage_exclusions.txt` (119 points) | `make cdc-coverage` |
 | Cover points of the test plan | every one hit | 59 of 59 | `make cdc-coverage` |
 | Formal properties at N = 32 | proved | staging owner, swap only with an even half and one stamp per block, two output beats per block at the fixed latency, blocks in flight bounded, engine done within N + 8 clocks; all unbounded | `make cdc-formal` |
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
