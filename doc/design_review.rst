@@ -1036,5 +1036,10 @@ of the new budgets and from the first layouts under them.
        to 45,478 cells with about 7,000 hold buffers.
      - medium
      - The padding sits on the sender, whose tree latency already counts
-       toward it (row 66's minimum delays).
-     - Layouts of nnq_tap_filter_zero and nnq_tap_filter_spike.
+       toward it (row 66's minimum delays). The tap filters still take about
+       6,800 hold buffers each, the repair after the clock tree may insert
+       as many buffers as a layout has cells, and three wide glue and slice
+       layouts use the platform's hold buffers. Two compensator layouts still
+       miss hold at BC (README, known issues).
+     - Layouts of nnq_tap_filter_zero and nnq_tap_filter_spike (38,615 and
+       38,217 cells), nnq_cdc_fft_s1 and nnq_cdc_mult_glue.
