@@ -199,7 +199,7 @@ load), so they measure the register reset values.
 | Cover points of the test plan | every one hit | 85 of 85 | `make coverage` |
 | Formal properties | proved | 12 supervisor and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 47 rows, 24 of them in control logic: 38 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
-| Layout build (P = 4), slow corner, 1875 ps | met | 950,122 cells, met with 10 ps to spare by the synthesizer's estimate of the layout | `make synth-layout` |
+| Layout build (P = 4), slow corner, 1875 ps | met | 950,122 cells, met with 10 ps to spare by the synthesizer's estimate of the layout, on the RTL of release 1.0 (not run again since) | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,963,450 cells, missed by 17 ps by the synthesizer's estimate (high effort) | `make synth` |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,627,120 cells, missed by 15 ps by the estimate (medium effort) | `make synth-no16qam SYN_EFFORT=medium` |
 | Build without the PRBS checker (P = 48) | synthesizes, 1875 ps | 6,097,053 cells, missed by 23 ps by the estimate (medium effort) | `make synth-noprbs SYN_EFFORT=medium` |
