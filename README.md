@@ -245,16 +245,15 @@ delays (992.5 ps each) add up to the period less the setup uncertainty plus
 100 ps for the wiring between layouts and 50 ps for the clock skew between
 them, which leaves each side 842.5 ps. For hold the sender holds its outputs
 237.5 ps past the edge and the receiver takes its inputs as changing 187.5
-ps after it, which leaves the same 50 ps of skew. A path from an input straight to an
-output cannot meet these budgets, and the known issues list the layouts that
-still have one. The
-synchronized reset crosses the top level's buffer tree from the top glue to
-every other layout and has a budget of its own, with 400 ps for that tree
-(1400 ps at the top glue's output, 885 ps at every other layout's `rst_n`).
-The wiring, the skew and the reset tree are budgets for the block's
-integration, which no layout of this repository measures. The units, slices
-and their parameters are listed in `pnr/units.mk`, and `make pnr-unit
-UNIT=NAME` runs one of them.
+ps after it, which leaves the same 50 ps of skew. A path from an input
+straight to an output cannot meet these budgets, and the known issues list
+the layouts that still have one. The synchronized reset crosses the top
+level's buffer tree from the top glue to every other layout and has a budget
+of its own, with 400 ps for that tree (1400 ps at the top glue's output, 885
+ps at every other layout's `rst_n`). The wiring, the skew and the reset tree
+are budgets for the block's integration, which no layout of this repository
+measures. The units, slices and their parameters are listed in
+`pnr/units.mk`, and `make pnr-unit UNIT=NAME` runs one of them.
 
 The table below shows how the laid-out units and slices cover the layout
 build. Cells in the build are those of `make synth-layout`.
