@@ -121,26 +121,28 @@ empty HOME and `CI=true`. Revision b2c4cc9, whose RTL and tests are those of
 this revision, ran on all eight CPUs of an 8-core machine with nothing else
 running. Revision e1b6e4a, before the decision error test and the border
 changes, ran on two CPUs (`taskset -c 0,1`) while other work kept the other
-six busy. A two-CPU run of this revision was not measured. It adds one CI
-row (top_qam_polstep_p4, about 100 s alone on the simulator) and the new
-unit cases to the rows of e1b6e4a.
+six busy. Revision ffcdf1c, with the code of b2c4cc9, ran on two CPUs
+(`taskset -c 0,1`) of the same machine with nothing else running, and its
+equalizer steps take longer than the 45 minutes that a two-CPU machine
+allows them (known issues). The compensator's coverage, proofs and mutants
+of that run had not finished when these figures were written.
 
-| Step | 8 CPUs (b2c4cc9) | 2 CPUs (e1b6e4a) |
-|---|---|---|
-| System and Python packages, tool check | 29 s | 10 s |
-| `make lint-elab` (lint and elaboration of the four builds) | 76 s | 106 s |
-| `make test` (65 tests of the CI tier and the model self-tests) | 525 s | 1,127 s |
-| `make coverage` (33 tests under Verilator) | 360 s | 483 s |
-| `make formal` | 139 s | 123 s |
-| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 235 s | 398 s |
-| The equalizer's steps | 22.3 min | 37.3 min |
-| `make cdc-lint-elab` | 28 s | 19 s |
-| `make cdc-test` (19 tests and the model self-tests) | 74 s | 72 s |
-| `make cdc-coverage` (8 runs under Verilator) | 97 s | 129 s |
-| `make cdc-formal` | 33 s | 24 s |
-| `make cdc-mutants` (30 rows) | 44 s | 58 s |
-| The compensator's steps | 4.6 min | 5.0 min |
-| `make ci` | 26.9 min | 42.3 min |
+| Step | 8 CPUs (b2c4cc9) | 2 CPUs (ffcdf1c) | 2 CPUs (e1b6e4a) |
+|---|---|---|---|
+| System and Python packages, tool check | 29 s | 20 s | 10 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 76 s | 106 s | 106 s |
+| `make test` (65 tests of the CI tier and the model self-tests) | 525 s | 1,360 s | 1,127 s |
+| `make coverage` (33 tests under Verilator) | 360 s | 860 s | 483 s |
+| `make formal` | 139 s | 288 s | 123 s |
+| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 235 s | 627 s | 398 s |
+| The equalizer's steps | 22.3 min | 54.0 min | 37.3 min |
+| `make cdc-lint-elab` | 28 s | 29 s | 19 s |
+| `make cdc-test` (19 tests and the model self-tests) | 74 s | 160 s | 72 s |
+| `make cdc-coverage` (8 runs under Verilator) | 97 s | not finished | 129 s |
+| `make cdc-formal` | 33 s | not finished | 24 s |
+| `make cdc-mutants` (30 rows) | 44 s | not finished | 58 s |
+| The compensator's steps | 4.6 min | not finished | 5.0 min |
+| `make ci` | 26.9 min | not finished | 42.3 min |
 
 | Target | What it runs |
 |---|---|
@@ -384,7 +386,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
-| CI time on two CPUs | On two CPUs of an 8-core machine the equalizer's steps of this revision took 37.3 minutes and the compensator's 5.0 (Running the checks). On two CPUs of a slower machine, revision 08de6d6, before the changes of the test list and the mutant runner, took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. |
+| CI time on two CPUs | On two CPUs of an 8-core machine the equalizer's steps of this revision took 54.0 minutes, over the 45 minutes allowed on a two-CPU machine (37.3 minutes before the decision error test and the border changes). The test step grew from 1,127 to 1,360 s with the new CI row and unit cases, and coverage from 483 to 860 s, whose cause was not found. On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## CD compensator
