@@ -177,7 +177,7 @@ uses the value active in cycle t_b + offset.
    CR_BYPASS                            14      Output selection of beat b
    QAM_SCALE                            14      Phase search of beat b
    QAM_SCALE                            50      Slicer of beat b
-   WIN_LOG2                             20      Window length check at beat b
+   WIN_LOG2                             20      Length of the window that beat b opens
    AUTO_EN, LOCK_COUNT, SUP_TH,         64      Decision of the window that beat b
    DISP_LIM                                     closes
    ACQ_TIMEOUT, LOCK_TH, UNLOCK_TH,     63      Threshold compares of the window that
@@ -841,10 +841,11 @@ WIN_LOG2, and makes one decision per window.
 
 **Windows.** Beats are counted when their error power is formed, in cycle
 t_b + 20. A beat that carries the loss (section 6.1) is not counted, and a
-beat that is only low is counted. A window closes with its 2^W-th valid
-beat, using W as active in that cycle, and the next window starts with the next valid beat.
-A window whose count is already past 2^W when WIN_LOG2 is lowered closes
-with its next counted beat. A tap write
+beat that is only low is counted. A window takes W as active in the cycle
+in which its first beat is counted, closes with its 2^W-th counted beat, and
+the next window starts with the next counted beat. A change of WIN_LOG2
+therefore takes effect with the next window, and W in the metrics, tests and
+means of a window below is the W of that window. A tap write
 other than a gradient update (restart, software load, rebuild, re-center)
 made in cycle a aborts the window in progress and any decision not yet made,
 and the next window starts with the first valid beat that arrived in a cycle
@@ -1007,8 +1008,7 @@ the event pulses and any requested action appear in that cycle. The good
 count and the acquisition count are cleared on entering TRACK. The
 acquisition count saturates at 16 bits and counts with AUTO_EN at 0 too, and
 the timeout holds while the count is at or above ACQ_TIMEOUT, so a timeout
-masked by another action fires at the next decision. A window closes when
-its count reaches 2^W, and E and the quiet test use that W.
+masked by another action fires at the next decision.
 
 A requested action is made in cycle t_bN + 65. The state is REBUILD,
 RECENTER or RESTART in that cycle alone, and returns to ACQUIRE in the next
