@@ -154,6 +154,35 @@ package nnq_pkg;
   localparam int unsigned NNQ_SUP_CNT_W = 16;
 
   // ---------------------------------------------------------------------------
+  // Two-part window sums
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned NNQ_SPLIT_SUM_W = 64;
+
+  typedef logic [NNQ_SPLIT_SUM_W-1:0] nnq_split_word_t;
+
+  typedef struct packed {
+    logic            carry;
+    nnq_split_word_t sum;
+  } nnq_split_sum_t;
+
+  // A window sum wider than one add stage is kept as {high, low} split at bit
+  // split_w, and the carry out of the low part is added to the high part with
+  // the next beat, so the sum reads sum plus carry at bit split_w. The caller
+  // takes its own width of the result. split_w is a constant at every call,
+  // so the masks and shifts reduce to wiring.
+  function automatic nnq_split_sum_t nnq_split_add(nnq_split_word_t sum, logic carry,
+                                                   nnq_split_word_t beat, int unsigned split_w);
+    nnq_split_word_t low_mask;
+    nnq_split_word_t low;
+    nnq_split_word_t high;
+    low_mask = (nnq_split_word_t'(1) << split_w) - 1'b1;
+    low      = (sum & low_mask) + (beat & low_mask);
+    high     = (sum >> split_w) + (beat >> split_w) + nnq_split_word_t'(carry);
+    return '{carry: low[split_w], sum: (high << split_w) | (low & low_mask)};
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Block tag
   // ---------------------------------------------------------------------------
 

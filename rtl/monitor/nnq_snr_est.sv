@@ -79,25 +79,19 @@ module nnq_snr_est
   typedef logic [SquareWinW-1:0] square_win_t;
   typedef logic [PowerWinW-1:0] power_win_t;
 
-  // Window sums wider than an add stage are kept in two parts. The carry out
-  // of the low part is added to the high part with the next beat, so a sum
-  // reads {high, low} plus the pending carry at bit SplitW.
+  // Window sums wider than an add stage are kept in two parts
   function automatic logic [SquareWinW:0] split_square(square_win_t sum, logic carry,
                                                        square_win_t beat);
-    logic [SplitW:0] low;
-    logic [SquareWinW-SplitW-1:0] high;
-    low  = (SplitW + 1)'(sum[SplitW-1:0]) + (SplitW + 1)'(beat[SplitW-1:0]);
-    high = sum[SquareWinW-1:SplitW] + beat[SquareWinW-1:SplitW] + (SquareWinW - SplitW)'(carry);
-    return {low[SplitW], high, low[SplitW-1:0]};
+    nnq_split_sum_t next;
+    next = nnq_split_add(NNQ_SPLIT_SUM_W'(sum), carry, NNQ_SPLIT_SUM_W'(beat), SplitW);
+    return {next.carry, next.sum[SquareWinW-1:0]};
   endfunction
 
   function automatic logic [PowerWinW:0] split_power(power_win_t sum, logic carry,
                                                      power_win_t beat);
-    logic [SplitW:0] low;
-    logic [PowerWinW-SplitW-1:0] high;
-    low  = (SplitW + 1)'(sum[SplitW-1:0]) + (SplitW + 1)'(beat[SplitW-1:0]);
-    high = sum[PowerWinW-1:SplitW] + beat[PowerWinW-1:SplitW] + (PowerWinW - SplitW)'(carry);
-    return {low[SplitW], high, low[SplitW-1:0]};
+    nnq_split_sum_t next;
+    next = nnq_split_add(NNQ_SPLIT_SUM_W'(sum), carry, NNQ_SPLIT_SUM_W'(beat), SplitW);
+    return {next.carry, next.sum[PowerWinW-1:0]};
   endfunction
 
   function automatic abs_t magnitude(logic signed [NNQ_SOFT_W-1:0] v);

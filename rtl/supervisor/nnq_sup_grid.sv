@@ -60,8 +60,7 @@ module nnq_sup_grid
     logic last;
   } member_t;
 
-  // The carry out of the low part is added to the high part with the next
-  // beat, so a sum reads {high, low} plus the pending carry at bit SplitW
+  // A sum reads {high, low} plus the carry pending at bit SplitW
   typedef struct packed {
     logic [HighW-1:0]  high;
     logic              carry;
@@ -71,15 +70,13 @@ module nnq_sup_grid
   // The first beat of a window is selected after the add, so the select
   // fans out while the add settles
   function automatic split_t add_split(split_t sum, logic restart, logic [POWER_W-1:0] beat);
-    logic   [ WinW-1:0] wide;
-    logic   [ SplitW:0] low;
-    logic   [HighW-1:0] high;
-    split_t             fresh;
-    wide  = WinW'(beat);
-    low   = (SplitW + 1)'(sum.low) + (SplitW + 1)'(wide[SplitW-1:0]);
-    high  = sum.high + wide[WinW-1:SplitW] + HighW'(sum.carry);
-    fresh = '{high: wide[WinW-1:SplitW], carry: 1'b0, low: wide[SplitW-1:0]};
-    return restart ? fresh : '{high: high, carry: low[SplitW], low: low[SplitW-1:0]};
+    nnq_split_sum_t next;
+    next = nnq_split_add(NNQ_SPLIT_SUM_W'({sum.high, sum.low}), sum.carry, NNQ_SPLIT_SUM_W'(beat),
+                         SplitW);
+    if (restart) begin
+      return '{high: HighW'(beat >> SplitW), carry: 1'b0, low: SplitW'(beat)};
+    end
+    return '{high: next.sum[WinW-1:SplitW], carry: next.carry, low: next.sum[SplitW-1:0]};
   endfunction
 
   // ---------------------------------------------------------------------------
