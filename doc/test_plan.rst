@@ -286,6 +286,10 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
    * - Windows, metrics and conditions
      - unit_supervisor, unit_supervisor_p4, top_model
      -
+   * - A window keeps the W it opened with, so WIN_LOG2 lowered or raised
+       in mid-window takes effect with the next window, also after an abort
+     - unit_supervisor, unit_supervisor_p4 (test_window_length_change)
+     -
    * - A decision in the cycle of a restart or software load enters no
        TRACK, in ACQUIRE and in TRACK
      - unit_supervisor, unit_supervisor_p4 (test_decision_meets_action)

@@ -182,3 +182,39 @@ module nnq_sup_formal
   cover property (@(posedge clk) rst_n && act.restart && !sw_restart_i);
 
 endmodule
+
+// =============================================================================
+// Window count of the accumulator
+// =============================================================================
+
+// A window closes when its count reaches the last index of the length it
+// holds, and the harness holds WIN_LOG2 at a length that needs no clamp.
+// These helpers tie the held length to the count. Both tasks prove them,
+// and the window task closes with them in a time near that of a fixed
+// length.
+module nnq_sup_accum_formal #(
+    parameter int unsigned COUNT_W = 15
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [        3:0] win_log2_i,
+    input logic [        3:0] win_log2_q,
+    input logic [COUNT_W-1:0] count_q,
+    input logic [COUNT_W-1:0] last_index
+);
+
+  assert property (@(posedge clk) !rst_n || win_log2_q == win_log2_i);
+  assert property (@(posedge clk) !rst_n || count_q <= last_index);
+
+endmodule
+
+bind nnq_sup_accum nnq_sup_accum_formal #(
+    .COUNT_W(CountW)
+) u_window_formal (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .win_log2_i(win_log2_i),
+    .win_log2_q(win_log2_q),
+    .count_q   (count_q),
+    .last_index(last_index)
+);

@@ -75,6 +75,10 @@ module nnq_sup_accum
   localparam int unsigned CountW = MaxWinLog2;
   localparam int unsigned ErrPowDelay = 2;
 
+  // The correlation sums take their beats straight from the ports, so they
+  // are kept in two parts, each one add stage wide
+  localparam int unsigned CorrSplitW = (WinCorrW + 1) / 2;
+
   // An action in cycle a is in force for beats that arrived at or after
   // a - (NNQ_LAT_ING - 1), which reach this unit at a + SkipCycles.
   localparam int unsigned SkipCycles = NNQ_SUP_SEEN - NNQ_LAT_ING + 1;
@@ -105,24 +109,36 @@ module nnq_sup_accum
   // Window count
   // ---------------------------------------------------------------------------
 
-  logic [       3:0] win_log2;
+  logic [       3:0] win_log2_request;
+  logic [       3:0] win_log2_q;
   logic [CountW-1:0] last_index;
   logic [ SkipW-1:0] skip_q;
   logic [CountW-1:0] count_q;
-  logic              blocked;
+  logic              countable;
   logic              count_beat;
   logic              first;
   logic              last;
   logic              close;
 
-  assign win_log2   = (win_log2_i < 4'(MinWinLog2)) ? 4'(MinWinLog2) : win_log2_i;
-  assign last_index = CountW'((1 << win_log2) - 1);
-  assign blocked    = act_i || (skip_q != '0);
-  assign count_beat = e_valid_q[ErrPowDelay-1] && !los_o && !blocked;
+  assign countable  = e_valid_q[ErrPowDelay-1] && !los_o && (skip_q == '0);
+  assign count_beat = countable && !act_i;
   assign first      = (count_q == '0);
-  // A window already past a length lowered in its course closes at once
   assign last       = (count_q >= last_index);
   assign close      = count_beat && last;
+
+  // A window keeps the length it opened with, so a change of WIN_LOG2 takes
+  // effect with the next window. The first beat never closes a window, so the
+  // close reads the held length alone and no port reaches it.
+  assign win_log2_request = (win_log2_i < 4'(MinWinLog2)) ? 4'(MinWinLog2) : win_log2_i;
+  assign last_index       = CountW'((1 << win_log2_q) - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_log2_q <= 4'(MinWinLog2);
+    end else if (count_beat && first) begin
+      win_log2_q <= win_log2_request;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,6 +166,18 @@ module nnq_sup_accum
   // Accumulators
   // ---------------------------------------------------------------------------
 
+  typedef struct packed {
+    logic                carry;
+    logic [WinCorrW-1:0] sum;
+  } corr_split_t;
+
+  function automatic corr_split_t corr_add(corr_split_t base, logic [BeatCorrW-1:0] beat);
+    nnq_split_sum_t next;
+    next = nnq_split_add(NNQ_SPLIT_SUM_W'(base.sum), base.carry,
+                         NNQ_SPLIT_SUM_W'(WinCorrW'($signed(beat))), CorrSplitW);
+    return '{carry: next.carry, sum: next.sum[WinCorrW-1:0]};
+  endfunction
+
   // The error power comes straight from a port, so its sum runs one cycle
   // behind the window count on a registered copy. The squared powers arrive
   // one cycle late and run with it.
@@ -161,14 +189,14 @@ module nnq_sup_accum
   logic [     WinErrW-1:0]               err_sum;
   logic [     WinPowW-1:0]               px_sum;
   logic [     WinPowW-1:0]               py_sum;
-  logic [        Lags-1:0][WinCorrW-1:0] corr_re_sum;
-  logic [        Lags-1:0][WinCorrW-1:0] corr_im_sum;
+  corr_split_t [Lags-1:0]               corr_re_sum;
+  corr_split_t [Lags-1:0]               corr_im_sum;
 
   logic [     WinErrW-1:0]               err_acc_q;
   logic [     WinPowW-1:0]               px_acc_q;
   logic [     WinPowW-1:0]               py_acc_q;
-  logic [        Lags-1:0][WinCorrW-1:0] corr_re_acc_q;
-  logic [        Lags-1:0][WinCorrW-1:0] corr_im_acc_q;
+  corr_split_t [Lags-1:0]               corr_re_acc_q;
+  corr_split_t [Lags-1:0]               corr_im_acc_q;
 
   logic [    WinQuadW-1:0]               qx_sum;
   logic [    WinQuadW-1:0]               qy_sum;
@@ -200,8 +228,8 @@ module nnq_sup_accum
     px_sum  = (first ? '0 : px_acc_q) + WinPowW'(px_i);
     py_sum  = (first ? '0 : py_acc_q) + WinPowW'(py_i);
     for (int l = 0; l < Lags; l++) begin
-      corr_re_sum[l] = (first ? '0 : corr_re_acc_q[l]) + WinCorrW'($signed(corr_re_i[l]));
-      corr_im_sum[l] = (first ? '0 : corr_im_acc_q[l]) + WinCorrW'($signed(corr_im_i[l]));
+      corr_re_sum[l] = corr_add(first ? '0 : corr_re_acc_q[l], corr_re_i[l]);
+      corr_im_sum[l] = corr_add(first ? '0 : corr_im_acc_q[l], corr_im_i[l]);
     end
   end
 
@@ -241,7 +269,9 @@ module nnq_sup_accum
   logic [WinQuadW-1:0] win_qy_q;
   logic                win_qam_q;
   logic                win_qam_all_q;
-  logic [         3:0] win_log2_q;
+  logic [         3:0] mean_log2_q;
+  corr_split_t [Lags-1:0] win_corr_re_q;
+  corr_split_t [Lags-1:0] win_corr_im_q;
 
   always_ff @(posedge clk) begin
     if (close_q) begin
@@ -254,9 +284,23 @@ module nnq_sup_accum
     if (close) begin
       win_px_o      <= px_sum;
       win_py_o      <= py_sum;
-      win_corr_re_o <= corr_re_sum;
-      win_corr_im_o <= corr_im_sum;
-      win_log2_q    <= win_log2;
+      win_corr_re_q <= corr_re_sum;
+      win_corr_im_q <= corr_im_sum;
+      mean_log2_q   <= win_log2_q;
+    end
+  end
+
+  // The pending carry joins the high part after the snapshot register
+  always_comb begin
+    for (int l = 0; l < Lags; l++) begin
+      win_corr_re_o[l] = {
+        win_corr_re_q[l].sum[WinCorrW-1:CorrSplitW] + (WinCorrW - CorrSplitW)'(win_corr_re_q[l].carry),
+        win_corr_re_q[l].sum[CorrSplitW-1:0]
+      };
+      win_corr_im_o[l] = {
+        win_corr_im_q[l].sum[WinCorrW-1:CorrSplitW] + (WinCorrW - CorrSplitW)'(win_corr_im_q[l].carry),
+        win_corr_im_q[l].sum[CorrSplitW-1:0]
+      };
     end
   end
 
@@ -270,7 +314,9 @@ module nnq_sup_accum
     end
   end
 
-  assign close_o = close;
+  // The close leaves without the action's gate, so no port reaches it. The
+  // evaluation timer gives an action priority over a close in its cycle.
+  assign close_o = countable && last;
   assign beat_o  = err_beat_q;
   assign first_o = err_first_q;
   assign last_o  = close_q;
@@ -279,9 +325,8 @@ module nnq_sup_accum
   // Window means
   // ---------------------------------------------------------------------------
 
-  // A window whose length was lowered in its course holds more than 2^W
-  // beats, so a mean can exceed the largest beat value. Saturation at 32 bits
-  // keeps every compare against a 32-bit threshold exact.
+  // Saturation at 32 bits keeps every compare against a 32-bit threshold
+  // exact.
   function automatic logic [31:0] mean(input logic [MeanInW-1:0] sum, input logic [3:0] shift);
     logic [MeanInW-1:0] shifted;
     shifted = sum >> shift;
@@ -290,11 +335,11 @@ module nnq_sup_accum
 
   always_ff @(posedge clk) begin
     if (close_q2) begin
-      err_mean_o <= mean(MeanInW'(win_err_q), win_log2_q);
-      px_mean_o  <= mean(MeanInW'(win_px_o), win_log2_q);
-      py_mean_o  <= mean(MeanInW'(win_py_o), win_log2_q);
-      qx_mean_o  <= mean(MeanInW'(win_qx_q), win_log2_q);
-      qy_mean_o  <= mean(MeanInW'(win_qy_q), win_log2_q);
+      err_mean_o <= mean(MeanInW'(win_err_q), mean_log2_q);
+      px_mean_o  <= mean(MeanInW'(win_px_o), mean_log2_q);
+      py_mean_o  <= mean(MeanInW'(win_py_o), mean_log2_q);
+      qx_mean_o  <= mean(MeanInW'(win_qx_q), mean_log2_q);
+      qy_mean_o  <= mean(MeanInW'(win_qy_q), mean_log2_q);
       qam_o      <= win_qam_q;
       qam_all_o  <= win_qam_all_q;
     end
@@ -322,6 +367,17 @@ module nnq_sup_accum
 
   a_last_is_beat :
   assert property (@(posedge clk) disable iff (!rst_n) last_o |-> beat_o);
+
+  a_count_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= last_index);
+
+  a_length_taken_at_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_beat && first |=> win_log2_q == $past(win_log2_request));
+
+  a_length_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(count_beat && first) |=> $stable(win_log2_q));
 `endif
 
 endmodule

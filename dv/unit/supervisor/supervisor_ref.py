@@ -218,6 +218,7 @@ class Supervisor:
         self.acq = 0
         self.sup_err = 0
         self.count = 0
+        self.win_log2 = MIN_WIN_LOG2
         self.skip_until = None
         self.sums = None
         self.evaluation = None
@@ -308,6 +309,8 @@ class Supervisor:
         px, py, qx, qy, corr = beat_sums(beat["yx"], beat["yy"], beat["pos"][:self.g], self.p)
         if self.count == 0:
             self.sums = [0, 0, 0, {lag: 0 for lag in LAGS}, 0, 0, 0, [0, 0], [0, 0], 1]
+            # A window keeps the W of the cycle in which its first beat is counted
+            self.win_log2 = max(MIN_WIN_LOG2, cfg["win_log2"])
         s = self.sums
         s[0] += beat["err_pow"]
         s[1] += px
@@ -323,12 +326,14 @@ class Supervisor:
         for lag in LAGS:
             s[3][lag] += corr[lag]
         self.count += 1
-        win_log2 = max(MIN_WIN_LOG2, cfg["win_log2"])
-        if self.count >= 1 << win_log2:
+        win_log2 = self.win_log2
+        if self.count == 1 << win_log2:
             self.count = 0
             assert self.evaluation is None
             self.evaluation = {
                 "close": t,
+                "length": 1 << win_log2,
+                "opened_with": win_log2,
                 "metrics": window_metrics(s[0], s[1], s[2], s[3], win_log2, bank,
                                           s[4], s[5], s[6], self.g,
                                           [(s[8][pol], s[7][pol]) for pol in range(2)], s[9]),

@@ -925,3 +925,48 @@ async def test_decision_meets_action(dut):
     assert bench.counts.get("decision met by an action in acquire", 0) >= 3, bench.counts
     assert bench.counts.get("decision met by an action in track", 0) >= 3, bench.counts
     assert bench.counts.get("lock gained", 0) >= 6, bench.counts
+
+
+@cocotb.test()
+async def test_window_length_change(dut):
+    """WIN_LOG2 lowered and raised in mid-window: the window keeps the length
+    it opened with and the next one takes the new value, also after an abort.
+    Lowering from 7 to 6 after 100 beats leaves a window already past the new
+    length, which still closes after 128 beats, and its E and means use W = 7."""
+    bench = await grid_bench(dut, 19, win_log2=7)
+    stim = bench.stim
+    stim.fmt_mode = None
+    # (opened with, changed to, beats before the change, aborted)
+    cases = [(7, 6, 40, False), (6, 7, 40, False), (7, 6, 100, False), (6, 7, 20, True),
+             (7, 6, 100, True), (6, 7, 60, False), (7, 6, 120, False), (6, 7, 40, True)]
+    lengths = []
+    for opened, changed, beats, aborted in cases:
+        stim.cfg["win_log2"] = opened
+        # Let a window open with this length, then change it in mid-window
+        for _ in range(1000):
+            if bench.model.count == 1 and bench.model.win_log2 == opened:
+                break
+            await bench.cycle(pulse_rate=0)
+        assert bench.model.win_log2 == opened, "window opened"
+        await run_grid(bench, stim.grid, beats - 1)
+        assert bench.model.count == beats, (bench.model.count, beats)
+        stim.cfg["win_log2"] = changed
+        changed_at = bench.t
+        if aborted:
+            await bench.cycle(pulse_rate=0, force=(1, 0))
+        for _ in range(1000):
+            evaluation = bench.model.evaluation
+            if evaluation is not None and evaluation["close"] > changed_at:
+                break
+            await bench.cycle(pulse_rate=0)
+        evaluation = bench.model.evaluation
+        lengths.append((opened, changed, beats, aborted, evaluation["length"]))
+        # Through the decision of that window, compared every cycle
+        await run_grid(bench, stim.grid, 60)
+    dut._log.info("window lengths (opened with, changed to, beats before, aborted, closed at) %s",
+                  lengths)
+    # The model closes each window at its own length, and the outputs match it
+    # every cycle. These check that the cases arose.
+    for opened, changed, beats, aborted, length in lengths:
+        assert length == 1 << (changed if aborted else opened), lengths
+    assert bench.counts.get("lock gained", 0) >= 2, bench.counts
