@@ -188,10 +188,10 @@ endmodule
 // =============================================================================
 
 // A window closes when its count reaches the last index of the length it
-// holds, and the harness holds WIN_LOG2 at a length that needs no clamp.
-// These helpers tie the held length to the count. Both tasks prove them,
-// and the window task closes with them in a time near that of a fixed
-// length.
+// holds, the harness holds WIN_LOG2 at a length that needs no clamp, and no
+// beat is counted while the beats of old taps pass. These helpers tie the
+// held length and the skip to the count. Both tasks prove them, and they
+// let the window task close within its limit.
 module nnq_sup_accum_formal #(
     parameter int unsigned COUNT_W = 15
 ) (
@@ -200,11 +200,13 @@ module nnq_sup_accum_formal #(
     input logic [        3:0] win_log2_i,
     input logic [        3:0] win_log2_q,
     input logic [COUNT_W-1:0] count_q,
-    input logic [COUNT_W-1:0] last_index
+    input logic [COUNT_W-1:0] last_index,
+    input logic               skipping
 );
 
   assert property (@(posedge clk) !rst_n || win_log2_q == win_log2_i);
   assert property (@(posedge clk) !rst_n || count_q <= last_index);
+  assert property (@(posedge clk) !rst_n || !skipping || count_q == '0);
 
 endmodule
 
@@ -216,5 +218,6 @@ bind nnq_sup_accum nnq_sup_accum_formal #(
     .win_log2_i(win_log2_i),
     .win_log2_q(win_log2_q),
     .count_q   (count_q),
-    .last_index(last_index)
+    .last_index(last_index),
+    .skipping  (skip_q != '0)
 );

@@ -163,7 +163,7 @@ package nnq_pkg;
 
   typedef struct packed {
     logic            carry;
-    nnq_split_word_t sum;
+    nnq_split_word_t value;
   } nnq_split_sum_t;
 
   // A window sum wider than one add stage is kept as {high, low} split at bit
@@ -179,7 +179,7 @@ package nnq_pkg;
     low_mask = (nnq_split_word_t'(1) << split_w) - 1'b1;
     low      = (sum & low_mask) + (beat & low_mask);
     high     = (sum >> split_w) + (beat >> split_w) + nnq_split_word_t'(carry);
-    return '{carry: low[split_w], sum: (high << split_w) | (low & low_mask)};
+    return '{carry: low[split_w], value: (high << split_w) | (low & low_mask)};
   endfunction
 
   // ---------------------------------------------------------------------------

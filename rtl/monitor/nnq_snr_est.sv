@@ -82,16 +82,16 @@ module nnq_snr_est
   // Window sums wider than an add stage are kept in two parts
   function automatic logic [SquareWinW:0] split_square(square_win_t sum, logic carry,
                                                        square_win_t beat);
-    nnq_split_sum_t next;
-    next = nnq_split_add(NNQ_SPLIT_SUM_W'(sum), carry, NNQ_SPLIT_SUM_W'(beat), SplitW);
-    return {next.carry, next.sum[SquareWinW-1:0]};
+    nnq_split_sum_t added;
+    added = nnq_split_add(NNQ_SPLIT_SUM_W'(sum), carry, NNQ_SPLIT_SUM_W'(beat), SplitW);
+    return {added.carry, added.value[SquareWinW-1:0]};
   endfunction
 
   function automatic logic [PowerWinW:0] split_power(power_win_t sum, logic carry,
                                                      power_win_t beat);
-    nnq_split_sum_t next;
-    next = nnq_split_add(NNQ_SPLIT_SUM_W'(sum), carry, NNQ_SPLIT_SUM_W'(beat), SplitW);
-    return {next.carry, next.sum[PowerWinW-1:0]};
+    nnq_split_sum_t added;
+    added = nnq_split_add(NNQ_SPLIT_SUM_W'(sum), carry, NNQ_SPLIT_SUM_W'(beat), SplitW);
+    return {added.carry, added.value[PowerWinW-1:0]};
   endfunction
 
   function automatic abs_t magnitude(logic signed [NNQ_SOFT_W-1:0] v);

@@ -120,11 +120,11 @@ module nnq_sup_accum
   logic              last;
   logic              close;
 
-  assign countable  = e_valid_q[ErrPowDelay-1] && !los_o && (skip_q == '0);
-  assign count_beat = countable && !act_i;
-  assign first      = (count_q == '0);
-  assign last       = (count_q >= last_index);
-  assign close      = count_beat && last;
+  assign countable        = e_valid_q[ErrPowDelay-1] && !los_o && (skip_q == '0);
+  assign count_beat       = countable && !act_i;
+  assign first            = (count_q == '0);
+  assign last             = (count_q >= last_index);
+  assign close            = count_beat && last;
 
   // A window keeps the length it opened with, so a change of WIN_LOG2 takes
   // effect with the next window. The first beat never closes a window, so the
@@ -168,42 +168,44 @@ module nnq_sup_accum
 
   typedef struct packed {
     logic                carry;
-    logic [WinCorrW-1:0] sum;
+    logic [WinCorrW-1:0] value;
   } corr_split_t;
 
   function automatic corr_split_t corr_add(corr_split_t base, logic [BeatCorrW-1:0] beat);
-    nnq_split_sum_t next;
-    next = nnq_split_add(NNQ_SPLIT_SUM_W'(base.sum), base.carry,
-                         NNQ_SPLIT_SUM_W'(WinCorrW'($signed(beat))), CorrSplitW);
-    return '{carry: next.carry, sum: next.sum[WinCorrW-1:0]};
+    logic           [WinCorrW-1:0] wide;
+    nnq_split_sum_t                added;
+    wide = WinCorrW'($signed(beat));
+    added =
+        nnq_split_add(NNQ_SPLIT_SUM_W'(base.value), base.carry, NNQ_SPLIT_SUM_W'(wide), CorrSplitW);
+    return '{carry: added.carry, value: added.value[WinCorrW-1:0]};
   endfunction
 
   // The error power comes straight from a port, so its sum runs one cycle
   // behind the window count on a registered copy. The squared powers arrive
   // one cycle late and run with it.
-  logic [NNQ_ERRPOW_W-1:0]               err_pow_q;
-  logic                                  err_beat_q;
-  logic                                  err_first_q;
-  logic                                  close_q;
+  logic        [NNQ_ERRPOW_W-1:0] err_pow_q;
+  logic                           err_beat_q;
+  logic                           err_first_q;
+  logic                           close_q;
 
-  logic [     WinErrW-1:0]               err_sum;
-  logic [     WinPowW-1:0]               px_sum;
-  logic [     WinPowW-1:0]               py_sum;
-  corr_split_t [Lags-1:0]               corr_re_sum;
-  corr_split_t [Lags-1:0]               corr_im_sum;
+  logic        [     WinErrW-1:0] err_sum;
+  logic        [     WinPowW-1:0] px_sum;
+  logic        [     WinPowW-1:0] py_sum;
+  corr_split_t [        Lags-1:0] corr_re_sum;
+  corr_split_t [        Lags-1:0] corr_im_sum;
 
-  logic [     WinErrW-1:0]               err_acc_q;
-  logic [     WinPowW-1:0]               px_acc_q;
-  logic [     WinPowW-1:0]               py_acc_q;
-  corr_split_t [Lags-1:0]               corr_re_acc_q;
-  corr_split_t [Lags-1:0]               corr_im_acc_q;
+  logic        [     WinErrW-1:0] err_acc_q;
+  logic        [     WinPowW-1:0] px_acc_q;
+  logic        [     WinPowW-1:0] py_acc_q;
+  corr_split_t [        Lags-1:0] corr_re_acc_q;
+  corr_split_t [        Lags-1:0] corr_im_acc_q;
 
-  logic [    WinQuadW-1:0]               qx_sum;
-  logic [    WinQuadW-1:0]               qy_sum;
-  logic                                  qam_sum;
-  logic [    WinQuadW-1:0]               qx_acc_q;
-  logic [    WinQuadW-1:0]               qy_acc_q;
-  logic                                  qam_acc_q;
+  logic        [    WinQuadW-1:0] qx_sum;
+  logic        [    WinQuadW-1:0] qy_sum;
+  logic                           qam_sum;
+  logic        [    WinQuadW-1:0] qx_acc_q;
+  logic        [    WinQuadW-1:0] qy_acc_q;
+  logic                           qam_acc_q;
 
   always_ff @(posedge clk) begin
     err_pow_q   <= err_pow_i;
@@ -264,14 +266,14 @@ module nnq_sup_accum
   // Window snapshot
   // ---------------------------------------------------------------------------
 
-  logic [ WinErrW-1:0] win_err_q;
-  logic [WinQuadW-1:0] win_qx_q;
-  logic [WinQuadW-1:0] win_qy_q;
-  logic                win_qam_q;
-  logic                win_qam_all_q;
-  logic [         3:0] mean_log2_q;
-  corr_split_t [Lags-1:0] win_corr_re_q;
-  corr_split_t [Lags-1:0] win_corr_im_q;
+  logic        [ WinErrW-1:0] win_err_q;
+  logic        [WinQuadW-1:0] win_qx_q;
+  logic        [WinQuadW-1:0] win_qy_q;
+  logic                       win_qam_q;
+  logic                       win_qam_all_q;
+  logic        [         3:0] mean_log2_q;
+  corr_split_t [    Lags-1:0] win_corr_re_q;
+  corr_split_t [    Lags-1:0] win_corr_im_q;
 
   always_ff @(posedge clk) begin
     if (close_q) begin
@@ -294,12 +296,12 @@ module nnq_sup_accum
   always_comb begin
     for (int l = 0; l < Lags; l++) begin
       win_corr_re_o[l] = {
-        win_corr_re_q[l].sum[WinCorrW-1:CorrSplitW] + (WinCorrW - CorrSplitW)'(win_corr_re_q[l].carry),
-        win_corr_re_q[l].sum[CorrSplitW-1:0]
+        win_corr_re_q[l].value[WinCorrW-1:CorrSplitW] + (WinCorrW - CorrSplitW)'(win_corr_re_q[l].carry),
+        win_corr_re_q[l].value[CorrSplitW-1:0]
       };
       win_corr_im_o[l] = {
-        win_corr_im_q[l].sum[WinCorrW-1:CorrSplitW] + (WinCorrW - CorrSplitW)'(win_corr_im_q[l].carry),
-        win_corr_im_q[l].sum[CorrSplitW-1:0]
+        win_corr_im_q[l].value[WinCorrW-1:CorrSplitW] + (WinCorrW - CorrSplitW)'(win_corr_im_q[l].carry),
+        win_corr_im_q[l].value[CorrSplitW-1:0]
       };
     end
   end
@@ -371,13 +373,20 @@ module nnq_sup_accum
   a_count_within_window :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= last_index);
 
-  a_length_taken_at_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      count_beat && first |=> win_log2_q == $past(win_log2_request));
+  a_count_after_skip :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_q != '0 |-> count_q == '0);
 
-  a_length_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(count_beat && first) |=> $stable(win_log2_q));
+  // verilog_format: off
+  a_length_taken_at_first : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    count_beat && first |=> win_log2_q == $past(win_log2_request)
+  );
+
+  a_length_held : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    !(count_beat && first) |=> $stable(win_log2_q)
+  );
+  // verilog_format: on
 `endif
 
 endmodule

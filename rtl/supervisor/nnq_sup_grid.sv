@@ -70,13 +70,13 @@ module nnq_sup_grid
   // The first beat of a window is selected after the add, so the select
   // fans out while the add settles
   function automatic split_t add_split(split_t sum, logic restart, logic [POWER_W-1:0] beat);
-    nnq_split_sum_t next;
-    next = nnq_split_add(NNQ_SPLIT_SUM_W'({sum.high, sum.low}), sum.carry, NNQ_SPLIT_SUM_W'(beat),
-                         SplitW);
+    nnq_split_sum_t added;
+    added = nnq_split_add(NNQ_SPLIT_SUM_W'({sum.high, sum.low}), sum.carry, NNQ_SPLIT_SUM_W'(beat),
+                          SplitW);
     if (restart) begin
       return '{high: HighW'(beat >> SplitW), carry: 1'b0, low: SplitW'(beat)};
     end
-    return '{high: next.sum[WinW-1:SplitW], carry: next.carry, low: next.sum[SplitW-1:0]};
+    return '{high: added.value[WinW-1:SplitW], carry: added.carry, low: added.value[SplitW-1:0]};
   endfunction
 
   // ---------------------------------------------------------------------------
