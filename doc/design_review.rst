@@ -799,7 +799,7 @@ A 16QAM rotation step under lock showed that row 13's fix did not cover its
 own case. The supervisor's lock test gained a decision error test, and the
 change was given with the requirements to a reviewer who had no part in it.
 Rows 59 to 63 are that review's findings, and rows 64 and 65 came from the
-model study of the step. Row 60 is still open.
+model study of the step.
 
 .. list-table:: Decision error findings
    :header-rows: 1
@@ -843,11 +843,14 @@ model study of the step. Row 60 is still open.
        are shifted by 6, so the dispersion count of a mixed output reads
        64/101 of its value and the window can be decided good.
      - medium
-     - Open. A window that keeps the W it opened with was built and passed
-       its unit case, but with it the supervisor's window proof ran past
-       the limit of make formal, so the rule of each cycle stands and the
-       case is listed in the README's known issues.
-     - None yet.
+     - Each window keeps the W it opened with (specification section
+       6.8). The W is held in a register from the window's first counted
+       beat, the close compares the count with 2^W of that register, and
+       E and the window means are shifted by it, so a change of WIN_LOG2
+       takes effect with the next window.
+     - unit_supervisor and unit_supervisor_p4 (test_window_length_change,
+       WIN_LOG2 lowered from 7 to 6 after 100 beats among its cases), the
+       window proof of make formal.
    * - 61
      - A TAP_LOAD of a singular set completes in cycle t_bN + 63, so the
        load and the decision of a good window fall in one cycle. The
