@@ -99,7 +99,7 @@ empty :=
 space := $(empty) $(empty)
 comma := ,
 
-.PHONY: pnr pnr-unit pnr-netlist pnr-layout pnr-eq pnr-report
+.PHONY: pnr pnr-unit pnr-netlist pnr-layout pnr-eq pnr-retime pnr-report
 
 pnr-netlist:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
@@ -147,6 +147,28 @@ endif
 	@cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1; rc=$$?; \
 	  echo "exit $$rc" > $(EQ_DIR)/exit.txt; tail -n 3 run.log; \
 	  if [ $$rc -ne 0 ]; then echo "pnr $(PNR_NAME): equivalence FAILED (exit $$rc)"; exit 1; fi
+
+# Sign-off timing of a routed layout again, under RETIME_SDC (the present
+# constraints by default), at every corner, on the routed design and its
+# extracted parasitics, without placing or routing. The figures and reports
+# of pnr/signoff.tcl are written anew, and the layout's own figures are kept
+# once as 6_signoff.layout.rpt.
+RETIME_SDC ?= $(ROOT)/$(SYN_SDC)
+
+pnr-retime:
+	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
+	@for name in 6_final.odb 6_final.spef; do \
+	  test -f $(PNR_RESULTS)/$$name || { echo "pnr $(PNR_NAME): no $(PNR_RESULTS)/$$name"; exit 1; }; \
+	done
+	@test -f $(PNR_REPORTS)/6_signoff.layout.rpt || cp $(PNR_REPORTS)/6_signoff.rpt $(PNR_REPORTS)/6_signoff.layout.rpt
+	@rm -f $(PNR_REPORTS)/6_signoff.rpt
+	@cp $(RETIME_SDC) $(PNR_RESULTS)/6_retime.sdc
+	@echo "pnr $(PNR_NAME): retiming in $(PNR_WORK) under $(RETIME_SDC)"
+	@$(PNR_FLOW) PNR_NETLIST=$(PNR_RESULTS)/1_2_yosys.v run RUN_SCRIPT=$(ROOT)/pnr/retime.tcl \
+	  RUN_LOG_NAME_STEM=6_retime > $(PNR_WORK)/retime.log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ] || [ ! -f $(PNR_REPORTS)/6_signoff.rpt ]; then \
+	    tail -n 5 $(PNR_WORK)/retime.log; echo "pnr $(PNR_NAME): retiming FAILED"; exit 1; fi; \
+	  cat $(PNR_REPORTS)/6_signoff.rpt
 
 pnr-unit: pnr-netlist
 	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
@@ -200,8 +222,8 @@ pnr-gate:
 # CD compensator
 # -----------------------------------------------------------------------------
 
-.PHONY: cdc-pnr cdc-pnr-unit cdc-pnr-layout cdc-pnr-eq cdc-pnr-gate cdc-pnr-report
+.PHONY: cdc-pnr cdc-pnr-unit cdc-pnr-layout cdc-pnr-eq cdc-pnr-retime cdc-pnr-gate cdc-pnr-report
 
 # The same targets on the reduced build (N = 32) and pnr/cdc_units.mk
-cdc-pnr cdc-pnr-unit cdc-pnr-layout cdc-pnr-eq cdc-pnr-gate cdc-pnr-report:
+cdc-pnr cdc-pnr-unit cdc-pnr-layout cdc-pnr-eq cdc-pnr-retime cdc-pnr-gate cdc-pnr-report:
 	@$(MAKE) --no-print-directory $(patsubst cdc-%,%,$@) PNR_BLOCK=cdc
