@@ -1021,8 +1021,8 @@ of the new budgets and from the first layouts under them.
        layout through the top level's buffer tree, longer than a wire
        between neighbours, so its release was outside the composition.
      - medium
-     - The reset has a budget of its own with 400 ps for that tree: 1400 ps
-       at the top glue's output and 885 ps at every other layout's input.
+     - The reset has a budget of its own with 400 ps for that tree: 1100 ps
+       at the top glue's output and 1185 ps at every other layout's input.
        The tree itself is a task of the block's integration.
      - Recovery and removal in every layout.
    * - 70

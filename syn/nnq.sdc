@@ -78,11 +78,12 @@ if {$design in $top_designs} {
 # between neighbours. Its release gets a budget of its own that composes in
 # the same way, with the tree in place of the wire:
 #   reset_out_max + reset_in_max >= period - setup uncertainty + tree + skew
-# The top glue keeps 435 ps from its flop to the port, room for the hold
-# padding of out_min, and every other layout has 950 ps for its own tree to
-# the clear pins.
+# The top glue keeps 735 ps from its flop to the port and every other layout
+# 690 ps for its own tree to the clear pins. The top glue needs the larger
+# share because its reset outputs must also hold for out_min at BC, and a
+# chain of hold buffers is about 2.4 times slower at WC.
 set reset_tree             400.0
-set reset_out_max         1400.0
+set reset_out_max         1100.0
 set reset_in_max [expr {$clk_period - $clk_setup_uncertainty + $reset_tree + $border_skew - $reset_out_max}]
 
 if {$design in {nnq_top_glue nnq_cdc_top_glue}} {
