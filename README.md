@@ -251,7 +251,7 @@ ps after it, which leaves the same 50 ps of skew. A path from an input
 straight to an output cannot meet these budgets, and the known issues list
 the layouts that still have one. The synchronized reset crosses the top
 level's buffer tree from the top glue to every other layout and has a budget
-of its own, with 400 ps for that tree (1100 ps at the top glue's output, 885
+of its own, with 400 ps for that tree (1100 ps at the top glue's output, 1185
 ps at every other layout's `rst_n`). The wiring, the skew and the reset tree
 are budgets for the block's integration, which no layout of this repository
 measures. The units, slices and their parameters are listed in
