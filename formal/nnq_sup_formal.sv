@@ -17,8 +17,8 @@ module nnq_sup_formal
     input nnq_tag_t                                  e_tag_i,
     input logic         [NNQ_ERRPOW_W-1:0]           err_pow_i,
     input nnq_tap_set_t                              tap_bank_i,
-    input logic                                      load_req_i,
-    input logic                                      sw_restart_i,
+    input logic                                      load_cmd_i,
+    input logic                                      restart_cmd_i,
     input logic         [    NNQ_POLS-1:0][QamW-1:0] qam_dec_i,
     input logic         [    NNQ_POLS-1:0][QamW-1:0] qam_err_i,
     input logic                                      qam_valid_i
@@ -55,24 +55,24 @@ module nnq_sup_formal
   nnq_supervisor #(
       .CFG(CFG)
   ) u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rcfg_i      (rcfg),
-      .y_i         (y_i),
-      .y_tag_i     (y_tag_i),
-      .e_tag_i     (e_tag_i),
-      .err_pow_i   (err_pow_i),
-      .tap_bank_i  (tap_bank_i),
-      .load_req_i  (load_req_i),
-      .sw_restart_i(sw_restart_i),
-      .qam_dec_i   (qam_dec_i),
-      .qam_err_i   (qam_err_i),
-      .qam_valid_i (qam_valid_i),
-      .act_o       (act),
-      .sup_state_o (sup_state),
-      .lock_o      (lock),
-      .events_o    (events),
-      .sup_err_o   (sup_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rcfg_i       (rcfg),
+      .y_i          (y_i),
+      .y_tag_i      (y_tag_i),
+      .e_tag_i      (e_tag_i),
+      .err_pow_i    (err_pow_i),
+      .tap_bank_i   (tap_bank_i),
+      .load_cmd_i   (load_cmd_i),
+      .restart_cmd_i(restart_cmd_i),
+      .qam_dec_i    (qam_dec_i),
+      .qam_err_i    (qam_err_i),
+      .qam_valid_i  (qam_valid_i),
+      .act_o        (act),
+      .sup_state_o  (sup_state),
+      .lock_o       (lock),
+      .events_o     (events),
+      .sup_err_o    (sup_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -84,7 +84,8 @@ module nnq_sup_formal
   logic                 any_act;
   logic                 recovery;
   logic                 own_act;
-  logic                 software_q;
+  logic                 load_req_q;
+  logic                 sw_restart_q;
   logic                 recovery_q;
   logic                 recovery_q2;
   logic                 recenter_lock_q;
@@ -93,10 +94,11 @@ module nnq_sup_formal
   logic [NNQ_EVT_W-1:0] events_q;
   logic [     AgeW-1:0] act_age_q;
 
-  assign software = sw_restart_i || load_req_i;
+  // A command acts in the cycle after its write
+  assign software = sw_restart_q || load_req_q;
   assign any_act  = software || act.restart || act.rebuild || act.recenter;
   assign recovery = sup_state inside {NNQ_SUP_REBUILD, NNQ_SUP_RECENTER, NNQ_SUP_RESTART};
-  assign own_act  = act.rebuild || act.recenter || (act.restart && !sw_restart_i);
+  assign own_act  = act.rebuild || act.recenter || (act.restart && !sw_restart_q);
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
@@ -104,7 +106,8 @@ module nnq_sup_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      software_q      <= 1'b0;
+      load_req_q      <= 1'b0;
+      sw_restart_q    <= 1'b0;
       recovery_q      <= 1'b0;
       recovery_q2     <= 1'b0;
       recenter_lock_q <= 1'b0;
@@ -113,7 +116,8 @@ module nnq_sup_formal
       events_q        <= '0;
       act_age_q       <= '1;
     end else begin
-      software_q      <= software;
+      load_req_q      <= load_cmd_i;
+      sw_restart_q    <= restart_cmd_i;
       recovery_q      <= recovery;
       recovery_q2     <= recovery_q;
       recenter_lock_q <= (sup_state == NNQ_SUP_RECENTER) && lock;
@@ -136,7 +140,7 @@ module nnq_sup_formal
   // cycle, so software pulses are never in consecutive cycles.
   assume property (@(posedge clk) started_q || !rst_n);
   assume property (@(posedge clk) !started_q || rst_n);
-  assume property (@(posedge clk) !(software && software_q));
+  assume property (@(posedge clk) !((load_cmd_i || restart_cmd_i) && software));
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -154,7 +158,7 @@ module nnq_sup_formal
 
   // A recovery is followed by ACQUIRE, by TRACK after a re-center under lock,
   // or by the restart of a software command in that cycle
-  assert property (@(posedge clk) !rst_n || !recovery_q || !recovery || sw_restart_i);
+  assert property (@(posedge clk) !rst_n || !recovery_q || !recovery || sw_restart_q);
   assert property (
     @(posedge clk) !rst_n || !recovery_q || sup_state != NNQ_SUP_TRACK || recenter_lock_q
   );
@@ -179,6 +183,6 @@ module nnq_sup_formal
   cover property (@(posedge clk) rst_n && lock && !lock_q);
   cover property (@(posedge clk) rst_n && act.rebuild);
   cover property (@(posedge clk) rst_n && act.recenter);
-  cover property (@(posedge clk) rst_n && act.restart && !sw_restart_i);
+  cover property (@(posedge clk) rst_n && act.restart && !sw_restart_q);
 
 endmodule

@@ -144,9 +144,10 @@ module nnq_top
   nnq_tap_set_t                   tap_bank;
   nnq_tap_set_t                   load_set;
   logic                           load_req;
+  logic                           load_cmd;
   nnq_sup_state_e                 sup_state;
   nnq_sup_act_t                   sup_act;
-  logic                           sw_restart;
+  logic                           restart_cmd;
   logic           [         31:0] sup_err;
   logic                           lock;
   logic                           los;
@@ -180,7 +181,8 @@ module nnq_top
       .tap_bank_i     (tap_bank),
       .load_set_o     (load_set),
       .load_req_o     (load_req),
-      .sw_restart_o   (sw_restart),
+      .load_cmd_o     (load_cmd),
+      .restart_cmd_o  (restart_cmd),
       .sup_state_i    (sup_state),
       .lock_i         (lock),
       .los_i          (los),
@@ -405,24 +407,24 @@ module nnq_top
   nnq_supervisor #(
       .CFG(CFG)
   ) u_supervisor (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .rcfg_i      (rcfg),
-      .y_i         (bf_y),
-      .y_tag_i     (bf_y_tag),
-      .e_tag_i     (err_tag),
-      .err_pow_i   (err_pow),
-      .tap_bank_i  (tap_bank),
-      .load_req_i  (load_req),
-      .sw_restart_i(sw_restart),
-      .qam_dec_i   (qam_dec),
-      .qam_err_i   (qam_err),
-      .qam_valid_i (qam_valid),
-      .act_o       (sup_act),
-      .sup_state_o (sup_state),
-      .lock_o      (lock),
-      .events_o    (sup_events),
-      .sup_err_o   (sup_err)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .rcfg_i       (rcfg),
+      .y_i          (bf_y),
+      .y_tag_i      (bf_y_tag),
+      .e_tag_i      (err_tag),
+      .err_pow_i    (err_pow),
+      .tap_bank_i   (tap_bank),
+      .load_cmd_i   (load_cmd),
+      .restart_cmd_i(restart_cmd),
+      .qam_dec_i    (qam_dec),
+      .qam_err_i    (qam_err),
+      .qam_valid_i  (qam_valid),
+      .act_o        (sup_act),
+      .sup_state_o  (sup_state),
+      .lock_o       (lock),
+      .events_o     (sup_events),
+      .sup_err_o    (sup_err)
   );
 
   // ---------------------------------------------------------------------------

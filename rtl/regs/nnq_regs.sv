@@ -29,7 +29,8 @@ module nnq_regs
     input  nnq_tap_set_t                                     tap_bank_i,
     output nnq_tap_set_t                                     load_set_o,
     output logic                                             load_req_o,
-    output logic                                             sw_restart_o,
+    output logic                                             load_cmd_o,
+    output logic                                             restart_cmd_o,
     input  nnq_sup_state_e                                   sup_state_i,
     input  logic                                             lock_i,
     input  logic                                             los_i,
@@ -200,12 +201,11 @@ module nnq_regs
   // ---------------------------------------------------------------------------
 
   // verilator lint_off UNUSEDSIGNAL
-  // Reads of the snapshot window take the live decode, and a write is known
-  // by write_ok alone
+  // A write is known by write_ok alone
   decode_t             decode_q;
   logic                write_q;
-  logic                complete;
   // verilator lint_on UNUSEDSIGNAL
+  logic                complete;
   logic                ready_q;
   logic    [StrbW-1:0] strb_q;
   word_t               read_data;
@@ -268,8 +268,10 @@ module nnq_regs
   logic                  pending_q;
   logic                  activated_q;
   logic                  snap_now;
+  logic                  write_next;
+  logic                  load_cmd_q;
+  logic                  restart_cmd_q;
   logic                  load_req_q;
-  logic                  sw_restart_q;
   nnq_rcfg_t             shadow_cfg;
   nnq_rcfg_t             staging_q;
   nnq_rcfg_t             active_q;
@@ -303,20 +305,31 @@ module nnq_regs
   assign rcfg_o          = active_q;
   assign cfg_activated_o = activated_q;
 
+  // The tap load and restart go to the supervisor in the cycle the write
+  // completes, from flops set by the bus one cycle before as write_ok is, so
+  // that its own flops take them with no path from the bus. The tap update
+  // sees the load one cycle later, with the supervisor's action.
+  assign write_next      = apb_i.psel && apb_i.pwrite && !complete;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_req_q   <= 1'b0;
-      sw_restart_q <= 1'b0;
+      load_cmd_q    <= 1'b0;
+      restart_cmd_q <= 1'b0;
+      load_req_q    <= 1'b0;
     end else begin
-      load_req_q   <= cmd_bits[CmdTapLoadBit];
-      sw_restart_q <= cmd_bits[CmdRestartBit];
+      load_cmd_q    <= write_next && decode.hit[REG_CMD]
+          && apb_i.pstrb[CmdTapLoadBit/8] && apb_i.pwdata[CmdTapLoadBit];
+      restart_cmd_q <= write_next && decode.hit[REG_CMD]
+          && apb_i.pstrb[CmdRestartBit/8] && apb_i.pwdata[CmdRestartBit];
+      load_req_q <= load_cmd_q;
     end
   end
 
   // The snapshot is taken in the command's own cycle, so the next read sees it
-  assign snap_now = cmd_bits[CmdSnapshotBit];
-  assign load_req_o = load_req_q;
-  assign sw_restart_o = sw_restart_q;
+  assign snap_now      = cmd_bits[CmdSnapshotBit];
+  assign load_cmd_o    = load_cmd_q;
+  assign restart_cmd_o = restart_cmd_q;
+  assign load_req_o    = load_req_q;
 
   // ---------------------------------------------------------------------------
   // Tap snapshot and load buffer
@@ -344,10 +357,10 @@ module nnq_regs
       .tap_i        (decode_q.tap),
       .write_tap_i  (write_tap),
       .write_mask_i (write_tap_mask),
-      .read_filter_i(decode.filter),
-      .read_tap_i   (decode.tap),
-      .snap_read_i  (decode.snap_tap),
-      .load_read_i  (decode.load_tap),
+      .read_filter_i(decode_q.filter),
+      .read_tap_i   (decode_q.tap),
+      .snap_read_i  (decode_q.snap_tap),
+      .load_read_i  (decode_q.load_tap),
       .read_data_o  (tap_read_data),
       .snap_phase_o (snap_phase),
       .load_taps_o  (load_taps)
@@ -427,10 +440,21 @@ module nnq_regs
 
   // The checker clears a whole count, so only a write with every strobe set
   // clears it. A partial write leaves the count alone to avoid losing bytes
-  // it did not select.
-  for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_prbs_clear
-    assign prbs_clear_o[pol] = CFG.EN_PRBS && write_ok && decode_q.hit[PrbsErrReg[pol]] && &strb_q;
+  // it did not select. The clear is set by the bus one cycle ahead, as the
+  // commands are, so it leaves the unit from a flop.
+  logic [NNQ_POLS-1:0] prbs_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prbs_clear_q <= '0;
+    end else begin
+      for (int unsigned pol = 0; pol < NNQ_POLS; pol++) begin
+        prbs_clear_q[pol] <= CFG.EN_PRBS && write_next && decode.hit[PrbsErrReg[pol]] && &apb_i.pstrb;
+      end
+    end
   end
+
+  assign prbs_clear_o = prbs_clear_q;
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -467,38 +491,15 @@ module nnq_regs
     end
   end
 
-  // Only a write changes the stored words and the tap windows, and no write
-  // completes between the setup of a read and its first access cycle. Their
-  // part of the read mux is therefore formed from the address of the bus in
-  // every selected cycle and registered, so that the access cycle adds only
-  // the live status values.
-  function automatic logic stored_register(int unsigned r);
-    return RegMap[r].access == ACC_RW || r == REG_ID || r == REG_BUILD;
-  endfunction
-
-  word_t stored_read;
-  word_t stored_read_q;
-  word_t live_read;
-
+  // A read completes in its second access cycle, so the whole read mux is
+  // formed in the first one from the decode of the setup phase, and no path
+  // runs from the bus address to the read data register.
   always_comb begin
-    stored_read = tap_read_data;
-    live_read   = '0;
+    read_data = tap_read_data;
     for (int unsigned r = 0; r < NumRegs; r++) begin
-      if (stored_register(r)) begin
-        stored_read |= decode.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
-      end else begin
-        live_read |= decode_q.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
-      end
+      read_data |= decode_q.hit[r] ? reg_value[r] & RegMap[r].fields : '0;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (apb_i.psel) begin
-      stored_read_q <= stored_read;
-    end
-  end
-
-  assign read_data = stored_read_q | live_read;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -514,9 +515,9 @@ module nnq_regs
   // iff sees the current reset, which is already released at the release edge.
 
   // verilog_format: off
-  a_stored_read_current : assert property (
+  a_read_decode_current : assert property (
     @(posedge clk) disable iff (!rst_n)
-    rst_n && apb_i.psel && apb_i.penable && !apb_i.pwrite |-> stored_read_q == stored_read
+    rst_n && apb_i.psel && apb_i.penable && !apb_i.pwrite |-> decode_q == decode
   );
 
   a_decode_onehot : assert property (
@@ -549,14 +550,19 @@ module nnq_regs
     rst_n && !cfg_activated_o |-> rcfg_o == $past(rcfg_o)
   );
 
+  a_load_cmd_predicted : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    load_cmd_o == cmd_bits[CmdTapLoadBit]
+  );
+
+  a_restart_cmd_predicted : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    restart_cmd_o == cmd_bits[CmdRestartBit]
+  );
+
   a_load_after_command : assert property (
     @(posedge clk) disable iff (!rst_n)
     rst_n && load_req_o |-> $past(write_ok && decode_q.hit[REG_CMD])
-  );
-
-  a_restart_after_command : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    rst_n && sw_restart_o |-> $past(write_ok && decode_q.hit[REG_CMD])
   );
 
   a_event_sets_raw : assert property (
@@ -576,7 +582,7 @@ module nnq_regs
   for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_prbs_clear_check
     a_prbs_clear_on_full_write : assert property (
       @(posedge clk) disable iff (!rst_n)
-      prbs_clear_o[pol] |-> write_ok && decode_q.hit[PrbsErrReg[pol]] && strb_q == '1
+      prbs_clear_o[pol] == (CFG.EN_PRBS && write_ok && decode_q.hit[PrbsErrReg[pol]] && strb_q == '1)
     );
   end
 

@@ -43,8 +43,9 @@ module nnq_sup_fsm
     input logic off_grid_i,
     input logic off_grid_keep_i,
 
-    input logic load_req_i,
-    input logic sw_restart_i,
+    // Tap load and restart written in this cycle
+    input logic load_cmd_i,
+    input logic restart_cmd_i,
 
     output nnq_sup_act_t                   act_o,
     output logic                           act_any_o,
@@ -64,6 +65,24 @@ module nnq_sup_fsm
   localparam int unsigned AcqW = 16;
 
   localparam int unsigned NormCmpW = $bits(rcfg_i.norm_max);
+
+  // ---------------------------------------------------------------------------
+  // Software commands
+  // ---------------------------------------------------------------------------
+
+  // A command acts in the cycle after its write, from these flops
+  logic load_req_q;
+  logic sw_restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_req_q   <= 1'b0;
+      sw_restart_q <= 1'b0;
+    end else begin
+      load_req_q   <= load_cmd_i;
+      sw_restart_q <= restart_cmd_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Evaluation timer
@@ -275,16 +294,16 @@ module nnq_sup_fsm
   logic sup_recenter;
 
   assign sup_restart = (state_q == NNQ_SUP_RESTART);
-  assign sup_rebuild = (state_q == NNQ_SUP_REBUILD) && !sw_restart_i && !load_req_i;
-  assign sup_recenter = (state_q == NNQ_SUP_RECENTER) && !sw_restart_i && !load_req_i;
+  assign sup_rebuild = (state_q == NNQ_SUP_REBUILD) && !sw_restart_q && !load_req_q;
+  assign sup_recenter = (state_q == NNQ_SUP_RECENTER) && !sw_restart_q && !load_req_q;
 
-  assign act_o.restart = sw_restart_i || sup_restart;
+  assign act_o.restart = sw_restart_q || sup_restart;
   assign act_o.rebuild = sup_rebuild;
   assign act_o.rebuild_r = sup_rebuild ? rebuild_r_q : '0;
   assign act_o.recenter = sup_recenter;
   assign act_o.recenter_up = sup_recenter && recenter_up_q;
 
-  assign act_any_o = sw_restart_i || load_req_i
+  assign act_any_o = sw_restart_q || load_req_q
                   || (state_q inside {NNQ_SUP_RESTART, NNQ_SUP_REBUILD, NNQ_SUP_RECENTER});
 
   always_comb begin
@@ -324,9 +343,9 @@ module nnq_sup_fsm
     events_o[NNQ_EVT_LOCK_LOST]   = !lock_q && lock_shown_q;
     events_o[NNQ_EVT_REBUILD]     = act_o.rebuild;
     events_o[NNQ_EVT_RECENTER]    = act_o.recenter;
-    events_o[NNQ_EVT_RESTART_DIV] = sup_restart && restart_div_q && !sw_restart_i;
-    events_o[NNQ_EVT_RESTART_TMO] = sup_restart && !restart_div_q && !sw_restart_i;
-    events_o[NNQ_EVT_RESTART_SW]  = sw_restart_i;
+    events_o[NNQ_EVT_RESTART_DIV] = sup_restart && restart_div_q && !sw_restart_q;
+    events_o[NNQ_EVT_RESTART_TMO] = sup_restart && !restart_div_q && !sw_restart_q;
+    events_o[NNQ_EVT_RESTART_SW]  = sw_restart_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -369,7 +388,7 @@ module nnq_sup_fsm
   assert property (
     @(posedge clk) disable iff (!rst_n)
     sup_state_o inside {NNQ_SUP_REBUILD, NNQ_SUP_RECENTER, NNQ_SUP_RESTART}
-    |=> sup_state_o inside {NNQ_SUP_ACQUIRE, NNQ_SUP_TRACK} || sw_restart_i
+    |=> sup_state_o inside {NNQ_SUP_ACQUIRE, NNQ_SUP_TRACK} || sw_restart_q
   );
 
   a_track_after_recenter :
@@ -393,7 +412,7 @@ module nnq_sup_fsm
   logic own_act;
 
   assign recovery_shown = sup_state_o inside {NNQ_SUP_REBUILD, NNQ_SUP_RECENTER, NNQ_SUP_RESTART};
-  assign own_act = act_o.rebuild || act_o.recenter || (act_o.restart && !sw_restart_i);
+  assign own_act = act_o.rebuild || act_o.recenter || (act_o.restart && !sw_restart_q);
 
   // A software restart can follow a recovery once, never twice
   a_recovery_bound :
@@ -427,10 +446,10 @@ module nnq_sup_fsm
   end
 
   a_restart_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) sw_restart_i |=> !sw_restart_i);
+  assert property (@(posedge clk) disable iff (!rst_n) restart_cmd_i |=> !restart_cmd_i);
 
   a_load_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) load_req_i |=> !load_req_i);
+  assert property (@(posedge clk) disable iff (!rst_n) load_cmd_i |=> !load_cmd_i);
 
   // A window off the grid never counts toward lock, and one far off it never keeps lock
   a_off_grid_not_good :

@@ -24,8 +24,8 @@ module nnq_supervisor
     // verilator lint_on UNUSEDSIGNAL
     input logic         [NNQ_ERRPOW_W-1:0]        err_pow_i,
     input nnq_tap_set_t                           tap_bank_i,
-    input logic                                   load_req_i,
-    input logic                                   sw_restart_i,
+    input logic                                   load_cmd_i,
+    input logic                                   restart_cmd_i,
 
     // 16QAM beat sums of the SNR estimate (cycle t + 56)
     input logic [NNQ_POLS-1:0][QAM_POWER_W-1:0] qam_dec_i,
@@ -387,8 +387,8 @@ module nnq_supervisor
       .qam_all_i      (win_qam_all),
       .off_grid_i     (off_grid),
       .off_grid_keep_i(off_grid_keep),
-      .load_req_i     (load_req_i),
-      .sw_restart_i   (sw_restart_i),
+      .load_cmd_i     (load_cmd_i),
+      .restart_cmd_i  (restart_cmd_i),
       .act_o          (act_o),
       .act_any_o      (act_any),
       .sup_state_o    (sup_state_o),

@@ -249,7 +249,6 @@ class RegModel:
         self.pending = 0
         self.activated = 0
         self.load_req = 0
-        self.restart = 0
         self.counts = [0] * len(COUNTERS)
         self.snap = [(0, 0)] * (NUM_FILTERS * NUM_TAPS)
         self.snap_phase = 0
@@ -320,7 +319,6 @@ class RegModel:
             "irq": int(self.raw & self.words["IRQ_ENABLE"] != 0),
             "cfg_activated": self.activated,
             "load_req": self.load_req,
-            "sw_restart": self.restart,
             "load_phase": self.words["LOAD_PHASE"],
             "load_re": sum(re_part << (TAP_W * i) for i, (re_part, _) in enumerate(self.load)),
             "load_im": sum(im_part << (TAP_W * i) for i, (_, im_part) in enumerate(self.load)),
@@ -343,6 +341,12 @@ class RegModel:
         if (complete and inp["pwrite"] and not err and BY_OFFSET.get(inp["paddr"]) in PRBS_ERR
                 and inp["pstrb"] == 0xF and self.build.en_prbs):
             out["prbs_clear"] = 1 << PRBS_ERR.index(BY_OFFSET[inp["paddr"]])
+        # Tap load and restart go to the supervisor in the cycle the write completes
+        out["load_cmd"] = out["restart_cmd"] = 0
+        if complete and inp["pwrite"] and not err and BY_OFFSET.get(inp["paddr"]) == "CMD":
+            bits = inp["pwdata"] & byte_mask(inp["pstrb"])
+            out["load_cmd"] = bits >> 2 & 1
+            out["restart_cmd"] = bits >> 3 & 1
         if complete and not inp["pwrite"]:
             out["prdata"] = self.read_hold
         return out
@@ -358,7 +362,7 @@ class RegModel:
                                   and (not inp["penable"] or not self.ready)))
         self.ready = 1
 
-        clear = commit = snap = load = restart = 0
+        clear = commit = snap = load = 0
         count_clear = [0] * len(COUNTERS)
         if complete and inp["pwrite"]:
             addr, data, strb = inp["paddr"], inp["pwdata"], inp["pstrb"]
@@ -379,7 +383,6 @@ class RegModel:
                 elif key == "CMD":
                     bits = data & mask
                     commit, snap, load = bits & 1, bits >> 1 & 1, bits >> 2 & 1
-                    restart = bits >> 3 & 1
                 elif key in COUNTERS:
                     count_clear[COUNTERS.index(key)] = mask & COUNT_MAX
 
@@ -394,7 +397,6 @@ class RegModel:
             self.snap = list(inp["bank"])
             self.snap_phase = inp["bank_phase"]
         self.load_req = load
-        self.restart = restart
         self.raw = (self.raw & ~clear) | inp["events"]
 
         # The clear takes the strobed bytes, and an increment in the same clock
@@ -410,7 +412,7 @@ class RegModel:
 
 IDLE = {"psel": 0, "penable": 0, "pwrite": 0, "paddr": 0, "pwdata": 0, "pstrb": 0}
 
-OUTPUTS = ["pready", "pslverr", "prdata", "irq", "cfg_activated", "load_req", "sw_restart",
+OUTPUTS = ["pready", "pslverr", "prdata", "irq", "cfg_activated", "load_req", "load_cmd", "restart_cmd",
            "load_phase", "load_re", "load_im", "cfg_grad_pos", "prbs_clear"] + list(CFG_FIELDS)
 
 MONITOR_PORTS = ["snr_x", "snr_y", "snr_valid", "ted_word", "ted_integ", "prbs_sync"]
@@ -684,7 +686,7 @@ async def test_reset_values(dut):
     }
     for port, value in supervisor.items():
         assert sample[port] == value, f"{port} resets to {sample[port]}"
-    assert sample["sw_restart"] == 0
+    assert sample["restart_cmd"] == 0 and sample["load_cmd"] == 0
 
     # Monitor and timing loop fields, PRBS31 only where the checker is built
     assert build.reset_value("TED_CTRL") == 0x00070000
@@ -909,6 +911,7 @@ async def test_snapshot_and_load(dut):
     assert await bench.write(offset("CMD"), 4) == 0
     c = bench.cycle - 1
     await bench.idle(2)
+    assert [hist[t]["load_cmd"] for t in range(c, c + 3)] == [1, 0, 0]
     assert [hist[t]["load_req"] for t in range(c, c + 3)] == [0, 1, 0]
     assert hist[c + 1]["load_re"] == pack_taps(buffer, 0)
     assert hist[c + 1]["load_im"] == pack_taps(buffer, 1)
@@ -1091,7 +1094,7 @@ async def test_reset_mid_traffic(dut):
     await bench.tick({"psel": 1, "penable": 1, "pwrite": 1, "paddr": offset("CMD"),
                       "pwdata": 8, "pstrb": 0xF}, rst_n=0)
     await bench.idle(3)
-    assert all(h["sw_restart"] == 0 for h in bench.history[-4:])
+    assert all(h["restart_cmd"] == 0 for h in bench.history[-4:])
 
     # Random traffic with resets at random points
     bench.random_events = 0.1
@@ -1153,12 +1156,12 @@ async def test_restart_command(dut):
     bench = await make_bench(dut, 11)
     hist = bench.history
 
-    # One pulse in the cycle after the access phase
+    # One pulse to the supervisor in the cycle of the access phase
     assert await bench.write(offset("CMD"), 8) == 0
     c = bench.cycle - 1
     await bench.idle(3)
-    assert [hist[t]["sw_restart"] for t in range(c - 1, c + 4)] == [0, 0, 1, 0, 0]
-    assert all(hist[t]["load_req"] == 0 for t in range(c - 1, c + 4))
+    assert [hist[t]["restart_cmd"] for t in range(c - 1, c + 4)] == [0, 1, 0, 0, 0]
+    assert all(hist[t]["load_req"] == 0 and hist[t]["load_cmd"] == 0 for t in range(c - 1, c + 4))
 
     # Back-to-back commands give one pulse each
     starts = []
@@ -1166,15 +1169,15 @@ async def test_restart_command(dut):
         assert await bench.write(offset("CMD"), 8) == 0
         starts.append(bench.cycle - 1)
     await bench.idle(2)
-    pulses = [h["cycle"] for h in hist[starts[0]:] if h["sw_restart"]]
-    assert pulses == [t + 1 for t in starts]
+    pulses = [h["cycle"] for h in hist[starts[0]:] if h["restart_cmd"]]
+    assert pulses == starts
 
     # Every command bit in one write acts in the same clock
     assert await bench.write(offset("CTRL"), 0x72) == 0
     assert await bench.write(offset("CMD"), 0xF) == 0
     c = bench.cycle - 1
     await bench.idle(3)
-    assert hist[c + 1]["sw_restart"] == 1 and hist[c + 1]["load_req"] == 1
+    assert hist[c]["restart_cmd"] == 1 and hist[c]["load_cmd"] == 1 and hist[c + 1]["load_req"] == 1
     assert hist[c + 2]["cfg_activated"] == 1 and hist[c + 2]["cfg_cr_bypass"] == 0
     data, _ = await bench.read(tap_offset(SNAP_TAP_BASE, 0, 0))
     assert data == tap_word(*hist[c]["inp"]["bank"][0])
@@ -1186,7 +1189,7 @@ async def test_restart_command(dut):
     assert await bench.write(offset("CMD") + 1, 8) == 1
     assert await bench.write(offset("IRQ_STATUS"), 8) == 0
     await bench.idle(3)
-    assert all(h["sw_restart"] == 0 for h in hist[mark:])
+    assert all(h["restart_cmd"] == 0 for h in hist[mark:])
 
 
 async def read_counters(bench):

@@ -25,8 +25,8 @@ module nnq_supervisor_tb
     input logic [             NNQ_ERRPOW_W-1:0] err_pow_i,
     input logic [     $bits(nnq_tap_set_t)-1:0] tap_bank_i,
     input logic [                          3:0] tag_rest_i,
-    input logic                                 load_req_i,
-    input logic                                 sw_restart_i,
+    input logic                                 load_cmd_i,
+    input logic                                 restart_cmd_i,
 
     input logic [QamW-1:0] qam_dec_x_i,
     input logic [QamW-1:0] qam_dec_y_i,
@@ -117,24 +117,24 @@ module nnq_supervisor_tb
   nnq_supervisor #(
       .CFG(CFG)
   ) u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rcfg_i      (rcfg),
-      .y_i         (y_i),
-      .y_tag_i     (y_tag),
-      .e_tag_i     (e_tag),
-      .err_pow_i   (err_pow_i),
-      .tap_bank_i  (tap_bank_i),
-      .load_req_i  (load_req_i),
-      .sw_restart_i(sw_restart_i),
-      .qam_dec_i   ({qam_dec_y_i, qam_dec_x_i}),
-      .qam_err_i   ({qam_err_y_i, qam_err_x_i}),
-      .qam_valid_i (qam_valid_i),
-      .act_o       (act),
-      .sup_state_o (sup_state),
-      .lock_o      (lock_o),
-      .events_o    (events_o),
-      .sup_err_o   (sup_err_o)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rcfg_i       (rcfg),
+      .y_i          (y_i),
+      .y_tag_i      (y_tag),
+      .e_tag_i      (e_tag),
+      .err_pow_i    (err_pow_i),
+      .tap_bank_i   (tap_bank_i),
+      .load_cmd_i   (load_cmd_i),
+      .restart_cmd_i(restart_cmd_i),
+      .qam_dec_i    ({qam_dec_y_i, qam_dec_x_i}),
+      .qam_err_i    ({qam_err_y_i, qam_err_x_i}),
+      .qam_valid_i  (qam_valid_i),
+      .act_o        (act),
+      .sup_state_o  (sup_state),
+      .lock_o       (lock_o),
+      .events_o     (events_o),
+      .sup_err_o    (sup_err_o)
   );
 
   assign act_restart_o     = act.restart;

@@ -304,11 +304,13 @@ class Bench:
         self.counts = {}
         self.last_sw = -10
         self.last_load = -10
+        # Software pulses of the current cycle, written one cycle before
+        self.pulses = (0, 0)
 
     def idle_inputs(self):
         dut = self.dut
-        dut.load_req_i.value = 0
-        dut.sw_restart_i.value = 0
+        dut.load_cmd_i.value = 0
+        dut.restart_cmd_i.value = 0
         dut.y_valid_i.value = 0
         dut.e_valid_i.value = 0
         dut.e_hold_i.value = 0
@@ -399,11 +401,11 @@ class Bench:
         dut.rst_n.value = 1
         self.model.reset()
         self.beats = {}
+        self.pulses = (0, 0)
 
-    def pick_pulses(self, rate):
-        """Software load and restart, never in consecutive cycles, as the bus spaces them."""
+    def pick_pulses(self, rate, t):
+        """Software load and restart of cycle t, never in consecutive cycles, as the bus spaces them."""
         rng = self.rng
-        t = self.t
         model = self.model
         if rate > 0:
             # Aim some pulses at the cycles where they meet a decision or an action
@@ -476,14 +478,9 @@ class Bench:
         self.drive_config()
         dut.tap_bank_i.value = pack_bank(stim.bank, rng.getrandbits(1))
 
-        if force is None:
-            load, sw = self.pick_pulses(pulse_rate)
-        else:
-            load, sw = force
-            self.last_load = t if load else self.last_load
-            self.last_sw = t if sw else self.last_sw
-        dut.load_req_i.value = load
-        dut.sw_restart_i.value = sw
+        # The unit acts on a command one cycle after its write, so the pulses
+        # of this cycle were written in the cycle before
+        load, sw = self.pulses
 
         seen_beat = seen if (seen is not None and seen["valid"]) else None
         decisions = self.model.decisions
@@ -494,6 +491,16 @@ class Bench:
             self.place_threshold()
         await Timer(1, "ns")
         self.check(expect)
+
+        # Command written in this cycle, with the model as it enters the next
+        if force is None:
+            self.pulses = self.pick_pulses(pulse_rate, t + 1)
+        else:
+            self.pulses = force
+            self.last_load = t + 1 if force[0] else self.last_load
+            self.last_sw = t + 1 if force[1] else self.last_sw
+        dut.load_cmd_i.value = self.pulses[0]
+        dut.restart_cmd_i.value = self.pulses[1]
 
         if expect["state"] >= 2 and (load or sw):
             self.note("action meets software")
@@ -821,8 +828,9 @@ async def test_grid_abort(dut):
     gained = 0
     for block in range(12):
         await run_grid(bench, ("far", "far") if block % 2 else ("far", "on"), rng.randrange(40, 90))
-        # Beats from 7 cycles before the write on belong to the next window
-        await run_grid(bench, ("on", "on"), 7)
+        # Beats from 7 cycles before the command takes effect on belong to the
+        # next window. The command is written in the last of them.
+        await run_grid(bench, ("on", "on"), 6)
         await bench.cycle(pulse_rate=0, force=(1, 0) if block % 3 else (0, 1))
         before = bench.counts.get("lock gained", 0)
         await run_grid(bench, ("on", "on"), 200)
@@ -910,12 +918,14 @@ async def test_decision_meets_action(dut):
         placed = False
         for _ in range(400):
             evaluation = bench.model.evaluation
-            due = evaluation is not None and bench.t == evaluation["close"] + 44
+            # The command is written one cycle before the decision it meets
+            due = evaluation is not None and bench.t + 1 == evaluation["close"] + 44
             if (due and not placed and bench.model.lock == want_lock
-                    and bench.t - max(bench.last_load, bench.last_sw) > 1):
+                    and bench.t + 1 - max(bench.last_load, bench.last_sw) > 1):
                 placed = True
                 bench.note("decision met by an action in " + ("track" if bench.model.lock else "acquire"))
                 await bench.cycle(pulse_rate=0, force=force)
+                await bench.cycle(pulse_rate=0)
                 assert not bench.model.lock, "no TRACK from a decision in the cycle of an action"
                 await run_grid(bench, stim.grid, 2)
                 break
