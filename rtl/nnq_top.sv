@@ -86,8 +86,9 @@ module nnq_top
   );
 
   // Beats are accepted from the cycle after the reset release, from a flop of
-  // their own so the reset tree stays off the port paths. The register file
-  // holds its own copy of this flop for the APB ports.
+  // their own so the reset tree stays off the port paths. The ingest gates
+  // the valid with it at its input registers, and the register file holds
+  // its own copy of this flop for the APB ports.
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       ready_q <= 1'b0;
@@ -105,8 +106,7 @@ module nnq_top
   nnq_apb_req_t apb_req;
   nnq_apb_rsp_t apb_rsp;
 
-  // Beats are dropped while the block is in reset
-  assign adc_beat.valid              = adc_valid_i & ready_q;
+  assign adc_beat.valid              = adc_valid_i;
   assign adc_beat.lanes[NNQ_LANE_XI] = adc_xi_i;
   assign adc_beat.lanes[NNQ_LANE_XQ] = adc_xq_i;
   assign adc_beat.lanes[NNQ_LANE_YI] = adc_yi_i;
@@ -213,6 +213,7 @@ module nnq_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .adc_i          (adc_beat),
+      .ready_i        (ready_q),
       .rcfg_i         (rcfg),
       .cfg_activated_i(cfg_activated),
       .samples_o      (bf_in),
@@ -448,7 +449,7 @@ module nnq_top
   // The whole main path is checked at once, so the history is long
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_sync_n) out_valid_o |-> $past(
-      adc_beat.valid, NNQ_LAT_TOTAL
+      adc_valid_i && ready_q, NNQ_LAT_TOTAL
   ));
   // verilator lint_on TICKCOUNT
 

@@ -12,7 +12,7 @@ bind nnq_top nnq_top_cover #(
     .penable      (penable_i),
     .pwrite       (pwrite_i),
     .pready       (pready_o),
-    .adc_valid    (adc_beat.valid),
+    .adc_valid    (adc_valid_i && ready_q),
     .cfg_activated(cfg_activated),
     .act          (sup_act),
     .lock         (lock),
@@ -86,7 +86,7 @@ bind nnq_tap_bank nnq_tap_cover u_cover (
 bind nnq_ingest nnq_ingest_cover u_cover (
     .clk      (clk),
     .rst_n    (rst_n),
-    .adc_valid(adc_i.valid),
+    .adc_valid(adc_valid),
     .activated(cfg_activated_i),
     .pending  (swap_pending_q),
     .due      (swap_pending_q && swap_count_q == SwapCount),

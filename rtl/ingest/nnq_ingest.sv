@@ -20,6 +20,8 @@ module nnq_ingest
     // verilator lint_on SYNCASYNCNET
 
     input adc_beat_t adc_i,
+    // Beats are dropped until this is set after the reset release
+    input logic      ready_i,
 
     // verilator lint_off UNUSEDSIGNAL
     // Only the format, gradient positions and ingest fields are read here
@@ -61,9 +63,12 @@ module nnq_ingest
   // ---------------------------------------------------------------------------
 
   nnq_tag_t tag_q        [1:NNQ_LAT_ING];
+  logic     adc_valid;
   logic     prev_valid_q;
   logic     beat_low;
   logic     los_next;
+
+  assign adc_valid = adc_i.valid && ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,11 +77,11 @@ module nnq_ingest
         tag_q[stage] <= '0;
       end
     end else begin
-      prev_valid_q      <= adc_i.valid;
+      prev_valid_q      <= adc_valid;
 
       tag_q[1]          <= '0;
-      tag_q[1].valid    <= adc_i.valid;
-      tag_q[1].first    <= adc_i.valid && !prev_valid_q;
+      tag_q[1].valid    <= adc_valid;
+      tag_q[1].first    <= adc_valid && !prev_valid_q;
       tag_q[1].slip     <= NNQ_SLIP_NONE;
 
       tag_q[2]          <= tag_q[1];
@@ -238,6 +243,7 @@ module nnq_ingest
         .clk         (clk),
         .rst_n       (rst_n),
         .valid_i     (adc_i.valid),
+        .ready_i     (ready_i),
         .samples_i   (adc_i.lanes[lane]),
         .dc_en_i     (rcfg_i.dc_en),
         .dc_shift_i  (rcfg_i.dc_shift),
@@ -268,7 +274,7 @@ module nnq_ingest
       valid_history_q <= '0;
     end else begin
       settled_q       <= {settled_q[NNQ_LAT_ING-2:0], 1'b1};
-      valid_history_q <= {valid_history_q[NNQ_LAT_ING-2:0], adc_i.valid};
+      valid_history_q <= {valid_history_q[NNQ_LAT_ING-2:0], adc_valid};
     end
   end
 

@@ -14,8 +14,9 @@ module nnq_ingest_lane
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    // Raw beat, cycle t
+    // Raw beat, cycle t, taken only once ready_i is set after the reset release
     input logic                        valid_i,
+    input logic                        ready_i,
     input logic [S-1:0][NNQ_ADC_W-1:0] samples_i,
 
     // Active configuration. The shifts are read one stage and the AGC target
@@ -120,7 +121,7 @@ module nnq_ingest_lane
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[LastStage-1:1], valid_i};
+      valid_q <= {valid_q[LastStage-1:1], valid_i && ready_i};
     end
   end
 

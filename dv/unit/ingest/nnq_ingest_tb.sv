@@ -13,6 +13,7 @@ module nnq_ingest_tb
     input logic rst_n,
 
     input logic                             adc_valid_i,
+    input logic                             ready_i,
     input logic [NNQ_LANES*S*NNQ_ADC_W-1:0] adc_lanes_i,
 
     input logic                              fmt_i,
@@ -84,6 +85,7 @@ module nnq_ingest_tb
       .clk            (clk),
       .rst_n          (rst_n),
       .adc_i          (adc),
+      .ready_i        (ready_i),
       .rcfg_i         (rcfg),
       .cfg_activated_i(cfg_activated_i),
       .samples_o      (samples_o),

@@ -94,6 +94,7 @@ class Segment:
         self.cfg = cfg
         self.activated = activated
         self.n = len(valid)
+        self.ready = np.ones(self.n, dtype=bool)
 
 
 def make_segment(rng, s_len, n, changes, offsets, sigma, quiet=None):
@@ -129,6 +130,7 @@ def unpack_fields(word, width, count):
 def drive(dut, seg, c):
     live = c < seg.n
     dut.adc_valid_i.value = int(seg.valid[c]) if live else 0
+    dut.ready_i.value = int(seg.ready[c]) if live else 1
     dut.adc_lanes_i.value = pack_lanes(seg.data[c]) if live else 0
     conf = seg.cfg[c]
     dut.fmt_i.value = conf["fmt"]
@@ -147,6 +149,7 @@ def drive(dut, seg, c):
 
 def drive_idle(dut):
     dut.adc_valid_i.value = 0
+    dut.ready_i.value = 0
     dut.adc_lanes_i.value = 0
     dut.cfg_activated_i.value = 0
     dut.fmt_i.value = 0
@@ -201,7 +204,8 @@ async def run_segment(dut, seg, s_len, stop=None):
 
 
 def check_segment(dut, seg, seen, label):
-    expected, tags, in_force = ref.run(seg.valid, seg.data.tolist(), seg.cfg, seg.activated)
+    taken = np.logical_and(seg.valid, seg.ready)
+    expected, tags, in_force = ref.run(taken, seg.data.tolist(), seg.cfg, seg.activated)
     errors = []
     checked = 0
     for out_cycle in sorted(seen):
@@ -359,6 +363,22 @@ async def test_reset_mid_traffic(dut):
                           offsets=(-5, 0, 12, 60), sigma=25)
     seen = await run_segment(dut, second, s_len)
     check_segment(dut, second, seen, "after reset")
+
+
+@cocotb.test()
+async def test_beats_before_ready(dut):
+    """Beats offered before the ready flop is set after the reset release are dropped."""
+    s_len = sample_count(dut)
+    rng = np.random.default_rng(SEED + 2)
+    seg = make_segment(rng, s_len, 200, [(60, {"dc_shift": 3, "agc_shift": 5})],
+                       offsets=(25, -30, 10, 0), sigma=30)
+    seg.valid[:8] = True
+    seg.ready[:3] = False
+    seg.valid[90:94] = True
+    seg.ready[90:92] = False
+    await start(dut)
+    seen = await run_segment(dut, seg, s_len)
+    check_segment(dut, seg, seen, "before ready")
 
 
 # -----------------------------------------------------------------------------
