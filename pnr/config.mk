@@ -36,13 +36,15 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 
 # A glue layout has a pin for every net between the unit's own cells and
 # its slices, several thousand for the larger units, so its core is sized
-# for the pins on its edges rather than for its cells. The supervisor's glue
-# and the compensator's top-level and combine glue hold a few cells only, and
-# their cores are kept wide enough for the power grid.
+# for the pins on its edges rather than for its cells. The supervisor's glue,
+# the top-level glue of both blocks and the compensator's combine glue hold a
+# few cells only, and their cores are kept wide enough for the power grid and
+# the hold buffers of their outputs.
 GLUE_UTILIZATION_nnq_sup_taps_glue    = 35
 GLUE_UTILIZATION_nnq_butterfly_glue   = 20
 GLUE_UTILIZATION_nnq_tap_update_glue  = 18
 GLUE_UTILIZATION_nnq_supervisor_glue  = 2
+GLUE_UTILIZATION_nnq_top_glue         = 2
 GLUE_UTILIZATION_nnq_cdc_mult_glue    = 25
 GLUE_UTILIZATION_nnq_cdc_top_glue     = 2
 GLUE_UTILIZATION_nnq_cdc_combine_glue = 2
@@ -97,9 +99,10 @@ HOLD_BUFFER_CELLS_nnq_sup_energy_band = HB*xp67_ASAP7_75t_R
 HOLD_BUFFER_CELLS_nnq_sup_taps_glue   = HB*xp67_ASAP7_75t_R
 export HOLD_BUFFER_CELLS ?= $(HOLD_BUFFER_CELLS_$(PNR_NAME))
 
-# The compensator's stages and glue pad nearly every output, more than one
-# repair may insert, so their repair runs in rounds
-ifneq ($(filter nnq_cdc_%,$(PNR_NAME)),)
+# The compensator's stages and glue, and the equalizer's top-level glue,
+# pad nearly every output, more than one repair may insert, so their repair
+# runs in rounds
+ifneq ($(filter nnq_cdc_% nnq_top_glue,$(PNR_NAME)),)
 export HOLD_REPAIR_ROUNDS   = 4
 endif
 
