@@ -1203,7 +1203,7 @@ class NnqModel:
     # -------------------------------------------------------------------------
 
     def _window_clear(self):
-        self._window = {"count": 0, "first": None, "E": 0, "PX": 0, "PY": 0,
+        self._window = {"count": 0, "first": None, "win_log2": None, "E": 0, "PX": 0, "PY": 0,
                         "QX": 0, "QY": 0, "qam": False, "qpsk": False, "beats": [],
                         "C": [[0, 0] for _ in sup.LAGS]}
 
@@ -1238,6 +1238,7 @@ class NnqModel:
         window["count"] += 1
         if window["first"] is None:
             window["first"] = beat.t
+            window["win_log2"] = cfg.win_log2
         window["E"] += beat.errpow
         px, py, qx, qy, corr = sup.beat_sums(beat.y, beat.pos, self.P)
         window["PX"] += px
@@ -1251,8 +1252,9 @@ class NnqModel:
             total[0] += re
             total[1] += im
 
-        # close with the 2^W-th beat, against the bank in force now, W(t - 8)
-        win_log2 = cfg.win_log2
+        # close with the 2^W-th beat, W taken with the first beat, against
+        # the bank in force now, W(t - 8)
+        win_log2 = window["win_log2"]
         if window["count"] < (1 << win_log2):
             return
         taps = self._acc >> ACC_FRAC

@@ -1518,6 +1518,100 @@ def test_window_skips_gap_and_uses_beats_counted():
     assert model.apb_read(nm.REG_SUP_ERR)[0] == model.decisions[-1]["E"]
 
 
+def window_log(model, arrivals):
+    """Error power sum of the beats that arrived in the given cycles."""
+    return sum(int(model.log[t]["errpow"]) for t in arrivals)
+
+
+def test_window_keeps_its_length_when_lowered():
+    # WIN_LOG2 lowered from 7 to 6 after 100 beats: the open window still
+    # closes with its 128th beat, E and the means shift by 7, and the next
+    # window has 64 beats
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x07)
+    rng = np.random.default_rng(35)
+    arrivals = run_beats(model, 100, rng)
+    issue(model, nm.REG_SUP_CTRL, (1 << 8) | 0x06)
+    arrivals += run_beats(model, 1, rng)
+    issue(model, nm.REG_CMD, nm.CMD_COMMIT)
+    arrivals += run_beats(model, 300, rng)
+    assert model.config.win_log2 == 6
+    first, second, third = model.decisions[:3]
+    assert (first["first_beat"], first["last_beat"]) == (arrivals[0], arrivals[127])
+    assert first["win_log2"] == 7 and first["E"] == window_log(model, arrivals[:128]) >> 7
+    assert first["cycle"] == arrivals[127] + 64
+    assert (second["first_beat"], second["last_beat"], second["win_log2"]) == (arrivals[128], arrivals[191], 6)
+    assert second["E"] == window_log(model, arrivals[128:192]) >> 6
+    assert (third["first_beat"], third["last_beat"]) == (arrivals[192], arrivals[255])
+
+
+def test_window_keeps_its_length_when_raised():
+    # WIN_LOG2 raised from 6 to 7 in mid-window: the open window closes with
+    # its 64th beat, and the next one takes 128
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x06)
+    rng = np.random.default_rng(36)
+    arrivals = run_beats(model, 30, rng)
+    issue(model, nm.REG_SUP_CTRL, (1 << 8) | 0x07)
+    arrivals += run_beats(model, 1, rng)
+    issue(model, nm.REG_CMD, nm.CMD_COMMIT)
+    arrivals += run_beats(model, 300, rng)
+    first, second = model.decisions[:2]
+    assert (first["first_beat"], first["last_beat"], first["win_log2"]) == (arrivals[0], arrivals[63], 6)
+    assert first["E"] == window_log(model, arrivals[:64]) >> 6
+    assert (second["first_beat"], second["last_beat"], second["win_log2"]) == (arrivals[64], arrivals[191], 7)
+    assert second["E"] == window_log(model, arrivals[64:192]) >> 7
+
+
+@pytest.mark.parametrize("lead, takes_new", [(18, True), (19, False)])
+def test_window_length_taken_with_its_first_beat(lead, takes_new):
+    # the second window's first beat b is counted in t_b + 20; a commit
+    # completed in t_b + 18 is active from t_b + 20 and sets that window's W,
+    # one completed in t_b + 19 is active from t_b + 21 and waits a window
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x06)
+    rng = np.random.default_rng(37)
+    arrivals = run_beats(model, 70, rng)
+    issue(model, nm.REG_SUP_CTRL, (1 << 8) | 0x07)
+    arrivals += run_beats(model, 1, rng)
+    first_of_second = arrivals[64]
+    while model.cycle < first_of_second + lead:
+        arrivals += run_beats(model, 1, rng)
+    issue(model, nm.REG_CMD, nm.CMD_COMMIT)
+    arrivals += run_beats(model, 400, rng)
+    windows = [(d["first_beat"], d["last_beat"], d["win_log2"]) for d in model.decisions[:3]]
+    if takes_new:
+        assert windows[:2] == [(arrivals[0], arrivals[63], 6), (arrivals[64], arrivals[191], 7)]
+    else:
+        assert windows == [(arrivals[0], arrivals[63], 6), (arrivals[64], arrivals[127], 6),
+                           (arrivals[128], arrivals[255], 7)]
+
+
+def test_window_after_abort_takes_length_of_its_first_beat():
+    # a tap load aborts the window; the next one starts with the beat of
+    # c - 6 and takes the W active when that beat is counted
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x07)
+    rng = np.random.default_rng(38)
+    load_taps(model, SPIKE, 0)
+    run_beats(model, 40, rng)
+    issue(model, nm.REG_SUP_CTRL, (1 << 8) | 0x06)
+    run_beats(model, 1, rng)
+    issue(model, nm.REG_CMD, nm.CMD_COMMIT)
+    run_beats(model, 30, rng)
+    c = issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    arrivals = run_beats(model, 200, rng)
+    aborted = [d for d in model.decisions if "aborted_in" in d]
+    assert aborted == []
+    first = model.decisions[0]
+    assert first["first_beat"] == c - 6 and first["win_log2"] == 6
+    assert first["last_beat"] == arrivals[63 - 6]
+
+
 def freq_term(y, last):
     """F_b of one beat from its symbols and y[-1] of both polarizations."""
     y = np.asarray(y, dtype=np.int64)
