@@ -286,6 +286,13 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
    * - Windows, metrics and conditions
      - unit_supervisor, unit_supervisor_p4, top_model
      -
+   * - A window keeps the WIN_LOG2 it opened with. With the taps frozen on
+       an equal-power coupling and every threshold open but the dispersion
+       test, WIN_LOG2 lowered from 7 to 6 when the first window has counted
+       about 100 beats leaves that window at 128 beats, decided mixed, the
+       next ones at 64 beats, and lock never set
+     - top_window_lowered_p4
+     -
    * - A decision in the cycle of a restart or software load enters no
        TRACK, in ACQUIRE and in TRACK
      - unit_supervisor, unit_supervisor_p4 (test_decision_meets_action)

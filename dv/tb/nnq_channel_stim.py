@@ -786,6 +786,31 @@ def phase_scenario(P, seed, fmt, phase_rad, symbols=None):
 # -----------------------------------------------------------------------------
 
 
+# Mixed outputs under a window length lowered in mid-window: frozen center
+# spikes on an equal-power coupling, every threshold open but the dispersion
+# test, and WIN_LOG2 lowered from 7 to 6 by a commit in the cycle of entry
+# LOWERED_AT, when the first window has counted about 100 beats (beats are
+# counted 20 cycles after they arrive)
+LOWERED_AT = 120
+LOWERED_WINDOWS = 5
+CTRL_FREEZE = 1 << 1
+
+
+def lowered_scenario(P, seed):
+    first, second = 1 << 7, 1 << 6
+    beats = first + LOWERED_WINDOWS * second
+    cfg = channel.ChannelConfig(symbols=symbols_for(beats, P), seed=seed, snr_db=20.0,
+                                coupling_deg=45.0)
+    setup = setup_writes(P, win_log2=7, lock_count=1, auto_en=0, lock_th=0xFFFFFFFF,
+                         unlock_th=0xFFFFFFFF)
+    setup.insert(-1, (REG["CTRL"], CTRL_BASE | CTRL_FREEZE))
+    scenario = scenario_from("lowered", P, cfg, setup, beats=beats, fmt=bits.QPSK,
+                             lowered_at=LOWERED_AT)
+    scenario.ops[LOWERED_AT - 4] = [(REG["SUP_CTRL"], sup_ctrl(6, 1, SETTINGS["timeout"], 0))]
+    scenario.ops[LOWERED_AT] = [(REG["CMD"], CMD_COMMIT)]
+    return scenario
+
+
 class Verdict:
     def __init__(self, scenario, capture):
         self.scenario = scenario
@@ -1463,12 +1488,43 @@ def evaluate_phase(v):
         v.fail("both outputs on one polarization")
 
 
+def evaluate_lowered(v):
+    """The window open when WIN_LOG2 drops keeps 2^7 beats and is decided
+    mixed, as is every later window of 2^6 beats, and lock is never set."""
+    s, c = v.scenario, v.capture
+    model = v.model
+    decided = decided_windows(model)
+    shape = [(d["first_beat"] - c.t0, d["last_beat"] - c.t0, d["win_log2"]) for d in decided]
+    v.note(f"windows (first, last, W): {shape}")
+    expected = [(0, 127, 7)] + [(128 + 64 * k, 191 + 64 * k, 6) for k in range(LOWERED_WINDOWS - 1)]
+    if shape[:len(expected)] != expected:
+        v.fail(f"windows {shape}, expected {expected}")
+    for d in decided:
+        cond = d["conditions"]
+        disp = max(sup.dispersion_count(d["QX"], d["PX"], d["win_log2"], model.G),
+                   sup.dispersion_count(d["QY"], d["PY"], d["win_log2"], model.G))
+        v.note(f"window from beat {d['first_beat'] - c.t0}: dispersion count {disp}, "
+               f"mixed {cond['mixed']}, good {cond['good']}")
+        if cond["good"] or not cond["mixed"]:
+            v.fail(f"window from beat {d['first_beat'] - c.t0} decided good or not mixed "
+                   f"(dispersion count {disp})")
+    rises, _ = lock_edges(model, c.t0, model.cycle - 1)
+    if rises:
+        v.fail(f"lock set at cycles {rises}")
+    polled = [cycle for cycle, status in c.polls if status & STATUS_LOCK]
+    if polled:
+        v.fail(f"STATUS read with LOCK set in cycles {polled[:4]}")
+    if not c.polls:
+        v.note("no STATUS reads (model-only run)")
+
+
 EVALUATORS = {
     "lock": evaluate_lock, "singular": evaluate_singular, "step": evaluate_step,
     "coupling45": evaluate_plain, "dgd05": evaluate_plain, "dropout": evaluate_dropout,
     "dead": evaluate_dead, "switch": evaluate_switch, "walk": evaluate_walk,
     "qam": evaluate_qam, "phase": evaluate_phase, "limits": evaluate_limits,
     "los": evaluate_los, "weak": evaluate_weak, "polstep": evaluate_polstep,
+    "lowered": evaluate_lowered,
 }
 
 

@@ -192,6 +192,7 @@ CASES = {
     "switch": lambda P, factory: cs.switch_scenario(P, seed()),
     "walk": lambda P, factory: cs.walk_scenario(P, seed()),
     "walk_m10": lambda P, factory: cs.walk_scenario(P, seed(), ppm=-cs.WALK_PPM),
+    "window_lowered": lambda P, factory: cs.lowered_scenario(P, seed()),
 }
 
 
