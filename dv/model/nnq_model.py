@@ -650,9 +650,12 @@ class Beat:
 
 class NnqModel:
 
-    def __init__(self, P=48, G=8, B=8, en_16qam=True, en_prbs=True):
+    def __init__(self, P=48, G=8, B=8, en_16qam=True, en_prbs=True, rde_from_good=False):
         if P % B or P > 63 or G > GRAD_MAX or G > P or SEARCH_SPAN % B:
             raise ValueError("unsupported build")
+        # Proposed rule, off in the specified block: 16QAM beats take the
+        # radius-directed error in ACQUIRE too once the good count is not 0
+        self.rde_from_good = bool(rde_from_good)
         self.P = P
         self.S = 2 * P
         self.G = G
@@ -1052,7 +1055,7 @@ class NnqModel:
         # error and the carrier stages, each in the cycle of its own state
         beat = beats.get(t - OFS_ERROR)
         if beat is not None and beat.valid:
-            self._error(beat, cfg, state)
+            self._error(beat, cfg, self._directed(state))
             self._carrier_setup(beat, cfg)
         beat = beats.get(t - OFS_Y_LAST)
         if beat is not None and beat.valid:
@@ -1545,7 +1548,13 @@ class NnqModel:
     # Error and tap update
     # -------------------------------------------------------------------------
 
-    def _error(self, beat, cfg, state):
+    def _directed(self, state):
+        """16QAM error of this cycle is the radius-directed one."""
+        if state == sup.TRACK:
+            return True
+        return self.rde_from_good and state == sup.ACQUIRE and self._good_count > 0
+
+    def _error(self, beat, cfg, directed):
         ysel = beat.y[:, beat.pos, :]
         yr = ysel[:, :, 0]
         yi = ysel[:, :, 1]
@@ -1564,7 +1573,7 @@ class NnqModel:
             ep = np.empty_like(ysel)
             ep[:, :, 0] = sat(rnd(yr * (r - m), 10), 12)
             ep[:, :, 1] = sat(rnd(yi * (r - m), 10), 12)
-            if state == sup.TRACK:
+            if directed:
                 e = ep
         beat.e = e
         beat.errpow = int((ep * ep).sum())

@@ -2422,8 +2422,8 @@ class GridRun:
     """Pure-delay beats of random 16QAM symbols at given levels, with every
     output kept by the arrival of its beat."""
 
-    def __init__(self, en_16qam=True, extra=(), seed=60, bypass=False):
-        self.model = NnqModel(P=4, G=4, B=4, en_16qam=en_16qam)
+    def __init__(self, en_16qam=True, extra=(), seed=60, bypass=False, rde_from_good=False):
+        self.model = NnqModel(P=4, G=4, B=4, en_16qam=en_16qam, rde_from_good=rde_from_good)
         self.rng = np.random.default_rng(seed)
         self.soft = {}
         self.ctrl = CTRL_FREEZE | (CTRL_FMT if en_16qam else 0) | (CTRL_CR_BYPASS if bypass else 0)
@@ -2676,3 +2676,81 @@ def test_decision_in_cycle_of_restart_does_not_lock(command, state):
     assert run.model.state_at(decide + 2) == (sup.ACQUIRE, 0)
     assert run.model.apb_read(nm.REG_CNT_LOCK)[0] == 0
     assert run.model.apb_read(nm.REG_SUP_ERR)[0] == first["E"]
+
+
+# =============================================================================
+# Proposed rule: 16QAM error from the first good window
+# =============================================================================
+
+# LOCK_COUNT 3 on windows of 64 beats
+SUP_CTRL_COUNT3 = (nm.REG_SUP_CTRL, (3 << 8) | 0x06)
+
+
+def error_kinds(model, t):
+    """(CMA, radius-directed) errors of the beat that arrived in t, from its logged outputs."""
+    entry = model.log[t]
+    cfg = model.config
+    y = entry["y"].astype(np.int64)[:, entry["pos"], :]
+    yr, yi = y[..., 0], y[..., 1]
+    m = yr * yr + yi * yi
+    rde = np.where(m < cfg.rde_th12, cfg.rde_r1, np.where(m < cfg.rde_th23, cfg.rde_r2, cfg.rde_r3))
+
+    def error(radius):
+        return np.stack((nm.sat(nm.rnd(yr * (radius - m), 10), 12),
+                         nm.sat(nm.rnd(yi * (radius - m), 10), 12)), axis=-1)
+
+    return error(cfg.r2_16qam), error(rde)
+
+
+def error_kind(model, t):
+    """Which error the beat of t took, or None where both are equal."""
+    cma, rde = error_kinds(model, t)
+    if np.array_equal(cma, rde):
+        return None
+    logged = model.log[t]["e"]
+    if np.array_equal(logged, rde):
+        return "rde"
+    assert np.array_equal(logged, cma), t
+    return "cma"
+
+
+def test_16qam_error_directed_from_first_good_window():
+    # the first window is good, so the good count is 1 from its decision
+    # cycle t_bN + 64 plus one, and the beats whose error is formed from
+    # then on (t_b + 14) take the RDE radius; TRACK keeps it
+    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=62, rde_from_good=True)
+    arrivals = run.beats(64 * 5, ON_GRID, ON_GRID)
+    first, second, third = run.decided()[:3]
+    assert first["conditions"]["good"] and first["good_count"] == 1 and first["state"] == sup.ACQUIRE
+    effect = first["cycle"] + 1
+    kinds = {t: error_kind(run.model, t) for t in arrivals if first["first_beat"] <= t < third["cycle"]}
+    assert all(kind in (None, "cma") for t, kind in kinds.items() if t + 14 < effect)
+    assert all(kind in (None, "rde") for t, kind in kinds.items() if t + 14 >= effect)
+    assert kinds[effect - 15] == "cma" and kinds[effect - 14] == "rde"
+    assert third["enter"] and run.model.state_at(third["cycle"] + 1)[0] == sup.TRACK
+    tracked = [t for t in arrivals if t > third["cycle"] - 14 and t in run.model.log]
+    assert len(tracked) > 20 and all(error_kind(run.model, t) in (None, "rde") for t in tracked)
+
+
+def test_16qam_error_back_to_cma_when_good_count_clears():
+    # a window off the grid after a good one clears the good count, and the
+    # beats whose error is formed after that decision take R2_16QAM again
+    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=63, rde_from_good=True)
+    run.beats(64, ON_GRID, ON_GRID)
+    arrivals = run.beats(64 * 3, BEYOND, BEYOND)
+    first, second = run.decided()[:2]
+    assert first["conditions"]["good"] and first["good_count"] == 1
+    assert not second["conditions"]["good"] and second["good_count"] == 0
+    effect = second["cycle"] + 1
+    late = [t for t in arrivals if effect - 20 <= t + 14 < effect + 20]
+    assert all(error_kind(run.model, t) in (None, "rde" if t + 14 < effect else "cma") for t in late)
+
+
+def test_16qam_error_stays_cma_in_acquire_without_the_rule():
+    # the specified block keeps R2_16QAM in ACQUIRE whatever the good count
+    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=62)
+    arrivals = run.beats(64 * 4, ON_GRID, ON_GRID)
+    first, second = run.decided()[:2]
+    assert first["good_count"] == 1 and second["good_count"] == 2
+    kinds = [error_kind(run.model, t) for t in arrivals if t + 14 <= second["cycle"] + 1]
+    assert set(kinds) == {None, "cma"} or set(kinds) == {"cma"}
