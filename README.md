@@ -340,14 +340,14 @@ nnq_top_glue, whose synchronized reset output misses hold (known issues).
 | nnq_ingest_lane | 17,394 | 160.4 | 20.0 | 515.5 | 38.5 | equivalent |
 | nnq_ingest_glue | 6,370 | 49.1 | 21.7 | 461.8 | 61.7 | equivalent |
 | nnq_top_glue | 37 | 7.6 | -57.5 | 241.1 | 85.2 | equivalent |
+| nnq_sup_accum | 14,868 | 29.6 | 18.7 | 442.1 | 55.6 | equivalent |
 
 The other layouts of `pnr/units.mk` have not run under these budgets:
 nnq_grad_slice_t7, nnq_grad_slice_t8, nnq_sup_beat, nnq_error,
 nnq_rotator_phase, nnq_rotator_freq, nnq_bps_search, nnq_timing,
 nnq_decision, nnq_prbs_check, nnq_sup_quot_walk, nnq_sup_quot_det, nnq_nco,
-nnq_skew_engine, nnq_sup_disp, nnq_snr_est, nnq_sup_accum and
-nnq_supervisor_glue. The decision error unit nnq_sup_grid lies in the
-supervisor's glue layout. nnq_freq_est (63,206 cells alone) needs slices before it can be
+nnq_skew_engine, nnq_sup_disp, nnq_snr_est and nnq_supervisor_glue. The
+decision error unit nnq_sup_grid lies in the supervisor's glue layout. nnq_freq_est (63,206 cells alone) needs slices before it can be
 laid out. Synthesized alone under these budgets, every layout of the list
 has no path from an input to an output. `make pnr-report` fails on the
 rows not run, on the cell count of nnq_sup_taps_glue and on the hold of
@@ -387,7 +387,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | 22 of the 41 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 18 have not. nnq_top_glue misses hold at BC by 57.5 ps after two attempts, on the synchronized reset output: its hold needs 237.5 ps past the edge at BC, the reset budget leaves 435 ps from the flop to the port at WC, and the repair's buffers are about 2.4 times slower at WC than at BC (180 ps at BC is 427 ps at WC on that path), so no chain of them meets both. The compensator's top glue misses for the same reason. nnq_sup_taps_glue needs 51,161 cells with its hold buffers, over the 40,000 cells of one layout, after two attempts (59,904 with plain buffers), and needs another cut. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
+| Layout under the composed port budgets | 23 of the 41 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 17 have not. nnq_top_glue misses hold at BC by 57.5 ps after two attempts, on the synchronized reset output: its hold needs 237.5 ps past the edge at BC, the reset budget leaves 435 ps from the flop to the port at WC, and the repair's buffers are about 2.4 times slower at WC than at BC (180 ps at BC is 427 ps at WC on that path), so no chain of them meets both. The compensator's top glue misses for the same reason. nnq_sup_taps_glue needs 51,161 cells with its hold buffers, over the 40,000 cells of one layout, after two attempts (59,904 with plain buffers), and needs another cut. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
