@@ -628,6 +628,16 @@ async def test_random(dut):
             await bench.cycle()
         decisions += bench.model.decisions
         await bench.reset(cycles=2)
+    # The random blocks gain lock only now and then, so a settled tail on a
+    # fresh stimulus gains lock on a low error and loses it on a high one
+    stim = Stimulus(bench.rng, bench.p, bench.g)
+    stim.cfg.update(lock_count=1, acq_timeout=0)
+    stim.y_kind, stim.valid_rate = "qpsk", 1.0
+    bench.stim = stim
+    for err_kind in ("low", "high"):
+        stim.err_kind = err_kind
+        for _ in range(700):
+            await bench.cycle(pulse_rate=0)
     dut._log.info("counts %s decisions %d", bench.counts, decisions)
     for name in ("restart", "rebuild", "recenter", "lock gained", "lock lost"):
         assert bench.counts.get(name, 0) >= 1, bench.counts
