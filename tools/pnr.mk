@@ -73,6 +73,10 @@ PNR_FLOW = cd $(PNR_WORK) && env -u MAKEFLAGS -u MAKELEVEL \
 # written into the wrapper under the names of the reference and with
 # controls: plain, so its job drops the control rule, and pulses on the
 # clears go unchecked there. The compensator's top glue ends the same way.
+# In the supervisor's glue the decision error sums have no reset, and from
+# any power-up state eqcheck pairs their bits with the wrong ones of the
+# reference and ends with no relation found (exit 2), so that proof starts
+# from two cycles of rst_n low.
 define EQ_JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -90,10 +94,13 @@ report_json: 'report.json'
 log_file: 'eqcheck.log'
 $(if $(wildcard $(PNR_STAGES)),hints: ['$(PNR_STAGES)'])
 $(if $(filter $(EQ_CONTROL_OFF),$(PNR_NAME)),control_rule: off)
+$(if $(filter $(EQ_FROM_RESET),$(PNR_NAME)),reset: {rst_n: 0})
+$(if $(filter $(EQ_FROM_RESET),$(PNR_NAME)),reset_cycles: 2)
 endef
 export EQ_JOB
 
 EQ_CONTROL_OFF := nnq_top_glue nnq_cdc_top_glue
+EQ_FROM_RESET  := nnq_supervisor_glue
 
 empty :=
 space := $(empty) $(empty)
