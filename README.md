@@ -313,7 +313,8 @@ the BC corner (0.77 V, 25 C). Setup is required at WC and hold at BC, and
 the other two columns are given for reference. Cells are the logic cells
 after layout, without fillers and taps, hold buffers included. Every row has
 0 unrouted nets and 0 router DRC violations, and every routed netlist was
-proved equal to its RTL. Every row meets setup at WC and hold at BC but
+proved equal to its RTL, that of nnq_supervisor_glue from two cycles of
+reset (known issues). Every row meets setup at WC and hold at BC but
 nnq_top_glue, whose synchronized reset output misses hold (known issues).
 
 | Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Equivalence |
@@ -341,13 +342,14 @@ nnq_top_glue, whose synchronized reset output misses hold (known issues).
 | nnq_ingest_glue | 6,370 | 49.1 | 21.7 | 461.8 | 61.7 | equivalent |
 | nnq_top_glue | 37 | 7.6 | -57.5 | 241.1 | 85.2 | equivalent |
 | nnq_sup_accum | 14,868 | 29.6 | 18.7 | 442.1 | 55.6 | equivalent |
+| nnq_supervisor_glue | 5,451 | 257.6 | 18.8 | 566.3 | 57.6 | equivalent from reset |
 
 The other layouts of `pnr/units.mk` have not run under these budgets:
 nnq_grad_slice_t7, nnq_grad_slice_t8, nnq_sup_beat, nnq_error,
 nnq_rotator_phase, nnq_rotator_freq, nnq_bps_search, nnq_timing,
 nnq_decision, nnq_prbs_check, nnq_sup_quot_walk, nnq_sup_quot_det, nnq_nco,
-nnq_skew_engine, nnq_sup_disp, nnq_snr_est and nnq_supervisor_glue. The
-decision error unit nnq_sup_grid lies in the supervisor's glue layout. nnq_freq_est (63,206 cells alone) needs slices before it can be
+nnq_skew_engine, nnq_sup_disp and nnq_snr_est. The decision error unit
+nnq_sup_grid lies in the supervisor's glue layout. nnq_freq_est (63,206 cells alone) needs slices before it can be
 laid out. Synthesized alone under these budgets, every layout of the list
 has no path from an input to an output. `make pnr-report` fails on the
 rows not run, on the cell count of nnq_sup_taps_glue and on the hold of
@@ -381,13 +383,13 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 |---|---|
 | Timing of the P = 48 builds | After two rounds of fixes the default build misses 1875 ps by 17 ps by the estimate (high effort), and the builds without 16QAM and without the PRBS checker by 15 and 23 ps (medium effort). Every remaining path crosses the border of a kept unit: the status outputs of the SNR estimate, supervisor and timing loop into the register file (-10 to -23 ps), and the configuration outputs of the register file into the timing loop, supervisor, ingest lanes and tap filters (-2 to -10 ps). The fix needs a register on the far side of each crossing, in those units. The layout build (P = 4) meets 1875 ps. A further round registered every status word inside the register file, registered the configuration at the input of the ingest lanes, timing loop, tap update and supervisor (each field read one cycle earlier), and moved the rebuild to the last select of the accumulators. On that RTL the default build missed by 19 ps (6,045,956 cells, high effort): the ingest lane's low flag of the loss-of-signal detector (-18.7 ps), the lane's coefficient fan-out into the fractional-delay products (-13.2 ps), configuration into the timing loop (-9.2 ps), the status select in front of the read data (-7.5 ps), the active set into the configuration outputs (-6.4 ps) and the rebuild between two tap filters (-5.8 ps). Because that round moved visible cycles without closing timing, only its pipelined skew engine, which moves none, is part of this revision. |
 | Slice borders at P = 48 | In the tap update built alone the rebuild path between two tap filters missed by 6 ps and the gradient slice sum by 33 ps. The skew engine is now pipelined (operand split into two half products, three coefficients interleaved, a run still done well before the swap at t_a + 128): alone at P = 4 it meets with 208 ps to spare (`make synth-unit UNIT=skew_engine`, medium effort). The ingest alone at P = 48 was not synthesized again on this RTL. With the configuration registers of the second round it missed by 8 ps (was 91), on the fan-out of the lane's gain register into its multiply. The tap update alone was not synthesized again. |
-| Proof of the top level's glue | The equivalence checker finds no partner for the reset synchronizer's second flop and gives no answer under its rule against pulses on clears, so that one proof runs without the rule and does not check pulses on the reset net. |
+| Proofs of two glue layouts | The equivalence checker finds no partner for the reset synchronizer's second flop of the top level's glue and gives no answer under its rule against pulses on clears, so that one proof runs without the rule and does not check pulses on the reset net. In the supervisor's glue the decision error sums have no reset, and from any power-up state the checker paired their bits with the wrong ones of the RTL and found no relation (no answer), so that proof starts from two cycles of reset and says nothing of the cycles before. |
 | 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, 4 of the 12 runs at P = 4 (seeds 1 to 4, steps of 15, 20 and 25 degrees) exceed a bit error ratio of 1e-3 in one window right after the relock (0.18 to 0.28 %, 4 to 6 bit errors in the 2,048 bits of a window), because the equalizer is still settling when the decision error first passes DEC_GOOD, and no limit of the decision error separates such windows from clean ones. After steps of 10 degrees the equalizer can re-converge under lock through a few windows of 0.1 to 0.9 % bit errors at P = 4, which no test row covers. 16QAM below 18 dB was not measured. |
 | Noiseless 16QAM gap channel, slow seeds | With the 16QAM step values the gap case of seed 22 had passed (top_qam_gap_still_s22, long tier). Since the decision error test it fails again with 6 symbols in error at symbol 40,136 and is marked known: a window of E/D 59 in 1/1024 no longer counts as good, so lock comes one window later, after the gap, and the window before it runs at STEP_ACQ. Of the seeds that had not converged after the 30,000 settling symbols, 24 and 35 still give 2 and 76 bit errors on the model before their lock. These channels couple 0.43 to 0.59 of the power across, near equal-power coupling, and no requirement sets a 16QAM acquisition time. They have no row in the test list. |
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | 23 of the 41 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 17 have not. nnq_top_glue misses hold at BC by 57.5 ps after two attempts, on the synchronized reset output: its hold needs 237.5 ps past the edge at BC, the reset budget leaves 435 ps from the flop to the port at WC, and the repair's buffers are about 2.4 times slower at WC than at BC (180 ps at BC is 427 ps at WC on that path), so no chain of them meets both. The compensator's top glue misses for the same reason. nnq_sup_taps_glue needs 51,161 cells with its hold buffers, over the 40,000 cells of one layout, after two attempts (59,904 with plain buffers), and needs another cut. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
+| Layout under the composed port budgets | 24 of the 41 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 16 have not. nnq_top_glue misses hold at BC by 57.5 ps after two attempts, on the synchronized reset output: its hold needs 237.5 ps past the edge at BC, the reset budget leaves 435 ps from the flop to the port at WC, and the repair's buffers are about 2.4 times slower at WC than at BC (180 ps at BC is 427 ps at WC on that path), so no chain of them meets both. The compensator's top glue misses for the same reason. nnq_sup_taps_glue needs 51,161 cells with its hold buffers, over the 40,000 cells of one layout, after two attempts (59,904 with plain buffers), and needs another cut. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
