@@ -95,6 +95,8 @@ export POST_CTS_TCL         = $(PNR_ROOT)/pnr/hold.tcl
 HOLD_BUFFER_CELLS_nnq_butterfly_glue  = HB*xp67_ASAP7_75t_R
 HOLD_BUFFER_CELLS_nnq_sup_energy_band = HB*xp67_ASAP7_75t_R
 HOLD_BUFFER_CELLS_nnq_sup_taps_glue   = HB*xp67_ASAP7_75t_R
+HOLD_BUFFER_CELLS_nnq_cdc_fft_s1      = HB*xp67_ASAP7_75t_R
+HOLD_BUFFER_CELLS_nnq_cdc_mult_glue   = HB*xp67_ASAP7_75t_R
 export HOLD_BUFFER_CELLS ?= $(HOLD_BUFFER_CELLS_$(PNR_NAME))
 
 # The compensator's stages and glue pad nearly every output, more than one
