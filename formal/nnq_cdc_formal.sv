@@ -32,9 +32,11 @@ module nnq_cdc_formal
     input logic                       swap_request,
     input logic                       swap_pending,
     input logic [NNQ_CDC_STAMP_W-1:0] swap_count,
+    input logic                       swap_taken,
+    input logic [NNQ_CDC_STAMP_W-1:0] take_stamp,
 
     // Stream
-    input logic         adc_valid_i,
+    input logic         beat_taken,
     input nnq_cdc_tag_t spectrum_tag,
     input nnq_cdc_tag_t product_tag,
     input logic         out_valid_o
@@ -107,28 +109,8 @@ module nnq_cdc_formal
   logic                       swap_taken_q;
   logic [           AgeW-1:0] age_q;
 
-  // Beats are accepted from the cycle after the reset release. A swap is due
-  // with a valid even half at the multiply while one is pending, and the
-  // stamp of a half taken there is the bank's count after that swap.
-  logic                       ready_q;
-  logic                       beat_valid;
-  logic                       swap_taken;
-  logic [NNQ_CDC_STAMP_W-1:0] take_stamp;
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign beat_valid = adc_valid_i && ready_q;
-  assign swap_taken = swap_pending && spectrum_tag.valid && !spectrum_tag.odd;
-  assign take_stamp = swap_count + NNQ_CDC_STAMP_W'(swap_taken);
-
   // Beats alternate A and B from reset, counted on the beats the block accepts
-  assign b_beat    = beat_valid && phase_b_q;
+  assign b_beat    = beat_taken && phase_b_q;
   assign pair_done = out_valid_o && out_second_q;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -145,7 +127,7 @@ module nnq_cdc_formal
       swap_taken_q    <= 1'b0;
       age_q           <= AgeW'(RunIdle);
     end else begin
-      phase_b_q       <= phase_b_q ^ beat_valid;
+      phase_b_q       <= phase_b_q ^ beat_taken;
       b_beats_q       <= {b_beats_q[Latency-1:0], b_beat};
       out_second_q    <= out_second_q ^ out_valid_o;
       in_flight_q     <= in_flight_q + BlockW'(b_beat) - BlockW'(pair_done);
@@ -299,7 +281,9 @@ bind nnq_cdc_top nnq_cdc_formal #(
     .swap_request(swap_request),
     .swap_pending(swap_pending),
     .swap_count  (swap_count),
-    .adc_valid_i (adc_valid_i),
+    .swap_taken  (swap_taken),
+    .take_stamp  (take_stamp),
+    .beat_taken  (beat_taken),
     .spectrum_tag(spectrum.tag),
     .product_tag (product.tag),
     .out_valid_o (out_valid_o)

@@ -21,8 +21,9 @@ module nnq_cdc_framer
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    // Input beat, cycle c
-    input beat_t beat_i,
+    // Input beat, cycle c, taken while ready_o is high
+    input  beat_t beat_i,
+    output logic  ready_o,
 
     // Half-block, cycle c + 2
     output frame_half_t half_o
@@ -57,7 +58,8 @@ module nnq_cdc_framer
 
   // Beats are accepted from the cycle after the reset release. The gate sits
   // here, beside the register it feeds, so the top level's port drives this
-  // unit with no logic between them.
+  // unit with no logic between them. The flop leaves on ready_o rather than
+  // the gated valid, to keep the port off any path from an input.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
@@ -67,6 +69,7 @@ module nnq_cdc_framer
   end
 
   assign beat_valid = beat_i.valid && ready_q;
+  assign ready_o    = ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -191,6 +191,7 @@ module nnq_cdc_top
   // Framer and forward transform
   // ---------------------------------------------------------------------------
 
+  logic        beat_ready;
   frame_half_t frame_half;
 
   nnq_cdc_framer #(
@@ -198,10 +199,11 @@ module nnq_cdc_top
       .beat_t      (beat_t),
       .frame_half_t(frame_half_t)
   ) u_framer (
-      .clk   (clk),
-      .rst_n (rst_sync_n),
-      .beat_i(in_beat),
-      .half_o(frame_half)
+      .clk    (clk),
+      .rst_n  (rst_sync_n),
+      .beat_i (in_beat),
+      .ready_o(beat_ready),
+      .half_o (frame_half)
   );
 
   nnq_cdc_fft #(
@@ -323,6 +325,23 @@ module nnq_cdc_top
   );
 
   // ---------------------------------------------------------------------------
+  // Accepted beats and taken swaps
+  // ---------------------------------------------------------------------------
+
+  // Read by the assertions and the proof harness only, so synthesis drops
+  // them. A swap is taken with a valid even half at the multiply while one is
+  // pending, and a half taken there carries the bank's count after that swap.
+  logic                       beat_taken;
+  logic                       swap_taken;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NNQ_CDC_STAMP_W-1:0] take_stamp;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign beat_taken = in_beat.valid && beat_ready;
+  assign swap_taken = swap_pending && spectrum.tag.valid && !spectrum.tag.odd;
+  assign take_stamp = swap_count + NNQ_CDC_STAMP_W'(swap_taken);
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
@@ -333,28 +352,6 @@ module nnq_cdc_top
     assert (cdc_lat_total(CFG) <= 40)
     else $fatal(1, "latency over 40 clocks");
   end
-
-  // Accepted beats and taken swaps, as the framer and the register file see
-  // them, for the checks below and the bound checkers
-  logic                       ready_q;
-  logic                       beat_taken;
-  logic                       swap_taken;
-  // verilator lint_off UNUSEDSIGNAL
-  // Read by the proof harness only
-  logic [NNQ_CDC_STAMP_W-1:0] take_stamp;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign beat_taken = in_beat.valid && ready_q;
-  assign swap_taken = swap_pending && spectrum.tag.valid && !spectrum.tag.odd;
-  assign take_stamp = swap_count + NNQ_CDC_STAMP_W'(swap_taken);
 
   a_no_valid_in_reset :
   assert property (@(posedge clk) !rst_sync_n |-> !out_valid_o);

@@ -8,7 +8,7 @@ bind nnq_cdc_top nnq_cdc_top_cover #(
     .clk         (clk),
     .rst_pin_n   (rst_n),
     .rst_n       (rst_sync_n),
-    .ready       (ready_q),
+    .ready       (beat_ready),
     .paddr       (paddr_i),
     .psel        (psel_i),
     .penable     (penable_i),
