@@ -97,6 +97,9 @@ HOLD_BUFFER_CELLS_nnq_sup_energy_band = HB*xp67_ASAP7_75t_R
 HOLD_BUFFER_CELLS_nnq_sup_taps_glue   = HB*xp67_ASAP7_75t_R
 HOLD_BUFFER_CELLS_nnq_cdc_fft_s1      = HB*xp67_ASAP7_75t_R
 HOLD_BUFFER_CELLS_nnq_cdc_mult_glue   = HB*xp67_ASAP7_75t_R
+HOLD_BUFFER_CELLS_nnq_cdc_fft_s2      = HB*xp67_ASAP7_75t_R
+HOLD_BUFFER_CELLS_nnq_cdc_ifft_s1     = HB*xp67_ASAP7_75t_R
+HOLD_BUFFER_CELLS_nnq_cdc_ifft_s2     = HB*xp67_ASAP7_75t_R
 export HOLD_BUFFER_CELLS ?= $(HOLD_BUFFER_CELLS_$(PNR_NAME))
 
 # The compensator's stages and glue pad nearly every output, more than one
