@@ -650,9 +650,12 @@ class Beat:
 
 class NnqModel:
 
-    def __init__(self, P=48, G=8, B=8, en_16qam=True, en_prbs=True):
+    def __init__(self, P=48, G=8, B=8, en_16qam=True, en_prbs=True, rde_from_good=False):
         if P % B or P > 63 or G > GRAD_MAX or G > P or SEARCH_SPAN % B:
             raise ValueError("unsupported build")
+        # Proposed rule, off in the specified block: 16QAM beats take the
+        # radius-directed error in ACQUIRE too once the good count is not 0
+        self.rde_from_good = bool(rde_from_good)
         self.P = P
         self.S = 2 * P
         self.G = G
@@ -1052,7 +1055,7 @@ class NnqModel:
         # error and the carrier stages, each in the cycle of its own state
         beat = beats.get(t - OFS_ERROR)
         if beat is not None and beat.valid:
-            self._error(beat, cfg, state)
+            self._error(beat, cfg, self._directed(state))
             self._carrier_setup(beat, cfg)
         beat = beats.get(t - OFS_Y_LAST)
         if beat is not None and beat.valid:
@@ -1203,7 +1206,7 @@ class NnqModel:
     # -------------------------------------------------------------------------
 
     def _window_clear(self):
-        self._window = {"count": 0, "first": None, "E": 0, "PX": 0, "PY": 0,
+        self._window = {"count": 0, "first": None, "win_log2": None, "E": 0, "PX": 0, "PY": 0,
                         "QX": 0, "QY": 0, "qam": False, "qpsk": False, "beats": [],
                         "C": [[0, 0] for _ in sup.LAGS]}
 
@@ -1238,6 +1241,7 @@ class NnqModel:
         window["count"] += 1
         if window["first"] is None:
             window["first"] = beat.t
+            window["win_log2"] = cfg.win_log2
         window["E"] += beat.errpow
         px, py, qx, qy, corr = sup.beat_sums(beat.y, beat.pos, self.P)
         window["PX"] += px
@@ -1251,8 +1255,9 @@ class NnqModel:
             total[0] += re
             total[1] += im
 
-        # close with the 2^W-th beat, against the bank in force now, W(t - 8)
-        win_log2 = cfg.win_log2
+        # close with the 2^W-th beat, W taken with the first beat, against
+        # the bank in force now, W(t - 8)
+        win_log2 = window["win_log2"]
         if window["count"] < (1 << win_log2):
             return
         taps = self._acc >> ACC_FRAC
@@ -1543,7 +1548,13 @@ class NnqModel:
     # Error and tap update
     # -------------------------------------------------------------------------
 
-    def _error(self, beat, cfg, state):
+    def _directed(self, state):
+        """16QAM error of this cycle is the radius-directed one."""
+        if state == sup.TRACK:
+            return True
+        return self.rde_from_good and state == sup.ACQUIRE and self._good_count > 0
+
+    def _error(self, beat, cfg, directed):
         ysel = beat.y[:, beat.pos, :]
         yr = ysel[:, :, 0]
         yi = ysel[:, :, 1]
@@ -1562,7 +1573,7 @@ class NnqModel:
             ep = np.empty_like(ysel)
             ep[:, :, 0] = sat(rnd(yr * (r - m), 10), 12)
             ep[:, :, 1] = sat(rnd(yi * (r - m), 10), 12)
-            if state == sup.TRACK:
+            if directed:
                 e = ep
         beat.e = e
         beat.errpow = int((ep * ep).sum())

@@ -304,11 +304,13 @@ class Bench:
         self.counts = {}
         self.last_sw = -10
         self.last_load = -10
+        # Software pulses of the current cycle, written one cycle before
+        self.pulses = (0, 0)
 
     def idle_inputs(self):
         dut = self.dut
-        dut.load_req_i.value = 0
-        dut.sw_restart_i.value = 0
+        dut.load_cmd_i.value = 0
+        dut.restart_cmd_i.value = 0
         dut.y_valid_i.value = 0
         dut.e_valid_i.value = 0
         dut.e_hold_i.value = 0
@@ -399,11 +401,11 @@ class Bench:
         dut.rst_n.value = 1
         self.model.reset()
         self.beats = {}
+        self.pulses = (0, 0)
 
-    def pick_pulses(self, rate):
-        """Software load and restart, never in consecutive cycles, as the bus spaces them."""
+    def pick_pulses(self, rate, t):
+        """Software load and restart of cycle t, never in consecutive cycles, as the bus spaces them."""
         rng = self.rng
-        t = self.t
         model = self.model
         if rate > 0:
             # Aim some pulses at the cycles where they meet a decision or an action
@@ -476,14 +478,9 @@ class Bench:
         self.drive_config()
         dut.tap_bank_i.value = pack_bank(stim.bank, rng.getrandbits(1))
 
-        if force is None:
-            load, sw = self.pick_pulses(pulse_rate)
-        else:
-            load, sw = force
-            self.last_load = t if load else self.last_load
-            self.last_sw = t if sw else self.last_sw
-        dut.load_req_i.value = load
-        dut.sw_restart_i.value = sw
+        # The unit acts on a command one cycle after its write, so the pulses
+        # of this cycle were written in the cycle before
+        load, sw = self.pulses
 
         seen_beat = seen if (seen is not None and seen["valid"]) else None
         decisions = self.model.decisions
@@ -494,6 +491,16 @@ class Bench:
             self.place_threshold()
         await Timer(1, "ns")
         self.check(expect)
+
+        # Command written in this cycle, with the model as it enters the next
+        if force is None:
+            self.pulses = self.pick_pulses(pulse_rate, t + 1)
+        else:
+            self.pulses = force
+            self.last_load = t + 1 if force[0] else self.last_load
+            self.last_sw = t + 1 if force[1] else self.last_sw
+        dut.load_cmd_i.value = self.pulses[0]
+        dut.restart_cmd_i.value = self.pulses[1]
 
         if expect["state"] >= 2 and (load or sw):
             self.note("action meets software")
@@ -821,8 +828,9 @@ async def test_grid_abort(dut):
     gained = 0
     for block in range(12):
         await run_grid(bench, ("far", "far") if block % 2 else ("far", "on"), rng.randrange(40, 90))
-        # Beats from 7 cycles before the write on belong to the next window
-        await run_grid(bench, ("on", "on"), 7)
+        # Beats from 7 cycles before the command takes effect on belong to the
+        # next window. The command is written in the last of them.
+        await run_grid(bench, ("on", "on"), 6)
         await bench.cycle(pulse_rate=0, force=(1, 0) if block % 3 else (0, 1))
         before = bench.counts.get("lock gained", 0)
         await run_grid(bench, ("on", "on"), 200)
@@ -910,12 +918,14 @@ async def test_decision_meets_action(dut):
         placed = False
         for _ in range(400):
             evaluation = bench.model.evaluation
-            due = evaluation is not None and bench.t == evaluation["close"] + 44
+            # The command is written one cycle before the decision it meets
+            due = evaluation is not None and bench.t + 1 == evaluation["close"] + 44
             if (due and not placed and bench.model.lock == want_lock
-                    and bench.t - max(bench.last_load, bench.last_sw) > 1):
+                    and bench.t + 1 - max(bench.last_load, bench.last_sw) > 1):
                 placed = True
                 bench.note("decision met by an action in " + ("track" if bench.model.lock else "acquire"))
                 await bench.cycle(pulse_rate=0, force=force)
+                await bench.cycle(pulse_rate=0)
                 assert not bench.model.lock, "no TRACK from a decision in the cycle of an action"
                 await run_grid(bench, stim.grid, 2)
                 break
@@ -925,3 +935,48 @@ async def test_decision_meets_action(dut):
     assert bench.counts.get("decision met by an action in acquire", 0) >= 3, bench.counts
     assert bench.counts.get("decision met by an action in track", 0) >= 3, bench.counts
     assert bench.counts.get("lock gained", 0) >= 6, bench.counts
+
+
+@cocotb.test()
+async def test_window_length_change(dut):
+    """WIN_LOG2 lowered and raised in mid-window: the window keeps the length
+    it opened with and the next one takes the new value, also after an abort.
+    Lowering from 7 to 6 after 100 beats leaves a window already past the new
+    length, which still closes after 128 beats, and its E and means use W = 7."""
+    bench = await grid_bench(dut, 19, win_log2=7)
+    stim = bench.stim
+    stim.fmt_mode = None
+    # (opened with, changed to, beats before the change, aborted)
+    cases = [(7, 6, 40, False), (6, 7, 40, False), (7, 6, 100, False), (6, 7, 20, True),
+             (7, 6, 100, True), (6, 7, 60, False), (7, 6, 120, False), (6, 7, 40, True)]
+    lengths = []
+    for opened, changed, beats, aborted in cases:
+        stim.cfg["win_log2"] = opened
+        # Let a window open with this length, then change it in mid-window
+        for _ in range(1000):
+            if bench.model.count == 1 and bench.model.win_log2 == opened:
+                break
+            await bench.cycle(pulse_rate=0)
+        assert bench.model.win_log2 == opened, "window opened"
+        await run_grid(bench, stim.grid, beats - 1)
+        assert bench.model.count == beats, (bench.model.count, beats)
+        stim.cfg["win_log2"] = changed
+        changed_at = bench.t
+        if aborted:
+            await bench.cycle(pulse_rate=0, force=(1, 0))
+        for _ in range(1000):
+            evaluation = bench.model.evaluation
+            if evaluation is not None and evaluation["close"] > changed_at:
+                break
+            await bench.cycle(pulse_rate=0)
+        evaluation = bench.model.evaluation
+        lengths.append((opened, changed, beats, aborted, evaluation["length"]))
+        # Through the decision of that window, compared every cycle
+        await run_grid(bench, stim.grid, 60)
+    dut._log.info("window lengths (opened with, changed to, beats before, aborted, closed at) %s",
+                  lengths)
+    # The model closes each window at its own length, and the outputs match it
+    # every cycle. These check that the cases arose.
+    for opened, changed, beats, aborted, length in lengths:
+        assert length == 1 << (changed if aborted else opened), lengths
+    assert bench.counts.get("lock gained", 0) >= 2, bench.counts
