@@ -10,7 +10,7 @@ PNR_UNITS ?= timing decision prbs_check snr_est regs error \
              tap_filter_zero bf_slice sup_beat grad_slice_t7 grad_slice_t8
 
 # Slices that the glue layouts leave, then the own logic of each sliced unit
-PNR_UNITS += sup_energy_tap sup_energy_band
+PNR_UNITS += sup_energy_tap sup_energy_band sup_metrics
 PNR_UNITS += sup_taps_glue butterfly_glue ingest_glue supervisor_glue \
              tap_update_glue carrier_glue top_glue
 
@@ -30,6 +30,7 @@ PNR_PARAMS_nnq_grad_slice_t8 = CFG=nnq_pkg::NNQ_CFG_LAYOUT TAPS=8 PAD=1
 
 # Modules without parameters
 PNR_PARAMS_nnq_sup_taps      =
+PNR_PARAMS_nnq_sup_metrics   =
 PNR_PARAMS_nnq_skew_engine   =
 
 # Carrier recovery at P = 4 with sub-blocks of 4 symbols: the phase
@@ -78,7 +79,7 @@ PNR_PARAMS_nnq_sup_energy_band = COMP_W=12
 # PNR_BOXES as black boxes
 PNR_MODULE_nnq_sup_taps_glue     = nnq_sup_taps
 PNR_PARAMS_nnq_sup_taps_glue     =
-PNR_BOXES_nnq_sup_taps_glue      = nnq_sup_energy
+PNR_BOXES_nnq_sup_taps_glue      = nnq_sup_energy nnq_sup_metrics
 
 PNR_MODULE_nnq_butterfly_glue    = nnq_butterfly
 PNR_BOXES_nnq_butterfly_glue     = nnq_bf_slice

@@ -266,7 +266,7 @@ build. Cells in the build are those of `make synth-layout`.
 | Ingest | 61,757 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1), `nnq_ingest_glue` (1) | nothing |
 | Butterfly | 182,628 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
 | Tap update | 313,452 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
-| Supervisor | 116,792 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_taps_glue` (1), `nnq_supervisor_glue` (1) | nothing |
+| Supervisor | 116,792 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_metrics` (1), `nnq_sup_taps_glue` with the bank copy, the DC gains and the band filter (1), `nnq_supervisor_glue` (1) | nothing |
 | Carrier recovery | 207,097 | `nnq_freq_est` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
 | Top level and reset synchronizer | 50 | `nnq_top_glue` (1) | nothing |
 
