@@ -304,48 +304,75 @@ DRC is 0, but the choice is a setting of this repository that the platform's
 owner should confirm.
 
 The results are listed below. Each row was run by `make pnr-unit
-UNIT=NAME` (its own synthesis, the layout and the equivalence proof), one at
-a time, on the RTL of this revision under the budgets above, and `make pnr`
-was not run as one command. Each figure is measured on the routed design
-with extracted parasitics, at 1875 ps, at the WC corner (0.63 V, 100 C) and
-the BC corner (0.77 V, 25 C). Setup is required at WC and hold at BC, and
-the other two columns are given for reference. Cells are the logic cells
-after layout, without fillers and taps, hold buffers included. Every row has
-0 unrouted nets and 0 router DRC violations, and every routed netlist was
-proved equal to its RTL.
+UNIT=NAME` (its own synthesis, the layout and the equivalence proof), at
+most two at a time, and timed again by `make pnr-retime UNIT=NAME` under the
+budgets above. `make pnr` was not run as one command. Each figure is
+measured on the routed design with extracted parasitics, at 1875 ps, at the
+WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). Setup is
+required at WC and hold at BC, and the other two columns are given for
+reference. Cells are the logic cells after layout, without fillers and taps,
+hold buffers included. Every row has 0 unrouted nets and 0 router DRC
+violations, and every routed netlist was proved equal to its RTL.
+
+The layouts of nnq_tap_filter_spike, nnq_tap_filter_zero,
+nnq_butterfly_glue, nnq_bf_slice, nnq_phase_vv, nnq_sup_ratio,
+nnq_sup_quot_corr, nnq_sup_energy_tap, nnq_sup_energy_band,
+nnq_bps_cost_g0 to g3 and nnq_grad_select ran on the RTL of revision
+86b8b42 under an earlier reset budget (1600 and 685 ps). Their RTL, with
+every module and package under it, is unchanged in this revision but for
+declarations that none of them uses, and `make pnr-retime` gave the figures
+of their own sign-off again, but for setup at BC of nnq_butterfly_glue
+(531.8 ps before). nnq_tap_update_glue also ran on 86b8b42, and its row is
+that of the earlier RTL, because its configuration input has grown since by
+the limits of the decision error test.
 
 | Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Equivalence |
 |---|---|---|---|---|---|---|
 | nnq_tap_filter_spike | 38,217 | 50.0 | 6.8 | 430.3 | 42.6 | equivalent |
 | nnq_tap_filter_zero | 38,615 | 38.0 | 10.2 | 431.7 | 38.6 | equivalent |
 | nnq_tap_update_glue | 24,463 | 244.2 | 11.8 | 537.9 | 55.3 | equivalent |
-| nnq_butterfly_glue | 22,045 | 206.0 | 6.4 | 531.8 | 44.0 | equivalent |
-| nnq_carrier_glue | 28,986 | 245.7 | 18.8 | 542.8 | 44.1 | equivalent |
+| nnq_butterfly_glue | 22,045 | 206.0 | 6.4 | 512.2 | 44.0 | equivalent |
+| nnq_carrier_glue | 28,894 | 256.8 | 10.9 | 553.1 | 41.1 | equivalent |
 | nnq_bf_slice | 28,394 | 70.9 | 26.2 | 472.6 | 65.2 | equivalent |
 | nnq_phase_vv | 8,075 | 74.1 | 20.7 | 475.8 | 67.3 | equivalent |
 | nnq_sup_ratio | 9,533 | 65.3 | 22.0 | 477.2 | 48.2 | equivalent |
 | nnq_sup_quot_corr | 676 | 34.6 | 24.5 | 439.9 | 73.4 | equivalent |
 | nnq_sup_energy_tap | 32,426 | 113.2 | 7.0 | 493.2 | 56.7 | equivalent |
 | nnq_sup_energy_band | 39,032 | 34.3 | 1.4 | 468.5 | 57.0 | equivalent |
-| nnq_sup_taps_glue | 51,161 | 15.6 | 9.4 | 460.0 | 47.2 | equivalent |
+| nnq_sup_metrics | 26,102 | 63.7 | 8.2 | 476.2 | 53.4 | equivalent |
+| nnq_sup_taps_glue | 26,000 | 211.5 | 10.1 | 534.2 | 47.2 | equivalent |
 | nnq_bps_cost_g0 | 24,529 | 79.6 | 18.4 | 481.7 | 61.6 | equivalent |
 | nnq_bps_cost_g1 | 24,013 | 93.2 | 18.0 | 491.8 | 63.7 | equivalent |
 | nnq_bps_cost_g2 | 22,674 | 139.3 | 17.0 | 509.9 | 61.3 | equivalent |
 | nnq_bps_cost_g3 | 24,584 | 126.4 | 15.1 | 496.5 | 64.4 | equivalent |
 | nnq_grad_select | 15,698 | 16.5 | 3.8 | 435.3 | 103.4 | equivalent |
+| nnq_grad_slice_t7 | 30,245 | 239.3 | 20.9 | 543.3 | 37.4 | equivalent |
+| nnq_grad_slice_t8 | 34,664 | 251.2 | 15.3 | 549.0 | 43.8 | equivalent |
+| nnq_sup_beat | 32,612 | 178.1 | 15.1 | 512.7 | 55.3 | equivalent |
+| nnq_error | 28,526 | 70.0 | 13.7 | 491.0 | 45.9 | equivalent |
+| nnq_ingest_lane | 17,430 | 238.8 | 22.6 | 553.4 | 60.7 | equivalent |
+| nnq_rotator_phase | 12,675 | 247.5 | 20.0 | 557.4 | 65.3 | equivalent |
+| nnq_rotator_freq | 13,505 | 252.0 | 20.5 | 559.4 | 46.7 | equivalent |
+| nnq_bps_search | 33,189 | 139.1 | 18.6 | 437.0 | 45.7 | equivalent |
+| nnq_timing | 5,530 | 185.1 | 23.3 | 529.4 | 58.1 | equivalent |
+| nnq_decision | 4,048 | 43.7 | 21.7 | 468.4 | 66.1 | equivalent |
+| nnq_prbs_check | 1,849 | 209.9 | 23.9 | 542.6 | 72.1 | equivalent |
+| nnq_sup_quot_walk | 652 | 31.8 | 25.8 | 451.9 | 77.5 | equivalent |
+| nnq_sup_quot_det | 642 | 36.6 | 26.1 | 454.3 | 70.9 | equivalent |
+| nnq_nco | 2,037 | 234.7 | 23.8 | 558.7 | 73.6 | equivalent |
+| nnq_skew_engine | 1,510 | 147.0 | 23.0 | 513.7 | 65.3 | equivalent |
+| nnq_sup_disp | 1,535 | 31.3 | 23.3 | 453.0 | 69.8 | equivalent |
+| nnq_snr_est | 22,201 | 206.0 | 21.1 | 535.6 | 55.5 | equivalent |
 
 The other layouts of `pnr/units.mk` have not run under these budgets:
-nnq_grad_slice_t7, nnq_grad_slice_t8, nnq_sup_beat, nnq_error,
-nnq_ingest_lane, nnq_rotator_phase, nnq_rotator_freq, nnq_bps_search,
-nnq_ingest_glue, nnq_timing, nnq_decision, nnq_prbs_check,
-nnq_sup_quot_walk, nnq_sup_quot_det, nnq_nco, nnq_skew_engine,
-nnq_sup_disp, nnq_snr_est, nnq_sup_fsm, nnq_sup_accum, nnq_supervisor_glue,
-nnq_regs and nnq_top_glue. The decision error unit nnq_sup_grid lies in the
-supervisor's glue layout. nnq_freq_est (63,206 cells alone) needs slices before it can be
-laid out. Synthesized alone under these budgets, every layout of the list
-has no path from an input to an output but nnq_regs, nnq_sup_fsm,
-nnq_sup_accum and nnq_top_glue (known issues). `make pnr-report` fails on
-the rows not run and on the cell count of nnq_sup_taps_glue.
+nnq_ingest_glue, nnq_sup_fsm, nnq_sup_accum, nnq_supervisor_glue, nnq_regs,
+nnq_top_glue and nnq_freq_est. The decision error unit nnq_sup_grid lies in
+the supervisor's glue layout. nnq_freq_est (63,206 cells alone) needs slices
+before it can be laid out. Synthesized alone under these budgets, every
+layout of the list has no path from an input to an output but nnq_regs,
+nnq_sup_fsm, nnq_sup_accum and nnq_top_glue (known issues). `make
+pnr-report` fails on the rows not run and on the netlist tests, which have
+not run.
 
 The netlist of `make synth-layout` runs in the simulator on the platform's
 cell models (`make pnr-gate`, `dv/gate/testlist`). Started from an unknown
@@ -382,7 +409,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | 17 of the 41 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 23 have not. Synthesized alone, four of those still have a path from an input straight to an output, which cannot meet the budgets: nnq_regs (`apb_i` to `prbs_clear_o`, -278.5 ps with ideal clocks, the clear pulse decoded from the write), nnq_sup_fsm (`sw_restart_i` and `load_req_i` to the actions, state and events, -244 to -295 ps), nnq_sup_accum (`win_log2_i` to `close_o`, -333.6 ps) and nnq_top_glue (`adc_valid_i` to the ingest's valid through `ready_q`, -192.3 ps). Their input-to-register paths in nnq_sup_accum and nnq_regs also miss the synthesizer's estimate by 18.9 and 23.1 ps. nnq_sup_taps_glue needs 51,161 cells with its hold buffers, over the 40,000 cells of one layout, after two attempts (59,904 with plain buffers), and needs another cut. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
+| Layout under the composed port budgets | 35 of the 42 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), nnq_tap_update_glue on an earlier RTL, and 7 have not. Synthesized alone, four of those still have a path from an input straight to an output, which cannot meet the budgets: nnq_regs (`apb_i` to `prbs_clear_o`, -278.5 ps with ideal clocks, the clear pulse decoded from the write), nnq_sup_fsm (`sw_restart_i` and `load_req_i` to the actions, state and events, -244 to -295 ps), nnq_sup_accum (`win_log2_i` to `close_o`, -333.6 ps) and nnq_top_glue (`adc_valid_i` to the ingest's valid through `ready_q`, -192.3 ps). Their input-to-register paths in nnq_sup_accum and nnq_regs also miss the synthesizer's estimate by 18.9 and 23.1 ps. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
