@@ -322,15 +322,14 @@ nnq_bps_cost_g0 to g3 and nnq_grad_select ran on the RTL of revision
 every module and package under it, is unchanged in this revision but for
 declarations that none of them uses, and `make pnr-retime` gave the figures
 of their own sign-off again, but for setup at BC of nnq_butterfly_glue
-(531.8 ps before). nnq_tap_update_glue also ran on 86b8b42, and its row is
-that of the earlier RTL, because its configuration input has grown since by
-the limits of the decision error test.
+(531.8 ps before). Synthesized again on this revision, each of their netlists
+was the same, byte for byte, as the one its layout began from.
 
 | Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Equivalence |
 |---|---|---|---|---|---|---|
 | nnq_tap_filter_spike | 38,217 | 50.0 | 6.8 | 430.3 | 42.6 | equivalent |
 | nnq_tap_filter_zero | 38,615 | 38.0 | 10.2 | 431.7 | 38.6 | equivalent |
-| nnq_tap_update_glue | 24,463 | 244.2 | 11.8 | 537.9 | 55.3 | equivalent |
+| nnq_tap_update_glue | 24,706 | 272.0 | 7.3 | 546.8 | 55.9 | equivalent |
 | nnq_butterfly_glue | 22,045 | 206.0 | 6.4 | 512.2 | 44.0 | equivalent |
 | nnq_carrier_glue | 28,894 | 256.8 | 10.9 | 553.1 | 41.1 | equivalent |
 | nnq_bf_slice | 28,394 | 70.9 | 26.2 | 472.6 | 65.2 | equivalent |
@@ -409,7 +408,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | 35 of the 42 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), nnq_tap_update_glue on an earlier RTL, and 7 have not. Synthesized alone, four of those still have a path from an input straight to an output, which cannot meet the budgets: nnq_regs (`apb_i` to `prbs_clear_o`, -278.5 ps with ideal clocks, the clear pulse decoded from the write), nnq_sup_fsm (`sw_restart_i` and `load_req_i` to the actions, state and events, -244 to -295 ps), nnq_sup_accum (`win_log2_i` to `close_o`, -333.6 ps) and nnq_top_glue (`adc_valid_i` to the ingest's valid through `ready_q`, -192.3 ps). Their input-to-register paths in nnq_sup_accum and nnq_regs also miss the synthesizer's estimate by 18.9 and 23.1 ps. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
+| Layout under the composed port budgets | 35 of the 42 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 7 have not. Synthesized alone, four of those still have a path from an input straight to an output, which cannot meet the budgets: nnq_regs (`apb_i` to `prbs_clear_o`, -278.5 ps with ideal clocks, the clear pulse decoded from the write), nnq_sup_fsm (`sw_restart_i` and `load_req_i` to the actions, state and events, -244 to -295 ps), nnq_sup_accum (`win_log2_i` to `close_o`, -333.6 ps) and nnq_top_glue (`adc_valid_i` to the ingest's valid through `ready_q`, -192.3 ps). Their input-to-register paths in nnq_sup_accum and nnq_regs also miss the synthesizer's estimate by 18.9 and 23.1 ps. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
