@@ -86,8 +86,9 @@ module nnq_top
   );
 
   // Beats are accepted from the cycle after the reset release, from a flop of
-  // their own so the reset tree stays off the port paths. The register file
-  // holds its own copy of this flop for the APB ports.
+  // their own so the reset tree stays off the port paths. The ingest gates
+  // the valid with it at its input registers, and the register file holds
+  // its own copy of this flop for the APB ports.
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       ready_q <= 1'b0;
@@ -105,8 +106,7 @@ module nnq_top
   nnq_apb_req_t apb_req;
   nnq_apb_rsp_t apb_rsp;
 
-  // Beats are dropped while the block is in reset
-  assign adc_beat.valid              = adc_valid_i & ready_q;
+  assign adc_beat.valid              = adc_valid_i;
   assign adc_beat.lanes[NNQ_LANE_XI] = adc_xi_i;
   assign adc_beat.lanes[NNQ_LANE_XQ] = adc_xq_i;
   assign adc_beat.lanes[NNQ_LANE_YI] = adc_yi_i;
@@ -144,9 +144,10 @@ module nnq_top
   nnq_tap_set_t                   tap_bank;
   nnq_tap_set_t                   load_set;
   logic                           load_req;
+  logic                           load_cmd;
   nnq_sup_state_e                 sup_state;
   nnq_sup_act_t                   sup_act;
-  logic                           sw_restart;
+  logic                           restart_cmd;
   logic           [         31:0] sup_err;
   logic                           lock;
   logic                           los;
@@ -180,7 +181,8 @@ module nnq_top
       .tap_bank_i     (tap_bank),
       .load_set_o     (load_set),
       .load_req_o     (load_req),
-      .sw_restart_o   (sw_restart),
+      .load_cmd_o     (load_cmd),
+      .restart_cmd_o  (restart_cmd),
       .sup_state_i    (sup_state),
       .lock_i         (lock),
       .los_i          (los),
@@ -211,6 +213,7 @@ module nnq_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .adc_i          (adc_beat),
+      .ready_i        (ready_q),
       .rcfg_i         (rcfg),
       .cfg_activated_i(cfg_activated),
       .samples_o      (bf_in),
@@ -405,24 +408,24 @@ module nnq_top
   nnq_supervisor #(
       .CFG(CFG)
   ) u_supervisor (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .rcfg_i      (rcfg),
-      .y_i         (bf_y),
-      .y_tag_i     (bf_y_tag),
-      .e_tag_i     (err_tag),
-      .err_pow_i   (err_pow),
-      .tap_bank_i  (tap_bank),
-      .load_req_i  (load_req),
-      .sw_restart_i(sw_restart),
-      .qam_dec_i   (qam_dec),
-      .qam_err_i   (qam_err),
-      .qam_valid_i (qam_valid),
-      .act_o       (sup_act),
-      .sup_state_o (sup_state),
-      .lock_o      (lock),
-      .events_o    (sup_events),
-      .sup_err_o   (sup_err)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .rcfg_i       (rcfg),
+      .y_i          (bf_y),
+      .y_tag_i      (bf_y_tag),
+      .e_tag_i      (err_tag),
+      .err_pow_i    (err_pow),
+      .tap_bank_i   (tap_bank),
+      .load_cmd_i   (load_cmd),
+      .restart_cmd_i(restart_cmd),
+      .qam_dec_i    (qam_dec),
+      .qam_err_i    (qam_err),
+      .qam_valid_i  (qam_valid),
+      .act_o        (sup_act),
+      .sup_state_o  (sup_state),
+      .lock_o       (lock),
+      .events_o     (sup_events),
+      .sup_err_o    (sup_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -446,7 +449,7 @@ module nnq_top
   // The whole main path is checked at once, so the history is long
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_sync_n) out_valid_o |-> $past(
-      adc_beat.valid, NNQ_LAT_TOTAL
+      adc_valid_i && ready_q, NNQ_LAT_TOTAL
   ));
   // verilator lint_on TICKCOUNT
 
