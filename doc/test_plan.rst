@@ -123,7 +123,8 @@ The stream and reset rules are checked as follows.
        of the release (3)
      - every top-level test through ``NnqEnv.reset``, top_reset_p4
        (reset_idle, reset_apb_transfer), top_regs (regs_reset_alone),
-       top_cover_misc_p4 (cover_registers)
+       top_cover_misc_p4 (cover_registers), unit_ingest_p4 and
+       unit_ingest_p48 (test_beats_before_ready)
      - c_read_first_cycle, c_write_first_cycle
    * - A reset in mid-traffic behaves as one from power-up (3)
      - top_reset_p4 (reset_traffic), top_reset, top_model
