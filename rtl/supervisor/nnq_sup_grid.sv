@@ -71,12 +71,17 @@ module nnq_sup_grid
   // fans out while the add settles
   function automatic split_t add_split(split_t sum, logic restart, logic [POWER_W-1:0] beat);
     nnq_split_sum_t added;
+    split_t         summed;
+    split_t         fresh;
     added = nnq_split_add(NNQ_SPLIT_SUM_W'({sum.high, sum.low}), sum.carry, NNQ_SPLIT_SUM_W'(beat),
                           SplitW);
-    if (restart) begin
-      return '{high: HighW'(beat >> SplitW), carry: 1'b0, low: SplitW'(beat)};
-    end
-    return '{high: added.value[WinW-1:SplitW], carry: added.carry, low: added.value[SplitW-1:0]};
+    summed = '{
+        high: added.value[WinW-1:SplitW],
+        carry: added.carry,
+        low: added.value[SplitW-1:0]
+    };
+    fresh = '{high: HighW'(beat >> SplitW), carry: 1'b0, low: SplitW'(beat)};
+    return restart ? fresh : summed;
   endfunction
 
   // ---------------------------------------------------------------------------
