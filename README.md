@@ -413,7 +413,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | 39 of the 42 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 3 have not. Synthesized alone, nnq_sup_accum still has a path from an input straight to an output, which cannot meet the budgets (`win_log2_i` to `close_o`, -333.6 ps with ideal clocks), and its input-to-register paths miss the synthesizer's estimate by 18.9 ps. nnq_top_glue misses hold at BC by 57.5 ps after two attempts, on the synchronized reset output: its hold needs 237.5 ps past the edge at BC, the reset budget leaves 435 ps from the flop to the port at WC, and the repair's buffers are about 2.4 times slower at WC than at BC (180 ps at BC is 427 ps at WC on that path), so no chain of them meets both. The compensator's top glue misses for the same reason. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
+| Layout under the composed port budgets | 39 of the 42 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 3 have not. Synthesized alone, nnq_sup_accum still has a path from an input straight to an output, which cannot meet the budgets (`win_log2_i` to `close_o`, -333.6 ps with ideal clocks), and its input-to-register paths miss the synthesizer's estimate by 18.9 ps. nnq_top_glue misses hold at BC by 57.5 ps after two attempts, on the synchronized reset output: its hold needs 237.5 ps past the edge at BC, the reset budget leaves 435 ps from the flop to the port at WC, and the repair's buffers are about 2.4 times slower at WC than at BC (180 ps at BC is 427 ps at WC on that path), so no chain of them meets both. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
@@ -518,8 +518,8 @@ of the plan.
 | Formal properties at N = 32 | proved | staging owner, swap only with an even half and one stamp per block, two output beats per block at the fixed latency, blocks in flight bounded, engine done within N + 8 clocks; all unbounded | `make cdc-formal` |
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
 | Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, 335,387 registers, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, on the RTL before the multiply, monitor and combine were cut into slices and before the shared APB4 port) | `make synth-cdc` |
-| Synthesis of the reduced build | synthesizes | 215,338 cells, 34,074 registers, met with 6 ps to spare by the estimate (RTL before the border changes of this revision, not run again) | `make synth-cdc-reduced` |
-| Layout of the reduced build, unit by unit and slice by slice, under port budgets that compose between layouts | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | 6 of 22 layouts run (section Layout below): every net routed, no router DRC, no negative setup at WC; hold at BC met by nnq_cdc_bank, nnq_cdc_regs and nnq_cdc_ifft_s8 and missed by nnq_cdc_fft_s1 (-104.4 ps), nnq_cdc_mult_glue (-138.0 ps) and nnq_cdc_top_glue (-148.8 ps); 4 proved equal | `make cdc-pnr-unit UNIT=NAME` for each |
+| Synthesis of the reduced build | synthesizes | 216,870 cells, 34,091 registers, met with 2 ps to spare by the estimate | `make synth-cdc-reduced` |
+| Layout of the reduced build, unit by unit and slice by slice, under port budgets that compose between layouts | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | all 22 layouts (section Layout below): every net routed, no router DRC, no negative setup at WC or hold at BC, five of them with the platform's hold buffers; 20 proved equal, the proofs of nnq_cdc_combine_low and nnq_cdc_combine_high not decided | `make cdc-pnr-unit UNIT=NAME` for each |
 | Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, on the netlist of the RTL before the border changes of this revision, not run again: cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
 
 ### Layout
@@ -539,39 +539,62 @@ the register file form from the bank's count and the pending flag, the APB
 slave forms its write effects from a flop, the slices decode the half-block
 tag themselves and the framer holds its own ready flop. The stages and glue
 layouts pad nearly every output for hold, and their repair after the clock
-tree runs in up to four rounds.
+tree runs in up to four rounds. In the first two stages of both transforms
+and in the multiply's glue, plain buffers fill the rows before every output
+holds at BC, so their repair may also use the platform's hold buffers, as in
+the equalizer's wide glue layouts (section Layout of the equalizer).
 
-The rows below ran by `make cdc-pnr-unit UNIT=NAME` on the RTL of this
-revision under the port budgets of this revision, except that the reset
-input of each had a maximum delay of 685 ps (now 885 ps, 200 ps less for
-the layout's own reset tree) and the top glue's reset output 1600 ps (now
-1400 ps). The figures are those of the routed design with extracted
-parasitics at 1875 ps, with 0 unrouted nets and 0 router DRC violations in
-every row.
+The rows below ran by `make cdc-pnr-unit UNIT=NAME`, one layout at a time, on
+the RTL of this revision. nnq_cdc_combine_low, nnq_cdc_combine_high,
+nnq_cdc_monitor_glue and nnq_cdc_top_glue were laid out under the
+constraints of this revision. The others were laid out on the same RTL and
+netlists under an earlier reset budget (a maximum of 885 ps at the reset
+input, 685 ps for nnq_cdc_bank, nnq_cdc_regs and nnq_cdc_ifft_s8) and timed
+again under the present constraints by `make cdc-pnr-retime UNIT=NAME`,
+which neither places nor routes. Of their figures only the setup slack at BC
+of nnq_cdc_bank moved (from 549.9 to 536.4 ps). Each figure is measured on
+the routed design with extracted parasitics at 1875 ps. Every row has 0
+unrouted nets and 0 router DRC violations. Cells are the logic cells after
+layout, and the platform's hold buffers among them are also given alone.
 
-| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Equivalence |
-|---|---|---|---|---|
-| nnq_cdc_bank | 13,432 | 230.7 | 19.5 | equivalent |
-| nnq_cdc_regs | 3,044 | 115.7 | 4.1 | equivalent |
-| nnq_cdc_ifft_s8 | 23,800 | 26.1 | 15.3 | not decided (stopped after 5 minutes) |
-| nnq_cdc_fft_s1 | 13,929 | 13.2 | -104.4 | equivalent on an earlier run of the same settings |
-| nnq_cdc_mult_glue | 6,813 | 217.8 | -138.0 | not run |
-| nnq_cdc_top_glue | 9 | 21.9 | -148.8 | equivalent |
+| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Hold buffers | Equivalence |
+|---|---|---|---|---|---|---|---|
+| nnq_cdc_regs | 3,044 | 115.7 | 4.1 | 492.7 | 68.7 | 0 | equivalent |
+| nnq_cdc_engine | 2,672 | 189.2 | 23.7 | 533.2 | 66.4 | 0 | equivalent |
+| nnq_cdc_framer | 9,573 | 233.9 | 21.6 | 555.6 | 55.2 | 0 | equivalent |
+| nnq_cdc_bank | 13,432 | 230.7 | 19.5 | 536.4 | 67.9 | 0 | equivalent |
+| nnq_cdc_output | 10,970 | 119.9 | 20.1 | 499.0 | 64.6 | 0 | equivalent |
+| nnq_cdc_fft_s1 | 11,554 | 51.2 | 18.2 | 458.9 | 49.8 | 2,817 | equivalent |
+| nnq_cdc_fft_s2 | 11,669 | 49.7 | 18.4 | 457.3 | 49.9 | 3,072 | equivalent |
+| nnq_cdc_ifft_s1 | 12,228 | 47.3 | 19.3 | 458.8 | 47.5 | 2,857 | equivalent |
+| nnq_cdc_ifft_s2 | 12,210 | 41.7 | 14.0 | 451.1 | 53.2 | 3,250 | equivalent |
+| nnq_cdc_split | 25,163 | 140.1 | 19.5 | 502.2 | 60.1 | 0 | equivalent |
+| nnq_cdc_fft_s4 | 21,626 | 67.3 | 17.9 | 471.3 | 52.7 | 0 | equivalent |
+| nnq_cdc_fft_s8 | 22,919 | 41.1 | 17.3 | 456.2 | 60.9 | 0 | equivalent |
+| nnq_cdc_ifft_s4 | 22,572 | 28.1 | 16.3 | 452.8 | 46.6 | 0 | equivalent |
+| nnq_cdc_ifft_s8 | 23,800 | 26.1 | 15.3 | 456.9 | 36.3 | 0 | equivalent |
+| nnq_cdc_combine_low | 25,284 | 56.9 | 13.2 | 469.4 | 55.3 | 0 | not decided |
+| nnq_cdc_combine_high | 25,736 | 28.6 | 13.2 | 453.5 | 56.8 | 0 | not decided |
+| nnq_cdc_monitor_slice | 24,013 | 68.6 | 18.5 | 488.3 | 81.2 | 0 | equivalent |
+| nnq_cdc_mult_slice | 34,168 | 146.8 | 16.2 | 497.8 | 41.8 | 0 | equivalent |
+| nnq_cdc_combine_glue | 160 | 197.5 | 27.0 | 548.7 | 72.0 | 0 | equivalent |
+| nnq_cdc_mult_glue | 7,470 | 150.7 | 21.9 | 514.2 | 59.0 | 4,787 | equivalent |
+| nnq_cdc_monitor_glue | 9,530 | 62.3 | 21.0 | 481.6 | 52.4 | 0 | equivalent |
+| nnq_cdc_top_glue | 21 | 100.4 | 28.5 | 448.8 | 83.5 | 0 | equivalent |
 
-The other 16 layouts of `pnr/cdc_units.mk` have not run under these
-budgets. The misses of nnq_cdc_fft_s1 and nnq_cdc_mult_glue are in the hold
-padding of their outputs, which the repair did not finish in either of two
-attempts (one repair, then rounds), although those paths have about 720 ps
-of setup slack. The top glue's reset output could not meet both its maximum
-of 1600 ps and the hold padding of its minimum, which the reset budget of
-1400 ps now leaves room for, and it has not run again.
+With plain buffers alone, nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1,
+nnq_cdc_ifft_s2 and nnq_cdc_mult_glue missed hold at BC by 100 to 138 ps on
+their outputs (a flop, an inverter and the port buffer), because the repair
+found no room in the rows for more buffers. The top glue's reset output
+meets both its maximum of 1100 ps and the hold padding of its minimum with
+plain buffers.
 
 ### Known issues
 
 | Item | State |
 |---|---|
-| Layout | Under the port budgets of this revision 6 of the 22 layouts ran (section Layout), three of them miss hold at BC by 104 to 149 ps, and 16 have not run. Under an earlier split of the hold budget, which also composes (input minimum delay 0, output minimum delay -93.75 ps), with a synthesis aim of 85% of the period and a hold repair of its own that this revision no longer holds, all 22 layouts met setup and hold at both corners and 21 were proved equal (329,473 cells in all, 1.48 times the layouts under the former budgets); the proof of nnq_cdc_combine_high was stopped undecided after 31 minutes. The netlist tests were not run on this revision's RTL. |
-| Timing of the units alone | Timed alone without wires under the port budgets, the input-to-register paths of the transform stages, the combine slices, the output stage and the monitor glue needed 31 to 165 ps more than the 842.5 ps of their side, while the synthesizer's estimate met them by 0 to 6 ps. The layouts that ran met setup, but the other stages have not run under these budgets. |
+| Layout | All 22 layouts meet setup at WC and hold at BC under the port budgets of this revision (section Layout). The proofs of nnq_cdc_combine_low and nnq_cdc_combine_high had not ended when these figures were written down, so these two layouts are not signed off. nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1, nnq_cdc_ifft_s2 and nnq_cdc_mult_glue meet hold only with the platform's hold buffers, whose use the platform's owner should confirm. Eighteen of the figures come from layouts made under an earlier reset budget and timed again under the present constraints. |
+| Timing of the units alone | Timed alone without wires under the port budgets, the input-to-register paths of the transform stages, the combine slices, the output stage and the monitor glue needed 31 to 165 ps more than the 842.5 ps of their side, while the synthesizer's estimate met them by 0 to 6 ps. Every layout meets setup at WC, with 26.1 ps (nnq_cdc_ifft_s8) or more, so the margin of these paths lies in the layout's own sizing. |
 | Timing on the final RTL | `make synth-cdc` has not run on this revision's RTL. The slicing moves logic into submodules that synthesis flattens, but a rerun is needed to show it. |
 | Margin of the dispersion search | Each sweep point's result varies by 1.3% (one standard deviation) at T = 11, against a fall of 0.8 to 2.7% within 300 ps/nm of the peak, and the data (PRBS15) repeats about six times in a window, so a single noiseless record moves the peak by about 60 ps/nm. The peak offsets of the search hold for N = 256 and a roll-off of 0.1 only. Fifteen channel and seed results are a small sample. |
 | Random initial state under coverage | cdc_top_random_init_n32 runs on the simulator only. Under Verilator's random start the synchronized reset can start low and its flops keep random values until the first clock edge. |
