@@ -363,19 +363,24 @@ polarization and each j, with y the equalized symbol at position pos_j::
    R    = radius term (below)
    e    = sat_12(rnd(y * (R - m), 10))
 
-The radius term depends on the format and the supervisor state.
+The radius term depends on the format, the supervisor state and the good
+count of section 6.8.
 
-==========  ===================  =========================================
-Format      Supervisor state     R
-==========  ===================  =========================================
-QPSK        any                  R2_QPSK
-16QAM       not TRACK            R2_16QAM
-16QAM       TRACK                RDE radius: RDE_R1 if m < RDE_TH12,
-                                 else RDE_R2 if m < RDE_TH23, else RDE_R3
-==========  ===================  =========================================
+==========  ========================================  =========================================
+Format      Supervisor state                          R
+==========  ========================================  =========================================
+QPSK        any                                       R2_QPSK
+16QAM       TRACK, or ACQUIRE with a good count of    RDE radius: RDE_R1 if m < RDE_TH12,
+            1 or more                                 else RDE_R2 if m < RDE_TH23, else RDE_R3
+16QAM       any other                                 R2_16QAM
+==========  ========================================  =========================================
 
-The state that selects R is the supervisor state of cycle t_b + 14, so a
-16QAM beat that meets an action cycle there takes R2_16QAM.
+The state and the good count that select R are those of cycle t_b + 14, so a
+16QAM beat that meets an action cycle there takes R2_16QAM. A window decided
+good has its 16QAM points on the grid, and from then on the constant-modulus
+error would keep the taps moving by enough to leave isolated symbol errors
+without noise, so the radius-directed error takes over from the first good
+window and not only from lock.
 
 The error power of a beat is the sum over both polarizations and all j of
 ``er^2 + ei^2``, where the error used is the CMA error for QPSK and the
@@ -1005,10 +1010,11 @@ entering TRACK and stays set through a re-center made in TRACK.
 
 The decision takes effect in cycle t_bN + 65: the new state, LOCK, SUP_ERR,
 the event pulses and any requested action appear in that cycle. The good
-count and the acquisition count are cleared on entering TRACK. The
-acquisition count saturates at 16 bits and counts with AUTO_EN at 0 too, and
-the timeout holds while the count is at or above ACQ_TIMEOUT, so a timeout
-masked by another action fires at the next decision.
+count and the acquisition count are cleared on entering TRACK. The good
+count in force in a cycle also selects the error of the 16QAM beats (section
+6.3). The acquisition count saturates at 16 bits and counts with AUTO_EN at 0
+too, and the timeout holds while the count is at or above ACQ_TIMEOUT, so a
+timeout masked by another action fires at the next decision.
 
 A requested action is made in cycle t_bN + 65. The state is REBUILD,
 RECENTER or RESTART in that cycle alone, and returns to ACQUIRE in the next
