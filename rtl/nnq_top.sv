@@ -146,6 +146,7 @@ module nnq_top
   logic                           load_req;
   logic                           load_cmd;
   nnq_sup_state_e                 sup_state;
+  logic                           sup_good;
   nnq_sup_act_t                   sup_act;
   logic                           restart_cmd;
   logic           [         31:0] sup_err;
@@ -282,6 +283,7 @@ module nnq_top
       .tag_i      (bf_y_tag),
       .rcfg_i     (rcfg),
       .sup_state_i(sup_state),
+      .sup_good_i (sup_good),
       .e_o        (err),
       .tag_o      (err_tag),
       .err_pow_o  (err_pow)
@@ -423,6 +425,7 @@ module nnq_top
       .qam_valid_i  (qam_valid),
       .act_o        (sup_act),
       .sup_state_o  (sup_state),
+      .sup_good_o   (sup_good),
       .lock_o       (lock),
       .events_o     (sup_events),
       .sup_err_o    (sup_err)

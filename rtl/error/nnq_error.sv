@@ -22,6 +22,7 @@ module nnq_error
     input nnq_rcfg_t                            rcfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input nnq_sup_state_e                       sup_state_i,
+    input logic                                 sup_good_i,
 
     output nnq_e_t   [    NNQ_POLS-1:0][G-1:0] e_o,
     output nnq_tag_t                           tag_o,
@@ -161,7 +162,8 @@ module nnq_error
   // Radius and error select
   assign is_16qam = CFG.EN_16QAM && (tag_i.fmt == NNQ_FMT_16QAM);
   assign r_cma    = is_16qam ? rcfg_i.r2_16qam : rcfg_i.r2_qpsk;
-  assign rde_out  = is_16qam && (sup_state_i == NNQ_SUP_TRACK);
+  assign rde_out  = is_16qam && (sup_state_i == NNQ_SUP_TRACK
+                  || (sup_state_i == NNQ_SUP_ACQUIRE && sup_good_i));
 
   always_ff @(posedge clk) begin
     y_s1       <= y_sel;

@@ -50,6 +50,7 @@ module nnq_sup_fsm
     output nnq_sup_act_t                   act_o,
     output logic                           act_any_o,
     output nnq_sup_state_e                 sup_state_o,
+    output logic                           sup_good_o,
     output logic                           lock_o,
     output logic           [NNQ_EVT_W-1:0] events_o,
     output logic           [         31:0] sup_err_o
@@ -320,6 +321,10 @@ module nnq_sup_fsm
     end
   end
 
+  // The good count clears in the cycle after an action, so the action cycle
+  // itself is masked here to show the count as cleared with the state.
+  assign sup_good_o = (good_q != '0) && !act_any_o;
+
   // ---------------------------------------------------------------------------
   // Lock and events
   // ---------------------------------------------------------------------------
@@ -432,6 +437,11 @@ module nnq_sup_fsm
   assert property (
     @(posedge clk) disable iff (!rst_n)
     state_q inside {NNQ_SUP_ACQUIRE, NNQ_SUP_TRACK} |-> lock_q == (state_q == NNQ_SUP_TRACK)
+  );
+
+  a_good_in_acquire :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) sup_good_o |-> sup_state_o == NNQ_SUP_ACQUIRE && !act_any_o
   );
 
   a_rebuild_range :

@@ -34,6 +34,7 @@ module nnq_supervisor
 
     output nnq_sup_act_t                   act_o,
     output nnq_sup_state_e                 sup_state_o,
+    output logic                           sup_good_o,
     output logic                           lock_o,
     output logic           [NNQ_EVT_W-1:0] events_o,
     output logic           [         31:0] sup_err_o
@@ -392,6 +393,7 @@ module nnq_supervisor
       .act_o          (act_o),
       .act_any_o      (act_any),
       .sup_state_o    (sup_state_o),
+      .sup_good_o     (sup_good_o),
       .lock_o         (lock_o),
       .events_o       (events_o),
       .sup_err_o      (sup_err_o)
