@@ -42,6 +42,7 @@ module nnq_sup_formal
   nnq_rcfg_t                      rcfg;
   nnq_sup_act_t                   act;
   nnq_sup_state_e                 sup_state;
+  logic                           sup_good;
   logic                           lock;
   logic           [NNQ_EVT_W-1:0] events;
   logic           [         31:0] sup_err;
@@ -70,6 +71,7 @@ module nnq_sup_formal
       .qam_valid_i  (qam_valid_i),
       .act_o        (act),
       .sup_state_o  (sup_state),
+      .sup_good_o   (sup_good),
       .lock_o       (lock),
       .events_o     (events),
       .sup_err_o    (sup_err)
@@ -165,6 +167,9 @@ module nnq_sup_formal
 
   // Recovery bound: ACQUIRE or TRACK again at most two cycles after a recovery
   assert property (@(posedge clk) !rst_n || !(recovery_q2 && recovery_q && recovery));
+
+  // The good count is shown in ACQUIRE alone, and an action clears it in its own cycle
+  assert property (@(posedge clk) !rst_n || !sup_good || (sup_state == NNQ_SUP_ACQUIRE && !any_act));
 
   // Events are single-cycle pulses, and bit 7 belongs to another unit
   assert property (@(posedge clk) !rst_n || (events & events_q) == '0);

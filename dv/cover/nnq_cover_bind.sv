@@ -65,6 +65,7 @@ bind nnq_sup_fsm nnq_sup_cover u_cover (
     .requested    (state_q),
     .load_req     (load_req_q),
     .sw_restart   (sw_restart_q),
+    .good_count   (good_q != '0),
     .decide       (decide),
     .lock         (lock_q),
     .recovery     (recovery),

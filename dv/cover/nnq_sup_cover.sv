@@ -10,6 +10,7 @@ module nnq_sup_cover
     input nnq_sup_state_e requested,
     input logic           load_req,
     input logic           sw_restart,
+    input logic           good_count,
 
     // Decision of a window and its conditions other than the decision error
     input logic decide,
@@ -34,6 +35,12 @@ module nnq_sup_cover
   cover property (@(posedge clk) disable iff (!rst_n) requested == NNQ_SUP_REBUILD && sw_restart);
   c_sw_restart_at_recenter :
   cover property (@(posedge clk) disable iff (!rst_n) requested == NNQ_SUP_RECENTER && sw_restart);
+
+  // A command clears a good count that selects the 16QAM error
+  c_load_at_good_count :
+  cover property (@(posedge clk) disable iff (!rst_n) good_count && !lock && load_req);
+  c_sw_restart_at_good_count :
+  cover property (@(posedge clk) disable iff (!rst_n) good_count && !lock && sw_restart);
 
   // The decision error test alone keeps a window from counting toward lock
   // in ACQUIRE, or alone decides it in TRACK

@@ -32,6 +32,7 @@ module nnq_error_tb
     input logic [                 NNQ_R2_W-1:0] rde_th12_i,
     input logic [                 NNQ_R2_W-1:0] rde_th23_i,
     input logic [                          2:0] sup_state_i,
+    input logic                                 sup_good_i,
 
     output logic [NNQ_POLS*G*$bits(nnq_e_t)-1:0] e_o,
     output logic                                 tag_valid_o,
@@ -83,6 +84,7 @@ module nnq_error_tb
       .tag_i      (tag_in),
       .rcfg_i     (rcfg),
       .sup_state_i(nnq_sup_state_e'(sup_state_i)),
+      .sup_good_i (sup_good_i),
       .e_o        (e),
       .tag_o      (tag_out),
       .err_pow_o  (err_pow_o)

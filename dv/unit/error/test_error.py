@@ -39,6 +39,12 @@ def scale(y, diff):
     return (sat(rnd(y[0] * diff, E_SHIFT), E_W), sat(rnd(y[1] * diff, E_SHIFT), E_W))
 
 
+def directed(beat):
+    """RDE radius in TRACK, and in ACQUIRE with a good count of 1 or more."""
+    state = beat["sup_state"]
+    return state == SUP_TRACK or (state == SUP_ACQUIRE and beat["sup_good"] == 1)
+
+
 def beat_errors(beat, build):
     """Errors of one beat as placed on e_o, and the beat's error power."""
     p, g, en16 = build
@@ -63,8 +69,7 @@ def beat_errors(beat, build):
                 e_rde = scale(y, r_rde - m)
             else:
                 e_rde = e_cma
-            track = beat["sup_state"] == SUP_TRACK
-            errors[pol][j] = e_rde if (is16 and track) else e_cma
+            errors[pol][j] = e_rde if (is16 and directed(beat)) else e_cma
             e_pow = e_rde if is16 else e_cma
             power += e_pow[0] ** 2 + e_pow[1] ** 2
     return errors, power
@@ -124,6 +129,7 @@ class Stimulus:
         self.radii = dict(DEFAULT_RADII)
         self.fmt = mode.get("fmt", FMT_QPSK)
         self.sup_state = mode.get("start_state", SUP_ACQUIRE)
+        self.sup_good = mode.get("start_good", 0)
 
     def symbol(self, style):
         rng = self.rng
@@ -162,6 +168,8 @@ class Stimulus:
             self.radii = self.radius_set()
         if mode["state_change"] > rng.random():
             self.sup_state = rng.randrange(5)
+        if mode["state_change"] > rng.random():
+            self.sup_good = rng.randrange(2)
         if mode["fmt_change"] > rng.random():
             self.fmt = rng.randrange(2)
         style = rng.choice(mode["styles"])
@@ -181,6 +189,7 @@ class Stimulus:
             y=y,
             radii=dict(self.radii),
             sup_state=self.sup_state,
+            sup_good=self.sup_good,
             rest=rng.getrandbits(self.rest_width),
         )
 
@@ -189,7 +198,7 @@ def idle_beat(build):
     p, _, _ = build
     return dict(valid=0, first=0, fmt=0, phase=0, slip=0, grad_pos=[0] * GRAD_MAX,
                 y=[[(0, 0)] * p for _ in range(2)], radii=dict(DEFAULT_RADII),
-                sup_state=0, rest=0)
+                sup_state=0, sup_good=0, rest=0)
 
 
 def drive(dut, beat):
@@ -204,6 +213,7 @@ def drive(dut, beat):
     for name, value in beat["radii"].items():
         getattr(dut, name + "_i").value = value
     dut.sup_state_i.value = beat["sup_state"]
+    dut.sup_good_i.value = beat["sup_good"]
 
 
 # -----------------------------------------------------------------------------
@@ -332,3 +342,43 @@ async def gaps(dut):
 async def reset_mid_traffic(dut):
     """Reset in mid-traffic drops the beats in flight and restarts clean"""
     await run(dut, 106, 300, MIXED, reset_at=150)
+
+
+@cocotb.test()
+async def qam_good_count(dut):
+    """16QAM in ACQUIRE takes R2_16QAM at good count 0, the RDE radius at 1,
+    and R2_16QAM in an action cycle whatever the count"""
+    build = await start(dut)
+    p, g, en16 = build
+    # |y|^2 = 14792 is off both R2_16QAM and RDE_R3, so the two errors differ
+    y = [[(86, 86)] * p for _ in range(2)]
+    cases = [(SUP_ACQUIRE, 0, "cma"), (SUP_ACQUIRE, 1, "rde"), (SUP_RESTART, 1, "cma"),
+             (SUP_REBUILD, 1, "cma"), (SUP_RECENTER, 1, "cma"), (SUP_TRACK, 0, "rde"),
+             (SUP_ACQUIRE, 1, "rde"), (SUP_ACQUIRE, 0, "cma")]
+    # a build without 16QAM treats the beat as QPSK
+    cma_radius = DEFAULT_RADII["r2_16qam"] if en16 else DEFAULT_RADII["r2_qpsk"]
+    cma = scale((86, 86), cma_radius - 14792)
+    rde = scale((86, 86), DEFAULT_RADII["rde_r3"] - 14792)
+    assert cma != rde
+    history = {}
+    counts = {"errors": 0, "power": 0}
+    cycles = len(cases) + POW_LAT + 1
+    for cycle in range(cycles):
+        await FallingEdge(dut.clk)
+        check_cycle(dut, build, history, cycle, counts)
+        sent = history.get(cycle - ERR_LAT)
+        if sent is not None:
+            kind = sent["kind"] if en16 else "cma"
+            got = unpack_complex(uint(dut.e_o), 2 * g, E_W)
+            assert got == [rde if kind == "rde" else cma] * (2 * g), \
+                f"cycle {cycle}: state {sent['sup_state']} good {sent['sup_good']} e_o {got[:1]}"
+        if cycle < len(cases):
+            state, good, kind = cases[cycle]
+            beat = dict(valid=1, first=0, fmt=FMT_16QAM, phase=0, slip=0,
+                        grad_pos=list(range(GRAD_MAX)), y=y, radii=dict(DEFAULT_RADII),
+                        sup_state=state, sup_good=good, rest=0, kind=kind)
+            history[cycle] = beat
+        else:
+            beat = idle_beat(build)
+        drive(dut, beat)
+    assert counts["errors"] == len(cases), counts

@@ -57,6 +57,7 @@ module nnq_supervisor_tb
     output logic                 act_recenter_o,
     output logic                 act_recenter_up_o,
     output logic [          2:0] sup_state_o,
+    output logic                 sup_good_o,
     output logic                 lock_o,
     output logic [NNQ_EVT_W-1:0] events_o,
     output logic [         31:0] sup_err_o,
@@ -132,6 +133,7 @@ module nnq_supervisor_tb
       .qam_valid_i  (qam_valid_i),
       .act_o        (act),
       .sup_state_o  (sup_state),
+      .sup_good_o   (sup_good_o),
       .lock_o       (lock_o),
       .events_o     (events_o),
       .sup_err_o    (sup_err_o)

@@ -259,7 +259,10 @@ class Supervisor:
             events |= 1 << (EVT_RESTART_DIV if pend["div"] else EVT_RESTART_TMO)
         if sw_restart:
             events |= 1 << EVT_RESTART_SW
-        return {"act": act, "state": state, "lock": self.lock, "events": events,
+        # the good count in force, which an action clears in its own cycle
+        action = sw_restart or load or self.pending is not None
+        good = self.good > 0 and not action
+        return {"act": act, "state": state, "good": good, "lock": self.lock, "events": events,
                 "sup_err": self.sup_err}
 
     def step(self, t, seen, bank, load, sw_restart, cfg):

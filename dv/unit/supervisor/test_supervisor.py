@@ -484,6 +484,7 @@ class Bench:
 
         seen_beat = seen if (seen is not None and seen["valid"]) else None
         decisions = self.model.decisions
+        good_before = self.model.good
         expect = self.model.step(t, seen_beat, stim.bank, load, sw, dict(stim.cfg))
         if self.model.decisions != decisions:
             self.note_decision(self.model.last_decision)
@@ -504,6 +505,10 @@ class Bench:
 
         if expect["state"] >= 2 and (load or sw):
             self.note("action meets software")
+        if expect["good"]:
+            self.note("good count shown")
+        elif good_before > 0 and (load or sw or expect["state"] >= 2):
+            self.note("good count masked by action")
         for name in ("restart", "rebuild", "recenter"):
             if expect["act"][name]:
                 self.note(name)
@@ -529,6 +534,7 @@ class Bench:
             "recenter": int(dut.act_recenter_o.value),
             "recenter_up": int(dut.act_recenter_up_o.value),
             "state": int(dut.sup_state_o.value),
+            "good": int(dut.sup_good_o.value),
             "lock": int(dut.lock_o.value),
             "events": int(dut.events_o.value),
             "sup_err": int(dut.sup_err_o.value),
@@ -540,6 +546,7 @@ class Bench:
             "recenter": int(act["recenter"]),
             "recenter_up": int(act["recenter_up"]),
             "state": expect["state"],
+            "good": int(expect["good"]),
             "lock": int(expect["lock"]),
             "events": expect["events"],
             "sup_err": expect["sup_err"],
@@ -579,6 +586,30 @@ async def test_spike_locks(dut):
     for _ in range(700):
         await bench.cycle(pulse_rate=0)
     assert bench.counts.get("lock gained", 0) >= 1, bench.counts
+    assert bench.counts.get("good count shown", 0) >= 1, bench.counts
+
+
+@cocotb.test()
+async def test_good_count_actions(dut):
+    """The good count shown beside the state is cleared by a load and by a
+    restart written while it is not 0, and again counts good windows after."""
+    bench = await start(dut, 8)
+    stim = bench.stim
+    stim.cfg.update(win_log2=6, lock_count=3, acq_timeout=0)
+    stim.y_kind, stim.err_kind, stim.valid_rate = "qpsk", "low", 1.0
+    for command in [(1, 0), (0, 1), (1, 0)]:
+        for _ in range(400):
+            if bench.model.good > 0:
+                break
+            await bench.cycle(pulse_rate=0)
+        assert bench.model.good > 0, bench.counts
+        for _ in range(bench.rng.randrange(1, 30)):
+            await bench.cycle(pulse_rate=0)
+        await bench.cycle(pulse_rate=0, force=command)
+        for _ in range(3):
+            await bench.cycle(pulse_rate=0)
+    dut._log.info("counts %s", bench.counts)
+    assert bench.counts.get("good count masked by action", 0) >= 3, bench.counts
 
 
 @cocotb.test()
