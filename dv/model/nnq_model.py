@@ -650,12 +650,9 @@ class Beat:
 
 class NnqModel:
 
-    def __init__(self, P=48, G=8, B=8, en_16qam=True, en_prbs=True, rde_from_good=False):
+    def __init__(self, P=48, G=8, B=8, en_16qam=True, en_prbs=True):
         if P % B or P > 63 or G > GRAD_MAX or G > P or SEARCH_SPAN % B:
             raise ValueError("unsupported build")
-        # Proposed rule, off in the specified block: 16QAM beats take the
-        # radius-directed error in ACQUIRE too once the good count is not 0
-        self.rde_from_good = bool(rde_from_good)
         self.P = P
         self.S = 2 * P
         self.G = G
@@ -1549,10 +1546,9 @@ class NnqModel:
     # -------------------------------------------------------------------------
 
     def _directed(self, state):
-        """16QAM error of this cycle is the radius-directed one."""
-        if state == sup.TRACK:
-            return True
-        return self.rde_from_good and state == sup.ACQUIRE and self._good_count > 0
+        """16QAM error of this cycle is the radius-directed one: in TRACK, and
+        in ACQUIRE from the first good window on."""
+        return state == sup.TRACK or (state == sup.ACQUIRE and self._good_count > 0)
 
     def _error(self, beat, cfg, directed):
         ysel = beat.y[:, beat.pos, :]

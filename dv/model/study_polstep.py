@@ -142,12 +142,12 @@ def window_rows(model, tracker, t0, step_cycle):
 
 
 def run(job):
-    seed, P, step_deg, dec_lim, snr_db, rule = job
+    seed, P, step_deg, dec_lim, snr_db = job
     Pb, G, B = BUILDS[P]
     link = dict(CHANNEL, snr_db=snr_db)
     plain = channel.generate(channel.ChannelConfig(symbols=SYMBOLS[P], seed=seed, **link))
     beats = channel.to_beats(plain.lanes, P)
-    model = nm.NnqModel(Pb, G, B, rde_from_good=rule)
+    model = nm.NnqModel(Pb, G, B)
     model.log_enabled = False
     tracker = Tracker()
     setup(model, dec_lim)
@@ -158,8 +158,7 @@ def run(job):
         return m.lock == 1
 
     end = feed(model, beats, 0, beats.shape[1], tracker, locked)
-    result = {"seed": seed, "P": P, "step_deg": step_deg, "dec_lim": dec_lim, "snr_db": snr_db,
-              "rule": rule}
+    result = {"seed": seed, "P": P, "step_deg": step_deg, "dec_lim": dec_lim, "snr_db": snr_db}
     if not model.lock:
         result.update(lock_symbols=None)
         return result
@@ -274,14 +273,12 @@ def main():
     parser.add_argument("--dec-lim", type=lambda s: int(s, 0), default=None)
     parser.add_argument("--snr", type=float, default=CHANNEL["snr_db"], help="Es/N0 in dB")
     parser.add_argument("--rows", type=int, default=0, help="windows printed per run")
-    parser.add_argument("--rde-from-good", action="store_true",
-                        help="16QAM error directed from the first good window in ACQUIRE")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--json", help="file for every run's windows")
     args = parser.parse_args()
 
-    jobs = [(seed, P, deg, args.dec_lim, args.snr, args.rde_from_good) for P in args.builds
-            for deg in args.steps for seed in args.seeds]
+    jobs = [(seed, P, deg, args.dec_lim, args.snr) for P in args.builds for deg in args.steps
+            for seed in args.seeds]
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
         results = []
         for r in pool.map(run, jobs):

@@ -4,11 +4,9 @@
 # =============================================================================
 """Runs the noiseless 16QAM channel of the gap cases of test_top_qam (two
 sections of 0.03-sample DGD, carrier phase 0.30 rad, an input gap of 40
-beats after the settling length) into the bit-exact model, with the 16QAM
-error of the specified block or with the radius-directed error taken from
-the first good window (rde_from_good), and prints per seed the symbol
-errors from the settling length on, where they fall against the windows
-and lock, and the windows decided in ACQUIRE.
+beats after the settling length) into the bit-exact model, and prints per
+seed the symbol errors from the settling length on, the entries of the
+beats that carry them against lock, and the windows decided up to lock.
 """
 
 import argparse
@@ -56,9 +54,9 @@ def gap_scenario(P, seed):
 
 
 def run(job):
-    seed, P, rule = job
+    seed, P = job
     scenario = gap_scenario(P, seed)
-    model = nm.NnqModel(*BUILDS[P], rde_from_good=rule)
+    model = nm.NnqModel(*BUILDS[P])
     model.log_enabled = False
     capture = cs.run_model(scenario, model)
     t0 = capture.t0
@@ -77,7 +75,7 @@ def run(job):
         ex = 1024 * max(d["EX"] / max(d["DX"], 1), d["EY"] / max(d["DY"], 1))
         windows.append((d["first_beat"] - t0, d["last_beat"] - t0, int(d["conditions"]["good"]),
                         round(ex, 1), d["action"][0] if d["action"] else ""))
-    return dict(seed=seed, P=P, rule=rule, errors=len(wrong), first=wrong[:1], entries=entries,
+    return dict(seed=seed, P=P, errors=len(wrong), first=wrong[:1], entries=entries,
                 lock=lock, windows=windows, distinct=bits.distinct(found))
 
 # -----------------------------------------------------------------------------
@@ -89,21 +87,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n\n")[0])
     parser.add_argument("--seeds", type=int, nargs="+", default=[22, 24, 29, 35])
     parser.add_argument("--builds", type=int, nargs="+", default=[48], choices=sorted(BUILDS))
-    parser.add_argument("--rule", choices=("off", "on", "both"), default="both",
-                        help="16QAM error from the first good window")
     parser.add_argument("--windows", action="store_true", help="print the windows up to lock")
     parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
 
-    rules = {"off": [False], "on": [True], "both": [False, True]}[args.rule]
-    jobs = [(seed, P, rule) for P in args.builds for seed in args.seeds for rule in rules]
-    print(f"{'P':>3s} {'seed':>4s} {'rule':>4s} {'errors':>6s} {'first':>7s} {'lock beat':>9s} "
+    jobs = [(seed, P) for P in args.builds for seed in args.seeds]
+    print(f"{'P':>3s} {'seed':>4s} {'errors':>6s} {'first':>7s} {'lock beat':>9s} "
           f"{'entries of errors':s}")
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
         for r in pool.map(run, jobs):
             shown = sorted(set(r["entries"]))
             text = str(shown[:8]) + (" ..." if len(shown) > 8 else "")
-            print(f"{r['P']:3d} {r['seed']:4d} {('on' if r['rule'] else 'off'):>4s} {r['errors']:6d} "
+            print(f"{r['P']:3d} {r['seed']:4d} {r['errors']:6d} "
                   f"{(r['first'][0] if r['first'] else '-'):>7} {str(r['lock']):>9s} {text}"
                   f"{'' if r['distinct'] else '  one polarization'}", flush=True)
             if args.windows:

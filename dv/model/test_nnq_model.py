@@ -2422,8 +2422,8 @@ class GridRun:
     """Pure-delay beats of random 16QAM symbols at given levels, with every
     output kept by the arrival of its beat."""
 
-    def __init__(self, en_16qam=True, extra=(), seed=60, bypass=False, rde_from_good=False):
-        self.model = NnqModel(P=4, G=4, B=4, en_16qam=en_16qam, rde_from_good=rde_from_good)
+    def __init__(self, en_16qam=True, extra=(), seed=60, bypass=False):
+        self.model = NnqModel(P=4, G=4, B=4, en_16qam=en_16qam)
         self.rng = np.random.default_rng(seed)
         self.soft = {}
         self.ctrl = CTRL_FREEZE | (CTRL_FMT if en_16qam else 0) | (CTRL_CR_BYPASS if bypass else 0)
@@ -2679,7 +2679,7 @@ def test_decision_in_cycle_of_restart_does_not_lock(command, state):
 
 
 # =============================================================================
-# Proposed rule: 16QAM error from the first good window
+# 16QAM error from the first good window
 # =============================================================================
 
 # LOCK_COUNT 3 on windows of 64 beats
@@ -2718,7 +2718,7 @@ def test_16qam_error_directed_from_first_good_window():
     # the first window is good, so the good count is 1 from its decision
     # cycle t_bN + 64 plus one, and the beats whose error is formed from
     # then on (t_b + 14) take the RDE radius; TRACK keeps it
-    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=62, rde_from_good=True)
+    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=62)
     arrivals = run.beats(64 * 5, ON_GRID, ON_GRID)
     first, second, third = run.decided()[:3]
     assert first["conditions"]["good"] and first["good_count"] == 1 and first["state"] == sup.ACQUIRE
@@ -2735,7 +2735,7 @@ def test_16qam_error_directed_from_first_good_window():
 def test_16qam_error_back_to_cma_when_good_count_clears():
     # a window off the grid after a good one clears the good count, and the
     # beats whose error is formed after that decision take R2_16QAM again
-    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=63, rde_from_good=True)
+    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=63)
     run.beats(64, ON_GRID, ON_GRID)
     arrivals = run.beats(64 * 3, BEYOND, BEYOND)
     first, second = run.decided()[:2]
@@ -2746,11 +2746,11 @@ def test_16qam_error_back_to_cma_when_good_count_clears():
     assert all(error_kind(run.model, t) in (None, "rde" if t + 14 < effect else "cma") for t in late)
 
 
-def test_16qam_error_stays_cma_in_acquire_without_the_rule():
-    # the specified block keeps R2_16QAM in ACQUIRE whatever the good count
-    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=62)
-    arrivals = run.beats(64 * 4, ON_GRID, ON_GRID)
-    first, second = run.decided()[:2]
-    assert first["good_count"] == 1 and second["good_count"] == 2
-    kinds = [error_kind(run.model, t) for t in arrivals if t + 14 <= second["cycle"] + 1]
-    assert set(kinds) == {None, "cma"} or set(kinds) == {"cma"}
+def test_16qam_error_stays_cma_while_no_window_is_good():
+    # windows off the grid leave the good count at 0, so ACQUIRE keeps R2_16QAM
+    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=64)
+    arrivals = run.beats(64 * 4, BEYOND, BEYOND)
+    decided = run.decided()[:3]
+    assert all(not d["conditions"]["good"] and d["good_count"] == 0 for d in decided)
+    kinds = [error_kind(run.model, t) for t in arrivals if t in run.model.log]
+    assert "cma" in kinds and "rde" not in kinds
