@@ -384,7 +384,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Proof of the top level's glue | The equivalence checker finds no partner for the reset synchronizer's second flop and gives no answer under its rule against pulses on clears, so that one proof runs without the rule and does not check pulses on the reset net. |
 | Window length changed in mid-window | A supervisor window closes with its 2^W-th beat for the W of each cycle, and one whose count is already past 2^W when WIN_LOG2 is lowered closes with its next beat (specification section 6.8). E and the output power means of such a window are then shifted by the new W, so lowering WIN_LOG2 from 7 to 6 after 100 beats reads E at 101/64 of its mean and the dispersion count at 64/101 of its value, and a mixed output can be decided good. A window that keeps the W it opened with was built and passed its unit case, but with it the supervisor's window proof ran past the limit of `make formal`, so it is not part of this revision. |
 | 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, 4 of the 12 runs at P = 4 (seeds 1 to 4, steps of 15, 20 and 25 degrees) exceed a bit error ratio of 1e-3 in one window right after the relock (0.18 to 0.28 %, 4 to 6 bit errors in the 2,048 bits of a window), because the equalizer is still settling when the decision error first passes DEC_GOOD, and no limit of the decision error separates such windows from clean ones. After steps of 10 degrees the equalizer can re-converge under lock through a few windows of 0.1 to 0.9 % bit errors at P = 4, which no test row covers. 16QAM below 18 dB was not measured. |
-| Noiseless 16QAM gap channel, slow seeds | With the 16QAM step values the gap case of seed 22 had passed (top_qam_gap_still_s22, long tier). Since the decision error test it fails again with 6 symbols in error at symbol 40,136 and is marked known: a window of E/D 59 in 1/1024 no longer counts as good, so lock comes one window later, after the gap, and the window before it runs at STEP_ACQ. Of the seeds that had not converged after the 30,000 settling symbols, 24 and 35 still give 2 and 76 bit errors on the model before their lock. These channels couple 0.43 to 0.59 of the power across, near equal-power coupling, and no requirement sets a 16QAM acquisition time. They have no row in the test list. |
+| Noiseless 16QAM gap channel, slow seed | The 16QAM error is radius-directed from the first good window (specification section 6.3), so the seeds that left symbol errors before lock on the noiseless gap channel (22, 24 and 29 of seeds 1 to 40 on the bit-exact model at P = 48) are clean, and top_qam_gap_still_s22 passes. Seed 35 still gives 71 symbols in error after the 30,000 settling symbols. Its outputs stay mixed for four windows (dispersion count 105 to 111) and drift toward one polarization until a rebuild after the fourth window, at beat 576, and the errors fall on beats 625 to 773, while the equalizer converges after the rebuild and before the first decision that follows it. At P = 4 the seed is clean, because the settling length is 7,500 beats there. No requirement sets a 16QAM acquisition time, and the seed has no row in the test list. |
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
