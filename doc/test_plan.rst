@@ -201,6 +201,14 @@ The datapath rules are checked as follows.
      - unit_error_p4 (saturation, rde_thresholds), top_model,
        top_cover_misc_p4 (cover_limits)
      - c_e_high, c_e_low
+   * - 16QAM error radius-directed in TRACK and in ACQUIRE from the first
+       good window, back to R2_16QAM when the good count clears, with the
+       state and good count of cycle t_b + 14 (6.3). No bit error on the
+       noiseless 16QAM gap channel after 30,000 settling symbols
+     - model self-tests (test_16qam_error_*), every 16QAM top row against
+       the model (top_qam_phase_p4, top_qam_noise_p4, top_qam_polstep_p4,
+       top_qam_gap), top_qam_gap_still_s22
+     -
    * - Tap update, exact scaled gradient, loop delay of 16 clocks (6.4)
      - top_update, top_update_p4 (against an independent gradient),
        unit_tap_update_p4
