@@ -205,10 +205,11 @@ The datapath rules are checked as follows.
        good window, back to R2_16QAM when the good count clears, with the
        state and good count of cycle t_b + 14 (6.3). No bit error on the
        noiseless 16QAM gap channel after 30,000 settling symbols
-     - model self-tests (test_16qam_error_*), every 16QAM top row against
-       the model (top_qam_phase_p4, top_qam_noise_p4, top_qam_polstep_p4,
-       top_qam_gap), top_qam_gap_still_s22
-     -
+     - model self-tests (test_16qam_error_*), unit_error_p4
+       (qam_good_count), unit_supervisor_p4 (test_good_count_actions), every
+       16QAM top row against the model (top_qam_phase_p4, top_qam_noise_p4,
+       top_qam_polstep_p4, top_qam_gap), top_qam_gap_still_s22
+     - c_load_at_good_count, c_sw_restart_at_good_count
    * - Tap update, exact scaled gradient, loop delay of 16 clocks (6.4)
      - top_update, top_update_p4 (against an independent gradient),
        unit_tap_update_p4
@@ -506,6 +507,9 @@ the tests of ``dv/coverlist`` unless ``dv/cover/unhit.txt`` lists it.
    * - nnq_sup_cover.c_sw_restart_at_restart, c_sw_restart_at_rebuild,
        c_sw_restart_at_recenter
      - A software restart acts in the cycle of a requested action
+   * - nnq_sup_cover.c_load_at_good_count, c_sw_restart_at_good_count
+     - A tap load or software restart acts while the good count selects the
+       radius-directed error in ACQUIRE
    * - nnq_sup_cover.c_off_grid_acquire, c_off_grid_keep_acquire
      - A window decided in ACQUIRE meets every other condition of a good
        window and is off the grid, within DEC_KEEP or beyond it
