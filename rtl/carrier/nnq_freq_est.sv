@@ -239,8 +239,6 @@ module nnq_freq_est
     localparam int unsigned StepScale = 6;
     localparam int unsigned PhasorW = CoefW + StepScale + 1;
     localparam int unsigned SteerW = LagW + PhasorW + 1;
-    localparam int unsigned HalfW = 16;
-    localparam int unsigned PartW = LagW - HalfW + PhasorW;
     localparam int unsigned FineSumW = SteerW + $clog2(NNQ_POLS * NumSub) + 1;
     localparam int unsigned FineRound = 22;
     localparam int unsigned FineW = 30 - GainShift;
@@ -259,13 +257,8 @@ module nnq_freq_est
     } steer_phasor_t;
 
     typedef struct packed {
-      logic signed [PartW-1:0] high;
-      logic signed [PartW-1:0] low;
-    } part_t;
-
-    typedef struct packed {
-      part_t re;
-      part_t im;
+      logic signed [SteerW-1:0] re;
+      logic signed [SteerW-1:0] im;
     } steer_t;
 
     // Full-turn table entry from the first-quadrant table and the quadrant
@@ -302,20 +295,6 @@ module nnq_freq_est
       logic [NNQ_PH_W-1:0] fourfold;
       fourfold = phase << 2;
       return fourfold[NNQ_PH_W-1-:IndexW] + IndexW'(fourfold[NNQ_PH_W-IndexW-1]);
-    endfunction
-
-    // Product of a lag term and a phasor component, as the products of its
-    // high and low halves
-    function automatic part_t split_product(logic signed [LagW-1:0] value,
-                                            logic signed [PhasorW-1:0] coef);
-      part_t p;
-      p.high = PartW'($signed(value[LagW-1:HalfW])) * PartW'(coef);
-      p.low  = PartW'($signed({1'b0, value[HalfW-1:0]})) * PartW'(coef);
-      return p;
-    endfunction
-
-    function automatic logic signed [FineSumW-1:0] whole_product(part_t p);
-      return (FineSumW'(p.high) <<< HalfW) + FineSumW'(p.low);
     endfunction
 
     function automatic logic signed [AccW-1:0] sat_fine(logic signed [FineSumW-1:0] value);
@@ -432,9 +411,7 @@ module nnq_freq_est
 
     // Lag products with the imaginary part over L, turned by +4 dphi. The
     // products are registered apart from their sums, which the beat sum
-    // takes. Each lag term is multiplied in two halves, so that no product
-    // is wider than 17 by 18 bits. The equivalence checker found no proof
-    // of the routed netlist within its budget with the whole 33-bit terms.
+    // takes.
     steer_t [NNQ_POLS-1:0][NumSub-1:0] steer_cos_q;
     steer_t [NNQ_POLS-1:0][NumSub-1:0] steer_sin_q;
 
@@ -443,10 +420,10 @@ module nnq_freq_est
         for (int s = 0; s < NumSub; s++) begin
           logic signed [LagW-1:0] scaled_im;
           scaled_im = lag_q[pol][s].im >>> SubShift;
-          steer_cos_q[pol][s].re <= split_product(lag_q[pol][s].re, dphi_phasor_late.cos);
-          steer_cos_q[pol][s].im <= split_product(scaled_im, dphi_phasor_late.cos);
-          steer_sin_q[pol][s].re <= split_product(lag_q[pol][s].re, dphi_phasor_late.sin);
-          steer_sin_q[pol][s].im <= split_product(scaled_im, dphi_phasor_late.sin);
+          steer_cos_q[pol][s].re <= SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.cos);
+          steer_cos_q[pol][s].im <= SteerW'(scaled_im) * SteerW'(dphi_phasor_late.cos);
+          steer_sin_q[pol][s].re <= SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.sin);
+          steer_sin_q[pol][s].im <= SteerW'(scaled_im) * SteerW'(dphi_phasor_late.sin);
         end
       end
     end
@@ -461,10 +438,8 @@ module nnq_freq_est
       sum_im = '0;
       for (int pol = 0; pol < NNQ_POLS; pol++) begin
         for (int s = 0; s < NumSub; s++) begin
-          sum_re = sum_re + whole_product(steer_cos_q[pol][s].re) -
-              whole_product(steer_sin_q[pol][s].im);
-          sum_im = sum_im + whole_product(steer_cos_q[pol][s].im) +
-              whole_product(steer_sin_q[pol][s].re);
+          sum_re = sum_re + FineSumW'(steer_cos_q[pol][s].re) - FineSumW'(steer_sin_q[pol][s].im);
+          sum_im = sum_im + FineSumW'(steer_cos_q[pol][s].im) + FineSumW'(steer_sin_q[pol][s].re);
         end
       end
       fine_q.re <= sat_fine(sum_re);
