@@ -267,7 +267,7 @@ build. Cells in the build are those of `make synth-layout`.
 | Butterfly | 182,628 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
 | Tap update | 313,452 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
 | Supervisor | 116,792 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_taps_glue` (1), `nnq_supervisor_glue` (1) | nothing |
-| Carrier recovery | 207,097 | `nnq_freq_est` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
+| Carrier recovery | 207,097 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
 | Top level and reset synchronizer | 50 | `nnq_top_glue` (1) | nothing |
 
 A unit built from slices is laid out as its slices and its own logic, the
@@ -288,7 +288,10 @@ the unit's RTL with the same boxes, compared at their pins. A wrong map
 therefore fails the proof. The registers, ingest and decision units take
 type parameters and cannot be boxes, so the top level's glue (the reset
 synchronizer and the ready flop) is proved together with their own logic as
-synthesized, with their slices as boxes.
+synthesized, with their slices as boxes. A sliced unit can itself be a box
+of another glue layout. The frequency estimate is a box of the carrier
+recovery's glue, and its own glue layout holds its logic around its two
+polarization slices, so each proof covers one level of the hierarchy.
 
 Under these budgets every path from a flop to an output port of a layout,
 and every input port, must hold for about 237.5 ps at the BC corner, which
@@ -311,8 +314,8 @@ with extracted parasitics, at 1875 ps, at the WC corner (0.63 V, 100 C) and
 the BC corner (0.77 V, 25 C). Setup is required at WC and hold at BC, and
 the other two columns are given for reference. Cells are the logic cells
 after layout, without fillers and taps, hold buffers included. Every row has
-0 unrouted nets and 0 router DRC violations, and every routed netlist was
-proved equal to its RTL.
+0 unrouted nets and 0 router DRC violations, and every routed netlist but
+that of nnq_freq_est_glue was proved equal to its RTL (known issues).
 
 | Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Equivalence |
 |---|---|---|---|---|---|---|
@@ -333,6 +336,12 @@ proved equal to its RTL.
 | nnq_bps_cost_g2 | 22,674 | 139.3 | 17.0 | 509.9 | 61.3 | equivalent |
 | nnq_bps_cost_g3 | 24,584 | 126.4 | 15.1 | 496.5 | 64.4 | equivalent |
 | nnq_grad_select | 15,698 | 16.5 | 3.8 | 435.3 | 103.4 | equivalent |
+| nnq_freq_est_pol | 26,458 | 130.8 | 18.6 | 497.1 | 41.8 | equivalent |
+| nnq_freq_est_glue | 19,594 | 150.8 | 24.4 | 513.9 | 54.4 | no answer |
+
+nnq_freq_est_pol and nnq_freq_est_glue were laid out under the earlier
+reset budget (885 ps at `rst_n`), and their routed designs were timed again
+under the constraints above by `make pnr-retime`, with the same figures.
 
 The other layouts of `pnr/units.mk` have not run under these budgets:
 nnq_grad_slice_t7, nnq_grad_slice_t8, nnq_sup_beat, nnq_error,
@@ -341,11 +350,11 @@ nnq_ingest_glue, nnq_timing, nnq_decision, nnq_prbs_check,
 nnq_sup_quot_walk, nnq_sup_quot_det, nnq_nco, nnq_skew_engine,
 nnq_sup_disp, nnq_snr_est, nnq_sup_fsm, nnq_sup_accum, nnq_supervisor_glue,
 nnq_regs and nnq_top_glue. The decision error unit nnq_sup_grid lies in the
-supervisor's glue layout. nnq_freq_est (63,206 cells alone) needs slices before it can be
-laid out. Synthesized alone under these budgets, every layout of the list
-has no path from an input to an output but nnq_regs, nnq_sup_fsm,
+supervisor's glue layout. Synthesized alone under these budgets, every
+layout of the list has no path from an input to an output but nnq_regs, nnq_sup_fsm,
 nnq_sup_accum and nnq_top_glue (known issues). `make pnr-report` fails on
-the rows not run and on the cell count of nnq_sup_taps_glue.
+the rows not run, on the cell count of nnq_sup_taps_glue and on the
+equivalence of nnq_freq_est_glue.
 
 The netlist of `make synth-layout` runs in the simulator on the platform's
 cell models (`make pnr-gate`, `dv/gate/testlist`). Started from an unknown
@@ -380,9 +389,9 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, 4 of the 12 runs at P = 4 (seeds 1 to 4, steps of 15, 20 and 25 degrees) exceed a bit error ratio of 1e-3 in one window right after the relock (0.18 to 0.28 %, 4 to 6 bit errors in the 2,048 bits of a window), because the equalizer is still settling when the decision error first passes DEC_GOOD, and no limit of the decision error separates such windows from clean ones. After steps of 10 degrees the equalizer can re-converge under lock through a few windows of 0.1 to 0.9 % bit errors at P = 4, which no test row covers. 16QAM below 18 dB was not measured. |
 | Noiseless 16QAM gap channel, slow seeds | With the 16QAM step values the gap case of seed 22 had passed (top_qam_gap_still_s22, long tier). Since the decision error test it fails again with 6 symbols in error at symbol 40,136 and is marked known: a window of E/D 59 in 1/1024 no longer counts as good, so lock comes one window later, after the gap, and the window before it runs at STEP_ACQ. Of the seeds that had not converged after the 30,000 settling symbols, 24 and 35 still give 2 and 76 bit errors on the model before their lock. These channels couple 0.43 to 0.59 of the power across, near equal-power coupling, and no requirement sets a 16QAM acquisition time. They have no row in the test list. |
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
-| Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
+| Size of the carrier recovery | The frequency estimate is laid out as a slice for each polarization (`nnq_freq_est_pol`, 23,876 cells synthesized alone) and its own logic (`nnq_freq_est_glue`, 17,503 cells), 65,255 cells in all against 62,749 for the unit before the split, each synthesized alone. The two slices repeat the table of the symbol phases and the border is registered, so the estimate holds 6,501 registers against 6,054. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. The estimate's delay of F ahead of the CORDIC gave up one of its stages to the border registers and keeps six. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | 17 of the 41 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 23 have not. Synthesized alone, four of those still have a path from an input straight to an output, which cannot meet the budgets: nnq_regs (`apb_i` to `prbs_clear_o`, -278.5 ps with ideal clocks, the clear pulse decoded from the write), nnq_sup_fsm (`sw_restart_i` and `load_req_i` to the actions, state and events, -244 to -295 ps), nnq_sup_accum (`win_log2_i` to `close_o`, -333.6 ps) and nnq_top_glue (`adc_valid_i` to the ingest's valid through `ready_q`, -192.3 ps). Their input-to-register paths in nnq_sup_accum and nnq_regs also miss the synthesizer's estimate by 18.9 and 23.1 ps. nnq_sup_taps_glue needs 51,161 cells with its hold buffers, over the 40,000 cells of one layout, after two attempts (59,904 with plain buffers), and needs another cut. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
+| Layout under the composed port budgets | 19 of the 42 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and 23 have not. Synthesized alone, four of those still have a path from an input straight to an output, which cannot meet the budgets: nnq_regs (`apb_i` to `prbs_clear_o`, -278.5 ps with ideal clocks, the clear pulse decoded from the write), nnq_sup_fsm (`sw_restart_i` and `load_req_i` to the actions, state and events, -244 to -295 ps), nnq_sup_accum (`win_log2_i` to `close_o`, -333.6 ps) and nnq_top_glue (`adc_valid_i` to the ingest's valid through `ready_q`, -192.3 ps). Their input-to-register paths in nnq_sup_accum and nnq_regs also miss the synthesizer's estimate by 18.9 and 23.1 ps. nnq_sup_taps_glue needs 51,161 cells with its hold buffers, over the 40,000 cells of one layout, after two attempts (59,904 with plain buffers), and needs another cut. The routed nnq_freq_est_glue is not proved equal to its RTL. The equivalence checker gave no answer (exit 2) and found no relation between the registers after 3,353 s of its 3,600 s budget, and a second run on the same layout was stopped after about 800 s. A glue that took the eight steer products of 33 by 18 bits in halves of 17 by 18 bits, laid out at 20,700 cells with setup and hold met, gave no answer after 1,800 s either and was not kept. nnq_freq_est_pol is proved, and the unit and top-level simulations at P = 4 pass bit-exact on the RTL of the split. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
