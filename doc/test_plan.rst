@@ -123,7 +123,8 @@ The stream and reset rules are checked as follows.
        of the release (3)
      - every top-level test through ``NnqEnv.reset``, top_reset_p4
        (reset_idle, reset_apb_transfer), top_regs (regs_reset_alone),
-       top_cover_misc_p4 (cover_registers)
+       top_cover_misc_p4 (cover_registers), unit_ingest_p4 and
+       unit_ingest_p48 (test_beats_before_ready)
      - c_read_first_cycle, c_write_first_cycle
    * - A reset in mid-traffic behaves as one from power-up (3)
      - top_reset_p4 (reset_traffic), top_reset, top_model
@@ -285,6 +286,17 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
      - Cover points
    * - Windows, metrics and conditions
      - unit_supervisor, unit_supervisor_p4, top_model
+     -
+   * - A window keeps the W it opened with, so WIN_LOG2 lowered or raised
+       in mid-window takes effect with the next window, also after an abort
+     - unit_supervisor, unit_supervisor_p4 (test_window_length_change)
+     -
+   * - A window keeps the WIN_LOG2 it opened with. With the taps frozen on
+       an equal-power coupling and every threshold open but the dispersion
+       test, WIN_LOG2 lowered from 7 to 6 when the first window has counted
+       about 100 beats leaves that window at 128 beats, decided mixed, the
+       next ones at 64 beats, and lock never set
+     - top_window_lowered_p4
      -
    * - A decision in the cycle of a restart or software load enters no
        TRACK, in ACQUIRE and in TRACK

@@ -1518,6 +1518,100 @@ def test_window_skips_gap_and_uses_beats_counted():
     assert model.apb_read(nm.REG_SUP_ERR)[0] == model.decisions[-1]["E"]
 
 
+def window_log(model, arrivals):
+    """Error power sum of the beats that arrived in the given cycles."""
+    return sum(int(model.log[t]["errpow"]) for t in arrivals)
+
+
+def test_window_keeps_its_length_when_lowered():
+    # WIN_LOG2 lowered from 7 to 6 after 100 beats: the open window still
+    # closes with its 128th beat, E and the means shift by 7, and the next
+    # window has 64 beats
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x07)
+    rng = np.random.default_rng(35)
+    arrivals = run_beats(model, 100, rng)
+    issue(model, nm.REG_SUP_CTRL, (1 << 8) | 0x06)
+    arrivals += run_beats(model, 1, rng)
+    issue(model, nm.REG_CMD, nm.CMD_COMMIT)
+    arrivals += run_beats(model, 300, rng)
+    assert model.config.win_log2 == 6
+    first, second, third = model.decisions[:3]
+    assert (first["first_beat"], first["last_beat"]) == (arrivals[0], arrivals[127])
+    assert first["win_log2"] == 7 and first["E"] == window_log(model, arrivals[:128]) >> 7
+    assert first["cycle"] == arrivals[127] + 64
+    assert (second["first_beat"], second["last_beat"], second["win_log2"]) == (arrivals[128], arrivals[191], 6)
+    assert second["E"] == window_log(model, arrivals[128:192]) >> 6
+    assert (third["first_beat"], third["last_beat"]) == (arrivals[192], arrivals[255])
+
+
+def test_window_keeps_its_length_when_raised():
+    # WIN_LOG2 raised from 6 to 7 in mid-window: the open window closes with
+    # its 64th beat, and the next one takes 128
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x06)
+    rng = np.random.default_rng(36)
+    arrivals = run_beats(model, 30, rng)
+    issue(model, nm.REG_SUP_CTRL, (1 << 8) | 0x07)
+    arrivals += run_beats(model, 1, rng)
+    issue(model, nm.REG_CMD, nm.CMD_COMMIT)
+    arrivals += run_beats(model, 300, rng)
+    first, second = model.decisions[:2]
+    assert (first["first_beat"], first["last_beat"], first["win_log2"]) == (arrivals[0], arrivals[63], 6)
+    assert first["E"] == window_log(model, arrivals[:64]) >> 6
+    assert (second["first_beat"], second["last_beat"], second["win_log2"]) == (arrivals[64], arrivals[191], 7)
+    assert second["E"] == window_log(model, arrivals[64:192]) >> 7
+
+
+@pytest.mark.parametrize("lead, takes_new", [(18, True), (19, False)])
+def test_window_length_taken_with_its_first_beat(lead, takes_new):
+    # the second window's first beat b is counted in t_b + 20; a commit
+    # completed in t_b + 18 is active from t_b + 20 and sets that window's W,
+    # one completed in t_b + 19 is active from t_b + 21 and waits a window
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x06)
+    rng = np.random.default_rng(37)
+    arrivals = run_beats(model, 70, rng)
+    issue(model, nm.REG_SUP_CTRL, (1 << 8) | 0x07)
+    arrivals += run_beats(model, 1, rng)
+    first_of_second = arrivals[64]
+    while model.cycle < first_of_second + lead:
+        arrivals += run_beats(model, 1, rng)
+    issue(model, nm.REG_CMD, nm.CMD_COMMIT)
+    arrivals += run_beats(model, 400, rng)
+    windows = [(d["first_beat"], d["last_beat"], d["win_log2"]) for d in model.decisions[:3]]
+    if takes_new:
+        assert windows[:2] == [(arrivals[0], arrivals[63], 6), (arrivals[64], arrivals[191], 7)]
+    else:
+        assert windows == [(arrivals[0], arrivals[63], 6), (arrivals[64], arrivals[127], 6),
+                           (arrivals[128], arrivals[255], 7)]
+
+
+def test_window_after_abort_takes_length_of_its_first_beat():
+    # a tap load aborts the window; the next one starts with the beat of
+    # c - 6 and takes the W active when that beat is counted
+    P = 4
+    model = NnqModel(P=P, G=4, B=4)
+    supervisor_setup(model, sup_ctrl=0x07)
+    rng = np.random.default_rng(38)
+    load_taps(model, SPIKE, 0)
+    run_beats(model, 40, rng)
+    issue(model, nm.REG_SUP_CTRL, (1 << 8) | 0x06)
+    run_beats(model, 1, rng)
+    issue(model, nm.REG_CMD, nm.CMD_COMMIT)
+    run_beats(model, 30, rng)
+    c = issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    arrivals = run_beats(model, 200, rng)
+    aborted = [d for d in model.decisions if "aborted_in" in d]
+    assert aborted == []
+    first = model.decisions[0]
+    assert first["first_beat"] == c - 6 and first["win_log2"] == 6
+    assert first["last_beat"] == arrivals[63 - 6]
+
+
 def freq_term(y, last):
     """F_b of one beat from its symbols and y[-1] of both polarizations."""
     y = np.asarray(y, dtype=np.int64)
@@ -2328,8 +2422,8 @@ class GridRun:
     """Pure-delay beats of random 16QAM symbols at given levels, with every
     output kept by the arrival of its beat."""
 
-    def __init__(self, en_16qam=True, extra=(), seed=60, bypass=False):
-        self.model = NnqModel(P=4, G=4, B=4, en_16qam=en_16qam)
+    def __init__(self, en_16qam=True, extra=(), seed=60, bypass=False, rde_from_good=False):
+        self.model = NnqModel(P=4, G=4, B=4, en_16qam=en_16qam, rde_from_good=rde_from_good)
         self.rng = np.random.default_rng(seed)
         self.soft = {}
         self.ctrl = CTRL_FREEZE | (CTRL_FMT if en_16qam else 0) | (CTRL_CR_BYPASS if bypass else 0)
@@ -2582,3 +2676,81 @@ def test_decision_in_cycle_of_restart_does_not_lock(command, state):
     assert run.model.state_at(decide + 2) == (sup.ACQUIRE, 0)
     assert run.model.apb_read(nm.REG_CNT_LOCK)[0] == 0
     assert run.model.apb_read(nm.REG_SUP_ERR)[0] == first["E"]
+
+
+# =============================================================================
+# Proposed rule: 16QAM error from the first good window
+# =============================================================================
+
+# LOCK_COUNT 3 on windows of 64 beats
+SUP_CTRL_COUNT3 = (nm.REG_SUP_CTRL, (3 << 8) | 0x06)
+
+
+def error_kinds(model, t):
+    """(CMA, radius-directed) errors of the beat that arrived in t, from its logged outputs."""
+    entry = model.log[t]
+    cfg = model.config
+    y = entry["y"].astype(np.int64)[:, entry["pos"], :]
+    yr, yi = y[..., 0], y[..., 1]
+    m = yr * yr + yi * yi
+    rde = np.where(m < cfg.rde_th12, cfg.rde_r1, np.where(m < cfg.rde_th23, cfg.rde_r2, cfg.rde_r3))
+
+    def error(radius):
+        return np.stack((nm.sat(nm.rnd(yr * (radius - m), 10), 12),
+                         nm.sat(nm.rnd(yi * (radius - m), 10), 12)), axis=-1)
+
+    return error(cfg.r2_16qam), error(rde)
+
+
+def error_kind(model, t):
+    """Which error the beat of t took, or None where both are equal."""
+    cma, rde = error_kinds(model, t)
+    if np.array_equal(cma, rde):
+        return None
+    logged = model.log[t]["e"]
+    if np.array_equal(logged, rde):
+        return "rde"
+    assert np.array_equal(logged, cma), t
+    return "cma"
+
+
+def test_16qam_error_directed_from_first_good_window():
+    # the first window is good, so the good count is 1 from its decision
+    # cycle t_bN + 64 plus one, and the beats whose error is formed from
+    # then on (t_b + 14) take the RDE radius; TRACK keeps it
+    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=62, rde_from_good=True)
+    arrivals = run.beats(64 * 5, ON_GRID, ON_GRID)
+    first, second, third = run.decided()[:3]
+    assert first["conditions"]["good"] and first["good_count"] == 1 and first["state"] == sup.ACQUIRE
+    effect = first["cycle"] + 1
+    kinds = {t: error_kind(run.model, t) for t in arrivals if first["first_beat"] <= t < third["cycle"]}
+    assert all(kind in (None, "cma") for t, kind in kinds.items() if t + 14 < effect)
+    assert all(kind in (None, "rde") for t, kind in kinds.items() if t + 14 >= effect)
+    assert kinds[effect - 15] == "cma" and kinds[effect - 14] == "rde"
+    assert third["enter"] and run.model.state_at(third["cycle"] + 1)[0] == sup.TRACK
+    tracked = [t for t in arrivals if t > third["cycle"] - 14 and t in run.model.log]
+    assert len(tracked) > 20 and all(error_kind(run.model, t) in (None, "rde") for t in tracked)
+
+
+def test_16qam_error_back_to_cma_when_good_count_clears():
+    # a window off the grid after a good one clears the good count, and the
+    # beats whose error is formed after that decision take R2_16QAM again
+    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=63, rde_from_good=True)
+    run.beats(64, ON_GRID, ON_GRID)
+    arrivals = run.beats(64 * 3, BEYOND, BEYOND)
+    first, second = run.decided()[:2]
+    assert first["conditions"]["good"] and first["good_count"] == 1
+    assert not second["conditions"]["good"] and second["good_count"] == 0
+    effect = second["cycle"] + 1
+    late = [t for t in arrivals if effect - 20 <= t + 14 < effect + 20]
+    assert all(error_kind(run.model, t) in (None, "rde" if t + 14 < effect else "cma") for t in late)
+
+
+def test_16qam_error_stays_cma_in_acquire_without_the_rule():
+    # the specified block keeps R2_16QAM in ACQUIRE whatever the good count
+    run = GridRun(extra=[SUP_CTRL_COUNT3], seed=62)
+    arrivals = run.beats(64 * 4, ON_GRID, ON_GRID)
+    first, second = run.decided()[:2]
+    assert first["good_count"] == 1 and second["good_count"] == 2
+    kinds = [error_kind(run.model, t) for t in arrivals if t + 14 <= second["cycle"] + 1]
+    assert set(kinds) == {None, "cma"} or set(kinds) == {"cma"}
