@@ -267,7 +267,7 @@ build. Cells in the build are those of `make synth-layout`.
 | Butterfly | 182,628 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
 | Tap update | 313,452 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
 | Supervisor | 116,792 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_metrics` (1), `nnq_sup_taps_glue` with the bank copy, the DC gains and the band filter (1), `nnq_supervisor_glue` (1) | nothing |
-| Carrier recovery | 207,097 | `nnq_freq_est` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
+| Carrier recovery | 207,097 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
 | Top level and reset synchronizer | 50 | `nnq_top_glue` (1) | nothing |
 
 A unit built from slices is laid out as its slices and its own logic, the
@@ -288,7 +288,10 @@ the unit's RTL with the same boxes, compared at their pins. A wrong map
 therefore fails the proof. The registers, ingest and decision units take
 type parameters and cannot be boxes, so the top level's glue (the reset
 synchronizer and the ready flop) is proved together with their own logic as
-synthesized, with their slices as boxes.
+synthesized, with their slices as boxes. A sliced unit can itself be a box
+of another glue layout. The frequency estimate is a box of the carrier
+recovery's glue, and its own glue layout holds its logic around its two
+polarization slices, so each proof covers one level of the hierarchy.
 
 Under these budgets every path from a flop to an output port of a layout,
 and every input port, must hold for about 237.5 ps at the BC corner, which
@@ -313,10 +316,10 @@ WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). Setup is
 required at WC and hold at BC, and the other two columns are given for
 reference. Cells are the logic cells after layout, without fillers and taps,
 hold buffers included. Every row has 0 unrouted nets and 0 router DRC
-violations, and every routed netlist was proved equal to its RTL, that of
-nnq_supervisor_glue from two cycles of reset (known issues). Every row meets
-setup at WC and hold at BC but nnq_top_glue, whose synchronized reset output
-misses hold (known issues).
+violations, and every routed netlist but that of nnq_freq_est_glue was
+proved equal to its RTL, that of nnq_supervisor_glue from two cycles of
+reset (known issues). Every row meets setup at WC and hold at BC but
+nnq_top_glue, whose synchronized reset output misses hold (known issues).
 
 The layouts of nnq_tap_filter_spike, nnq_tap_filter_zero,
 nnq_butterfly_glue, nnq_bf_slice, nnq_phase_vv, nnq_sup_ratio,
@@ -372,12 +375,15 @@ was the same, byte for byte, as the one its layout began from.
 | nnq_top_glue | 37 | 7.6 | -57.5 | 241.1 | 85.2 | equivalent |
 | nnq_sup_accum | 14,868 | 29.6 | 18.7 | 442.1 | 55.6 | equivalent |
 | nnq_supervisor_glue | 5,451 | 257.6 | 18.8 | 566.3 | 57.6 | equivalent from reset |
+| nnq_freq_est_pol | 26,458 | 130.8 | 18.6 | 497.1 | 41.8 | equivalent |
+| nnq_freq_est_glue | 19,594 | 150.8 | 24.4 | 513.9 | 54.4 | no answer |
 
-The other layout of `pnr/units.mk`, nnq_freq_est, has not run under these
-budgets, because it needs slices (63,206 cells alone). The decision error
-unit nnq_sup_grid lies in the supervisor's glue layout. Synthesized alone
-under these budgets, no unit or slice of the table has a path from an input
-to an output. `make pnr-report` fails on the row not run, on the hold of
+nnq_freq_est_pol and nnq_freq_est_glue were laid out under the reset budget
+before this revision's (885 ps at `rst_n`), and `make pnr-retime` gave the
+figures of their own sign-off again. The decision error unit nnq_sup_grid
+lies in the supervisor's glue layout. Synthesized alone under these budgets,
+no unit or slice of the table has a path from an input to an output. `make
+pnr-report` fails on the equivalence of nnq_freq_est_glue, on the hold of
 nnq_top_glue and on the netlist tests, which have not run on this revision.
 
 The netlist of `make synth-layout` runs in the simulator on the platform's
@@ -412,9 +418,9 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, 4 of the 12 runs at P = 4 (seeds 1 to 4, steps of 15, 20 and 25 degrees) exceed a bit error ratio of 1e-3 in one window right after the relock (0.18 to 0.28 %, 4 to 6 bit errors in the 2,048 bits of a window), because the equalizer is still settling when the decision error first passes DEC_GOOD, and no limit of the decision error separates such windows from clean ones. After steps of 10 degrees the equalizer can re-converge under lock through a few windows of 0.1 to 0.9 % bit errors at P = 4, which no test row covers. 16QAM below 18 dB was not measured. |
 | Noiseless 16QAM gap channel, slow seed | The 16QAM error is radius-directed from the first good window (specification section 6.3), so the seeds that left symbol errors before lock on the noiseless gap channel (22, 24 and 29 of seeds 1 to 40 on the bit-exact model at P = 48) are clean, and top_qam_gap_still_s22 passes. Seed 35 still gives 71 symbols in error after the 30,000 settling symbols. Its outputs stay mixed for four windows (dispersion count 105 to 111) and drift toward one polarization until a rebuild after the fourth window, at beat 576, and the errors fall on beats 625 to 773, while the equalizer converges after the rebuild and before the first decision that follows it. At P = 4 the seed is clean, because the settling length is 7,500 beats there. No requirement sets a 16QAM acquisition time, and the seed has no row in the test list. |
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
-| Size of the carrier recovery | The frequency estimate was synthesized once, before its last timing fix: 61,477 cells in the layout build (was 22,693), over the 40,000 cells of one layout, so it needs slices before `make pnr`. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. `rtl/carrier/nnq_freq_est.sv` holds about 740 lines of code without comments, past the house limit of about 600 lines of logic for one module. Splitting it into the ring-pair term and the sub-block term would also give its layout the slices it needs. |
+| Size of the carrier recovery | The frequency estimate is laid out as a slice for each polarization (`nnq_freq_est_pol`, 23,876 cells synthesized alone) and its own logic (`nnq_freq_est_glue`, 17,503 cells), 65,255 cells in all against 62,749 for the unit before the split, each synthesized alone. The two slices repeat the table of the symbol phases and the border is registered, so the estimate holds 6,501 registers against 6,054. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. The estimate's delay of F ahead of the CORDIC gave up one of its stages to the border registers and keeps six. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | 41 of the 42 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and nnq_freq_est has not. nnq_top_glue misses hold at BC by 57.5 ps after two attempts, on the synchronized reset output: its hold needs 237.5 ps past the edge at BC, the reset budget leaves 435 ps from the flop to the port at WC, and the repair's buffers are about 2.4 times slower at WC than at BC (180 ps at BC is 427 ps at WC on that path), so no chain of them meets both. The compensator's top glue misses for the same reason. nnq_freq_est has 63,206 cells alone and needs slices. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
+| Layout under the composed port budgets | The 43 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout). nnq_top_glue misses hold at BC by 57.5 ps after two attempts, on the synchronized reset output: its hold needs 237.5 ps past the edge at BC, the reset budget leaves 435 ps from the flop to the port at WC, and the repair's buffers are about 2.4 times slower at WC than at BC (180 ps at BC is 427 ps at WC on that path), so no chain of them meets both. The compensator's top glue misses for the same reason. The routed nnq_freq_est_glue is not proved equal to its RTL. The equivalence checker gave no answer (exit 2) and found no relation between the registers after 3,353 s of its 3,600 s budget, and a second run on the same layout was stopped after about 800 s. A glue that took the eight steer products of 33 by 18 bits in halves of 17 by 18 bits, laid out at 20,700 cells with setup and hold met, gave no answer after 1,800 s either and was not kept. nnq_freq_est_pol is proved, and the unit and top-level simulations at P = 4 pass bit-exact on the RTL of the split. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
