@@ -578,8 +578,11 @@ def run(options):
     killed = survived = other = broken = 0
     leaving = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        # Rows with a proof take longest, so they start first, then the baselines
-        rows.sort(key=lambda row: row["id"] not in claims)
+        # Rows with a proof take longest, so they start first, then the baselines.
+        # They start in the order of equivalent.tsv, which lists the longest
+        # proofs first, so that no long proof starts last.
+        order = list(claims)
+        rows.sort(key=lambda row: order.index(row["id"]) if row["id"] in claims else len(order))
         claimed = [row for row in rows if row["id"] in claims]
         futures = [pool.submit(run_one, row, options, claims) for row in claimed]
         tests = sorted({row["test"] for row in rows})
