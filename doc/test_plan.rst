@@ -50,6 +50,10 @@ top_update                top_update_p4 (the gradient against an independent sum
 top_gap                   top_gap_p4, top_corner_dropout and top_qam_gap (gaps in the
                           default build)
 top_reset                 top_reset_p4 (every reset test, these two included)
+top_latency               top_latency_p4 (the same latency and reset-in-traffic cases at
+                          P = 4), assertion ``a_latency`` in every CI run at P = 48
+top_random_init           top_random_init_p4 (the same random start state and frozen
+                          taps at P = 4, also under Verilator)
 top_corner_dead           top_corner_dead_p4 (the same dead-input case at P = 4)
 top_cma_p4                top_cma (CMA convergence and no bit error at 20 dB, default
                           build), top_step10_p4 under Verilator (lock of the layout
@@ -127,7 +131,8 @@ The stream and reset rules are checked as follows.
      - c_read_first_cycle, c_write_first_cycle
    * - A reset in mid-traffic behaves as one from power-up (3)
      - top_reset_p4 (reset_traffic), top_reset, top_model
-       (model_reset_in_traffic), top_latency (latency_reset_in_traffic),
+       (model_reset_in_traffic), top_latency and top_latency_p4
+       (latency_reset_in_traffic),
        the unit tests named reset_mid_traffic
      -
    * - A reset around each recovery action, a command and a skew swap (3)
@@ -191,7 +196,8 @@ The datapath rules are checked as follows.
        c_swap_in_gap, c_activation_at_swap
    * - Butterfly convolution with frozen taps, bit for bit (6.2)
      - top_frozen, top_frozen_p4, unit_butterfly_p4 (independent
-       convolution), top_random_init (random_init_frozen)
+       convolution), top_random_init and top_random_init_p4
+       (random_init_frozen)
      - c_phase_0, c_phase_1, c_y_high, c_y_low
    * - Slip carried by the first valid beat of the re-centered set (6.2)
      - unit_butterfly_p4 (test_slip_stamp), top_cover_sup_p4

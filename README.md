@@ -171,7 +171,7 @@ load), so they measure the register reset values.
 
 | Figure | Target | Measured | Target name or test |
 |---|---|---|---|
-| Symbols per polarization per clock | 48 | 48, every clock, no stall | `make test` (top_latency, top_model) |
+| Symbols per polarization per clock | 48 | 48, every clock, no stall | `make test` (top_model, and top_latency in the long tier) |
 | ADC-to-bit latency | constant, at most 64 clocks | 53 clocks in every mode | `make test` (top_latency, top_latency_p4) |
 | Lock, DP-QPSK at 12 dB, 10 sections of 0.03-sample DGD | within 100,000 symbols | 27,648 symbols on seed 1 | `make test` (top_target_lock) |
 | The same, seeds 2 to 4 | within 100,000 symbols | 27,648 symbols on each seed, bit error ratio 1.9e-4 to 2.3e-4 after convergence, SNR estimate within 0.009 dB of the floating-point estimate | `make test TIER=long` (top_target_lock_s2 to _s4) |
