@@ -125,12 +125,14 @@ def main():
         return 1
 
     # Top-level tests of the full-size builds run longest, then those of the
-    # layout build, then unit tests, and they start in that order so that no
-    # long test starts last
+    # small builds (the equalizer's layout build, the compensator's reduced
+    # one), then unit tests, and they start in that order so that no long test
+    # starts last. Within each group the list's order holds.
     def weight(test):
-        if test["top"] != "nnq_top":
+        if test["top"] not in ("nnq_top", "nnq_cdc_top"):
             return 2
-        return 1 if "NNQ_CFG_LAYOUT" in " ".join(test["args"]) else 0
+        small = ("NNQ_CFG_LAYOUT", "NNQ_CDC_CFG_REDUCED")
+        return 1 if any(build in " ".join(test["args"]) for build in small) else 0
 
     tests.sort(key=weight)
 
