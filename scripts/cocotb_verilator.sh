@@ -111,6 +111,11 @@ share_dir=$("$python_bin" -m cocotb_tools.config --share)
 # Large evaluation functions are split, and the C++ is built at -O1. A single
 # unsplit function of the top level kept the compiler busy for over ten
 # minutes at -Os, where the split model builds in well under one.
+#
+# The cold code (constructors, the registration of every coverage point and
+# the initial settling) runs once, so it is built at -O0. At -O1 the two files
+# that register the top level's coverage points took 96 of the model's 289 CPU
+# seconds, and 9 at -O0.
 verilator_args=(
   --cc --exe
   --top-module "$toplevel"
@@ -130,8 +135,10 @@ verilator_args=(
   "$share_dir/lib/verilator/verilator.cpp"
 )
 
+optimize=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+
 key=$( { verilator --version; "$python_bin" -m cocotb_tools.config --version 2>/dev/null || true
-         printf '%s\n' "$root" "${verilator_args[@]}"; } | sha256sum | cut -c1-16)
+         printf '%s\n' "$root" "${verilator_args[@]}" "${optimize[@]}"; } | sha256sum | cut -c1-16)
 model_dir=${NNQ_VERILATOR_MODELS:-$(dirname "$build_dir")/_models}/$toplevel-$key
 mkdir -p "$model_dir"
 echo "model $model_dir" >> "$build_dir/sim.log"
@@ -144,8 +151,7 @@ echo "model $model_dir" >> "$build_dir/sim.log"
 # it is built once for every model with the same commands and copied into each.
 # The copy comes after Verilator has rewritten Vtop.mk, on which its objects
 # depend, or make would build them again.
-make_args=(-s -j "$jobs" -C "$model_dir/obj" -f Vtop.mk --no-print-directory
-           OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1)
+make_args=(-s -j "$jobs" -C "$model_dir/obj" -f Vtop.mk --no-print-directory "${optimize[@]}")
 
 build_model() {
   local library runtime object
