@@ -170,6 +170,11 @@ COVERAGE_DIR    ?= $(BUILD_DIR)/coverage
 COVERAGE_MIN    ?= 90
 COVERAGE_REPORT ?=
 
+# Both blocks' coverage runs keep their Verilator models in one folder, so
+# Verilator's run-time library is built once for both
+VERILATOR_MODELS ?= $(BUILD_DIR)/verilator-models
+coverage cdc-coverage: export NNQ_VERILATOR_MODELS ?= $(VERILATOR_MODELS)
+
 coverage:
 	@start=$$(date +%s); \
 	python3 scripts/run_tests.py --sim scripts/cocotb_verilator.sh --build $(COVERAGE_DIR) \
