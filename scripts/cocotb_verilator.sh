@@ -154,7 +154,7 @@ echo "model $model_dir" >> "$build_dir/sim.log"
 make_args=(-s -j "$jobs" -C "$model_dir/obj" -f Vtop.mk --no-print-directory "${optimize[@]}")
 
 build_model() {
-  local library runtime object
+  local library runtime object size split
   verilator -Mdir "$model_dir/obj" "${verilator_args[@]}" || return 1
   library=$(make "${make_args[@]}" --eval='nnq-library: ; @echo $(VK_GLOBAL_OBJS)' nnq-library) || return 1
   runtime=$(dirname "$model_dir")/_runtime-$( { c++ --version; make "${make_args[@]}" -n -B $library; } |
@@ -173,7 +173,17 @@ build_model() {
       cp "$runtime/$object" "$model_dir/obj/$object" || return 1
     fi
   done
-  make "${make_args[@]}"
+
+  # A model of less than 10 MB of C++ is built as one file. Split into files,
+  # it needs two precompiled headers of about 6 s each, and the SNR estimate's
+  # testbench took 36 CPU seconds against 16 as one file.
+  size=$(find "$model_dir/obj" -name '*.cpp' ! -name 'Vtop__ALL.cpp' -printf '%s\n' |
+         awk '{ total += $1 } END { print total + 0 }')
+  split=()
+  if [ "$size" -lt 10000000 ]; then
+    split=(VM_PARALLEL_BUILDS=0)
+  fi
+  make "${make_args[@]}" "${split[@]}"
 }
 
 cd "$root"
