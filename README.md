@@ -109,8 +109,11 @@ cgroup), and `JOBS` overrides that.
 Lint and elaboration of the four builds run side by side, and the simulator
 compiles each test on its own, because it keeps no compiled image when the
 cocotb interface is loaded (`tools/README.rst`). Under Verilator the tests
-of one build share its model, and every model shares one build of
-Verilator's run-time library. The mutant runner takes the run of each of its
+of one build share its model, and every model of both blocks shares one
+build of Verilator's run-time library. A model's cold code (constructors,
+the registration of coverage points and the initial settling) is compiled
+at -O0, the rest at -O1, and a model of less than 10 MB of C++ is compiled
+as one file. The mutant runner takes the run of each of its
 tests without a fault from the `make test` of the same `make ci`. That run
 counts only when the same row of `dv/testlist` ran there on the same sources
 and simulator and passed. The run of a faulty copy stops at its first failed
