@@ -358,7 +358,7 @@ was the same, byte for byte, as the one its layout began from.
 | nnq_grad_slice_t7 | 30,245 | 239.3 | 20.9 | 543.3 | 37.4 | equivalent |
 | nnq_grad_slice_t8 | 34,664 | 251.2 | 15.3 | 549.0 | 43.8 | equivalent |
 | nnq_sup_beat | 32,612 | 178.1 | 15.1 | 512.7 | 55.3 | equivalent |
-| nnq_error | 28,526 | 70.0 | 13.7 | 491.0 | 45.9 | equivalent |
+| nnq_error | 27,820 | 61.9 | 9.4 | 489.5 | 42.2 | equivalent |
 | nnq_rotator_phase | 12,675 | 247.5 | 20.0 | 557.4 | 65.3 | equivalent |
 | nnq_rotator_freq | 13,505 | 252.0 | 20.5 | 559.4 | 46.7 | equivalent |
 | nnq_bps_search | 33,189 | 139.1 | 18.6 | 437.0 | 45.7 | equivalent |
@@ -372,7 +372,7 @@ was the same, byte for byte, as the one its layout began from.
 | nnq_sup_disp | 1,535 | 31.3 | 23.3 | 453.0 | 69.8 | equivalent |
 | nnq_snr_est | 22,201 | 206.0 | 21.1 | 535.6 | 55.5 | equivalent |
 | nnq_regs | 36,412 | 189.5 | 9.9 | 512.3 | 47.7 | equivalent |
-| nnq_sup_fsm | 1,771 | 18.8 | 29.5 | 437.4 | 75.7 | equivalent |
+| nnq_sup_fsm | 1,730 | 65.4 | 24.7 | 460.4 | 76.3 | equivalent |
 | nnq_ingest_lane | 17,394 | 160.4 | 20.0 | 515.5 | 38.5 | equivalent |
 | nnq_ingest_glue | 6,370 | 49.1 | 21.7 | 461.8 | 61.7 | equivalent |
 | nnq_top_glue | 37 | 7.6 | -57.5 | 241.1 | 85.2 | equivalent |
