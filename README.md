@@ -377,7 +377,7 @@ was the same, byte for byte, as the one its layout began from.
 | nnq_ingest_glue | 6,370 | 49.1 | 21.7 | 461.8 | 61.7 | equivalent |
 | nnq_top_glue | 37 | 7.6 | -57.5 | 241.1 | 85.2 | equivalent |
 | nnq_sup_accum | 14,868 | 29.6 | 18.7 | 442.1 | 55.6 | equivalent |
-| nnq_supervisor_glue | 5,451 | 257.6 | 18.8 | 566.3 | 57.6 | equivalent from reset |
+| nnq_supervisor_glue | 5,405 | 260.2 | 18.1 | 567.1 | 48.5 | equivalent from reset |
 | nnq_freq_est_pol | 26,458 | 130.8 | 18.6 | 497.1 | 41.8 | equivalent |
 | nnq_freq_est_glue | 19,594 | 150.8 | 24.4 | 513.9 | 54.4 | no answer |
 
