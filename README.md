@@ -321,8 +321,7 @@ reference. Cells are the logic cells after layout, without fillers and taps,
 hold buffers included. Every row has 0 unrouted nets and 0 router DRC
 violations, and every routed netlist but that of nnq_freq_est_glue was
 proved equal to its RTL, that of nnq_supervisor_glue from two cycles of
-reset (known issues). Every row meets setup at WC and hold at BC but
-nnq_top_glue, whose synchronized reset output misses hold (known issues).
+reset (known issues). Every row meets setup at WC and hold at BC.
 
 The layouts of nnq_tap_filter_spike, nnq_tap_filter_zero,
 nnq_butterfly_glue, nnq_bf_slice, nnq_phase_vv, nnq_sup_ratio,
@@ -375,7 +374,7 @@ was the same, byte for byte, as the one its layout began from.
 | nnq_sup_fsm | 1,730 | 65.4 | 24.7 | 460.4 | 76.3 | equivalent |
 | nnq_ingest_lane | 17,394 | 160.4 | 20.0 | 515.5 | 38.5 | equivalent |
 | nnq_ingest_glue | 6,370 | 49.1 | 21.7 | 461.8 | 61.7 | equivalent |
-| nnq_top_glue | 37 | 7.6 | -57.5 | 241.1 | 85.2 | equivalent |
+| nnq_top_glue | 39 | 129.0 | 27.6 | 455.4 | 85.3 | equivalent |
 | nnq_sup_accum | 14,868 | 29.6 | 18.7 | 442.1 | 55.6 | equivalent |
 | nnq_supervisor_glue | 5,405 | 260.2 | 18.1 | 567.1 | 48.5 | equivalent from reset |
 | nnq_freq_est_pol | 26,458 | 130.8 | 18.6 | 497.1 | 41.8 | equivalent |
@@ -386,8 +385,8 @@ before this revision's (885 ps at `rst_n`), and `make pnr-retime` gave the
 figures of their own sign-off again. The decision error unit nnq_sup_grid
 lies in the supervisor's glue layout. Synthesized alone under these budgets,
 no unit or slice of the table has a path from an input to an output. `make
-pnr-report` fails on the equivalence of nnq_freq_est_glue, on the hold of
-nnq_top_glue and on the netlist tests, which have not run on this revision.
+pnr-report` fails on the equivalence of nnq_freq_est_glue and on the netlist
+tests until they have run on this revision.
 
 The netlist of `make synth-layout` runs in the simulator on the platform's
 cell models (`make pnr-gate`, `dv/gate/testlist`). Started from an unknown
@@ -423,7 +422,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate is laid out as a slice for each polarization (`nnq_freq_est_pol`, 23,876 cells synthesized alone) and its own logic (`nnq_freq_est_glue`, 17,503 cells), 65,255 cells in all against 62,749 for the unit before the split, each synthesized alone. The two slices repeat the table of the symbol phases and the border is registered, so the estimate holds 6,501 registers against 6,054. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. The estimate's delay of F ahead of the CORDIC gave up one of its stages to the border registers and keeps six. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | The 43 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout). nnq_top_glue misses hold at BC by 57.5 ps after two attempts, on the synchronized reset output: its hold needs 237.5 ps past the edge at BC, the reset budget leaves 435 ps from the flop to the port at WC, and the repair's buffers are about 2.4 times slower at WC than at BC (180 ps at BC is 427 ps at WC on that path), so no chain of them meets both. The compensator's top glue misses for the same reason. The routed nnq_freq_est_glue is not proved equal to its RTL. The equivalence checker gave no answer (exit 2) and found no relation between the registers after 3,353 s of its 3,600 s budget, and a second run on the same layout was stopped after about 800 s. A glue that took the eight steer products of 33 by 18 bits in halves of 17 by 18 bits, laid out at 20,700 cells with setup and hold met, gave no answer after 1,800 s either and was not kept. nnq_freq_est_pol is proved, and the unit and top-level simulations at P = 4 pass bit-exact on the RTL of the split. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
+| Layout under the composed port budgets | The 43 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout). The routed nnq_freq_est_glue is not proved equal to its RTL. The equivalence checker gave no answer (exit 2) and found no relation between the registers after 3,353 s of its 3,600 s budget, and a second run on the same layout was stopped after about 800 s. A glue that took the eight steer products of 33 by 18 bits in halves of 17 by 18 bits, laid out at 20,700 cells with setup and hold met, gave no answer after 1,800 s either and was not kept. nnq_freq_est_pol is proved, and the unit and top-level simulations at P = 4 pass bit-exact on the RTL of the split. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests have not run on this revision's RTL. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | Not run on the RTL of this revision but for top_qam_polstep (passed) and top_qam_gap_still_s22 (failed, above). The decision error test changes when 16QAM gains lock, and the border changes move no visible cycle, but the 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the model with the decision error test, where each still locks with clean bits. The other rows of the results table that name the long tier were measured on earlier revisions. |
