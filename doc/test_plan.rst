@@ -50,6 +50,10 @@ top_update                top_update_p4 (the gradient against an independent sum
 top_gap                   top_gap_p4, top_corner_dropout and top_qam_gap (gaps in the
                           default build)
 top_reset                 top_reset_p4 (every reset test, these two included)
+top_latency               top_latency_p4 (the same latency and reset-in-traffic cases at
+                          P = 4), assertion ``a_latency`` in every CI run at P = 48
+top_random_init           top_random_init_p4 (the same random start state and frozen
+                          taps at P = 4, also under Verilator)
 top_corner_dead           top_corner_dead_p4 (the same dead-input case at P = 4)
 top_cma_p4                top_cma (CMA convergence and no bit error at 20 dB, default
                           build), top_step10_p4 under Verilator (lock of the layout
@@ -128,7 +132,8 @@ The stream and reset rules are checked as follows.
      - c_read_first_cycle, c_write_first_cycle
    * - A reset in mid-traffic behaves as one from power-up (3)
      - top_reset_p4 (reset_traffic), top_reset, top_model
-       (model_reset_in_traffic), top_latency (latency_reset_in_traffic),
+       (model_reset_in_traffic), top_latency and top_latency_p4
+       (latency_reset_in_traffic),
        the unit tests named reset_mid_traffic
      -
    * - A reset around each recovery action, a command and a skew swap (3)
@@ -192,7 +197,8 @@ The datapath rules are checked as follows.
        c_swap_in_gap, c_activation_at_swap
    * - Butterfly convolution with frozen taps, bit for bit (6.2)
      - top_frozen, top_frozen_p4, unit_butterfly_p4 (independent
-       convolution), top_random_init (random_init_frozen)
+       convolution), top_random_init and top_random_init_p4
+       (random_init_frozen)
      - c_phase_0, c_phase_1, c_y_high, c_y_low
    * - Slip carried by the first valid beat of the re-centered set (6.2)
      - unit_butterfly_p4 (test_slip_stamp), top_cover_sup_p4
@@ -202,6 +208,15 @@ The datapath rules are checked as follows.
      - unit_error_p4 (saturation, rde_thresholds), top_model,
        top_cover_misc_p4 (cover_limits)
      - c_e_high, c_e_low
+   * - 16QAM error radius-directed in TRACK and in ACQUIRE from the first
+       good window, back to R2_16QAM when the good count clears, with the
+       state and good count of cycle t_b + 14 (6.3). No bit error on the
+       noiseless 16QAM gap channel after 30,000 settling symbols
+     - model self-tests (test_16qam_error_*), unit_error_p4
+       (qam_good_count), unit_supervisor_p4 (test_good_count_actions), every
+       16QAM top row against the model (top_qam_phase_p4, top_qam_noise_p4,
+       top_qam_polstep_p4, top_qam_gap), top_qam_gap_still_s22
+     - c_load_at_good_count, c_sw_restart_at_good_count
    * - Tap update, exact scaled gradient, loop delay of 16 clocks (6.4)
      - top_update, top_update_p4 (against an independent gradient),
        unit_tap_update_p4
@@ -499,6 +514,9 @@ the tests of ``dv/coverlist`` unless ``dv/cover/unhit.txt`` lists it.
    * - nnq_sup_cover.c_sw_restart_at_restart, c_sw_restart_at_rebuild,
        c_sw_restart_at_recenter
      - A software restart acts in the cycle of a requested action
+   * - nnq_sup_cover.c_load_at_good_count, c_sw_restart_at_good_count
+     - A tap load or software restart acts while the good count selects the
+       radius-directed error in ACQUIRE
    * - nnq_sup_cover.c_off_grid_acquire, c_off_grid_keep_acquire
      - A window decided in ACQUIRE meets every other condition of a good
        window and is off the grid, within DEC_KEEP or beyond it
