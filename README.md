@@ -427,7 +427,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long tier | On the RTL of this revision only top_qam_polstep and top_qam_gap_still_s22 ran, and both passed. The other 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the reference model of this revision, each scenario with the test's own check, and all passed there. The other rows of the results table that name the long tier were measured on earlier revisions. |
-| CI time on two CPUs | On two CPUs of an 8-core machine the equalizer's steps of this revision took 54.0 minutes, over the 45 minutes allowed on a two-CPU machine (37.3 minutes before the decision error test and the border changes). The test step grew from 1,127 to 1,360 s with the new CI row and unit cases. Coverage took 483 s on e1b6e4a and 860 s on ffcdf1c, but `make coverage` needs about 1,600 CPU seconds on either revision (both measured on one CPU each, with the same figures row by row but for about 60 s more in the supervisor's unit runs), so it takes at least about 800 s on two CPUs, and the 483 s cannot come from a two-CPU run that built its Verilator models. On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. |
+| CI time on two CPUs | The equalizer's steps miss the 45 minutes allowed on a two-CPU machine. A clean clone run by `.ci/run` on two CPUs of an 8-core machine (`taskset -c 0,1`, a revision of this work before its last RTL changes) took 53.7 minutes for them: lint-elab 134 s, test 1,549 s, coverage 664 s, formal 184 s and mutants 689 s. Those wall times are inflated, because other jobs of the machine shared the two CPUs for part of the run, but the steps' own processes used 5,290 CPU seconds, which are 44.1 minutes even if both CPUs are busy the whole time. The test step is almost all simulation (2,699 CPU seconds, about 65 % in the simulator and 35 % in the testbench's Python), the mutant step is mostly the seven proofs of equivalent mutants (M53 alone 402 CPU seconds), and the model builds that made up 57 % of the coverage step are now cut by building cold code at -O0, small models as one file and one run-time library. On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. The compensator's steps on two CPUs were not measured on this revision. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## CD compensator
