@@ -204,7 +204,7 @@ load), so they measure the register reset values.
 | Cover points of the test plan | every one hit | 85 of 85 | `make coverage` |
 | Formal properties | proved | 15 supervisor properties (3 of them helpers of the window count) and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 47 rows, 24 of them in control logic: 38 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
-| Layout build (P = 4), slow corner, 1875 ps | met | 950,122 cells, met with 10 ps to spare by the synthesizer's estimate of the layout, on the RTL of release 1.0 (not run again since) | `make synth-layout` |
+| Layout build (P = 4), slow corner, 1875 ps | met | 1,082,798 cells, met with 0 ps to spare by the synthesizer's estimate of the layout (high effort), on the RTL of this revision | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,963,450 cells, missed by 17 ps by the synthesizer's estimate (high effort) | `make synth` |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,627,120 cells, missed by 15 ps by the estimate (medium effort) | `make synth-no16qam SYN_EFFORT=medium` |
 | Build without the PRBS checker (P = 48) | synthesizes, 1875 ps | 6,097,053 cells, missed by 23 ps by the estimate (medium effort) | `make synth-noprbs SYN_EFFORT=medium` |
@@ -234,7 +234,7 @@ second at P = 48.
 
 ## Layout
 
-The layout build (P = 4, `NNQ_CFG_LAYOUT`) has 950,122 cells by
+The layout build (P = 4, `NNQ_CFG_LAYOUT`) has 1,082,798 cells by
 `make synth-layout`, far more than one layout may hold (40,000 cells), so
 `make pnr` lays it out unit by unit and the larger units slice by slice.
 Each unit or slice is synthesized alone with the parameters it has in the
@@ -265,13 +265,13 @@ build. Cells in the build are those of `make synth-layout`.
 
 | Unit | Cells in the build | Laid out (instances) | Not laid out |
 |---|---|---|---|
-| Timing, decision, PRBS checker, SNR estimate, registers, error | 68,346 | each whole unit (1) | nothing |
-| Ingest | 61,757 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1), `nnq_ingest_glue` (1) | nothing |
-| Butterfly | 182,628 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
-| Tap update | 313,452 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
-| Supervisor | 116,792 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_metrics` (1), `nnq_sup_taps_glue` with the bank copy, the DC gains and the band filter (1), `nnq_supervisor_glue` (1) | nothing |
-| Carrier recovery | 207,097 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
-| Top level and reset synchronizer | 50 | `nnq_top_glue` (1) | nothing |
+| Timing, decision, PRBS checker, SNR estimate, registers, error | 68,791 | each whole unit (1) | nothing |
+| Ingest | 65,151 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1), `nnq_ingest_glue` (1) | nothing |
+| Butterfly | 181,686 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
+| Tap update | 311,360 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
+| Supervisor | 122,064 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_metrics` (1), `nnq_sup_taps_glue` with the bank copy, the DC gains and the band filter (1), `nnq_supervisor_glue` (1) | nothing |
+| Carrier recovery | 333,704 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
+| Top level and reset synchronizer | 42 | `nnq_top_glue` (1) | nothing |
 
 A unit built from slices is laid out as its slices and its own logic, the
 glue layout `nnq_UNIT_glue`. The unit is synthesized with its slice modules
