@@ -593,7 +593,7 @@ plain buffers.
 
 | Item | State |
 |---|---|
-| Layout | All 22 layouts meet setup at WC and hold at BC under the port budgets of this revision (section Layout). The proof of nnq_cdc_combine_low was not decided within its limit of 60 minutes, so that layout is not signed off (nnq_cdc_combine_high, the same slice with other twiddles, was proved equal in 33 minutes). nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1, nnq_cdc_ifft_s2 and nnq_cdc_mult_glue meet hold only with the platform's hold buffers, whose use the platform's owner should confirm. Eighteen of the figures come from layouts made under an earlier reset budget and timed again under the present constraints. |
+| Layout | All 22 layouts meet setup at WC and hold at BC under the port budgets of this revision (section Layout). The proof of nnq_cdc_combine_low was not decided within its limit of 60 minutes, nor in a second run of 22 minutes on four threads, so that layout is not signed off (nnq_cdc_combine_high, the same slice with other twiddles, was proved equal in 33 minutes). nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1, nnq_cdc_ifft_s2 and nnq_cdc_mult_glue meet hold only with the platform's hold buffers, whose use the platform's owner should confirm. Eighteen of the figures come from layouts made under an earlier reset budget and timed again under the present constraints. |
 | Timing of the units alone | Timed alone without wires under the port budgets, the input-to-register paths of the transform stages, the combine slices, the output stage and the monitor glue needed 31 to 165 ps more than the 842.5 ps of their side, while the synthesizer's estimate met them by 0 to 6 ps. Every layout meets setup at WC, with 26.1 ps (nnq_cdc_ifft_s8) or more, so the margin of these paths lies in the layout's own sizing. |
 | Timing on the final RTL | `make synth-cdc` has not run on this revision's RTL. The slicing moves logic into submodules that synthesis flattens, but a rerun is needed to show it. |
 | Margin of the dispersion search | Each sweep point's result varies by 1.3% (one standard deviation) at T = 11, against a fall of 0.8 to 2.7% within 300 ps/nm of the peak, and the data (PRBS15) repeats about six times in a window, so a single noiseless record moves the peak by about 60 ps/nm. The peak offsets of the search hold for N = 256 and a roll-off of 0.1 only. Fifteen channel and seed results are a small sample. |
