@@ -1026,7 +1026,9 @@ of the new budgets and from the first layouts under them.
      - medium
      - The reset has a budget of its own with 400 ps for that tree: 1100 ps
        at the top glue's output and 1185 ps at every other layout's input.
-       The tree itself is a task of the block's integration.
+       The top glue takes the larger share because its reset outputs are
+       also padded for hold at BC, and a chain of buffers is about 2.4 times
+       slower at WC. The tree itself is a task of the block's integration.
      - Recovery and removal in every layout.
    * - 70
      - The top glue layouts timed their raw asynchronous rst_n as data.
@@ -1040,9 +1042,11 @@ of the new budgets and from the first layouts under them.
      - medium
      - The padding sits on the sender, whose tree latency already counts
        toward it (row 66's minimum delays). The tap filters still take about
-       6,800 hold buffers each, the repair after the clock tree may insert
-       as many buffers as a layout has cells, and three wide glue and slice
-       layouts use the platform's hold buffers. Two compensator layouts still
-       miss hold at BC (README, known issues).
+       6,800 hold buffers each, and the repair after the clock tree may
+       insert as many buffers as a layout has cells. Three wide glue and
+       slice layouts of the equalizer and five of the compensator (the
+       first two stages of both transforms and the multiply's glue) meet
+       hold only with the platform's hold buffers.
      - Layouts of nnq_tap_filter_zero and nnq_tap_filter_spike (38,615 and
-       38,217 cells), nnq_cdc_fft_s1 and nnq_cdc_mult_glue.
+       38,217 cells), nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1,
+       nnq_cdc_ifft_s2 and nnq_cdc_mult_glue.
