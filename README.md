@@ -120,32 +120,32 @@ and simulator and passed. The run of a faulty copy stops at its first failed
 test case, which already catches the fault.
 
 The times below were measured by running `.ci/run` on a clean clone with an
-empty HOME and `CI=true`. Revision b2c4cc9, whose RTL and tests are those of
-this revision, ran on all eight CPUs of an 8-core machine with nothing else
-running. Revision e1b6e4a, before the decision error test and the border
-changes, ran on two CPUs (`taskset -c 0,1`) while other work kept the other
-six busy. Revision ffcdf1c, with the code of b2c4cc9, ran on two CPUs
-(`taskset -c 0,1`) of the same machine with nothing else running, and its
-equalizer steps take longer than the 45 minutes that a two-CPU machine
-allows them (known issues). The compensator's coverage, proofs and mutants
-of that run had not finished when these figures were written.
+empty HOME and `CI=true`. Revision 35a2260, whose code is that of this
+revision, ran on all eight CPUs of an 8-core machine while layouts, a
+netlist simulation and the two-CPU run shared the machine with it. Revision
+5a8e1d1, an earlier merge of this revision's work, ran on two CPUs
+(`taskset -c 0,1`) of the same machine, and other jobs also ran on those two
+CPUs for part of the run. Its test and coverage steps failed on one row
+(unit_supervisor) whose bench this revision mends, and its equalizer steps
+took longer than the 45 minutes that a two-CPU machine allows them (known
+issues). The compensator's steps of that run were not recorded.
 
-| Step | 8 CPUs (b2c4cc9) | 2 CPUs (ffcdf1c) | 2 CPUs (e1b6e4a) |
-|---|---|---|---|
-| System and Python packages, tool check | 29 s | 20 s | 10 s |
-| `make lint-elab` (lint and elaboration of the four builds) | 76 s | 106 s | 106 s |
-| `make test` (65 tests of the CI tier and the model self-tests) | 525 s | 1,360 s | 1,127 s |
-| `make coverage` (33 tests under Verilator) | 360 s | 860 s | 483 s |
-| `make formal` | 139 s | 288 s | 123 s |
-| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 235 s | 627 s | 398 s |
-| The equalizer's steps | 22.3 min | 54.0 min | 37.3 min |
-| `make cdc-lint-elab` | 28 s | 29 s | 19 s |
-| `make cdc-test` (19 tests and the model self-tests) | 74 s | 160 s | 72 s |
-| `make cdc-coverage` (8 runs under Verilator) | 97 s | not finished | 129 s |
-| `make cdc-formal` | 33 s | not finished | 24 s |
-| `make cdc-mutants` (30 rows) | 44 s | not finished | 58 s |
-| The compensator's steps | 4.6 min | not finished | 5.0 min |
-| `make ci` | 26.9 min | not finished | 42.3 min |
+| Step | 8 CPUs (35a2260) | 2 CPUs (5a8e1d1) |
+|---|---|---|
+| System and Python packages, tool check | 27 s | 18 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 134 s | 134 s |
+| `make test` (64 tests of the CI tier and the model self-tests) | 1,276 s | 1,549 s |
+| `make coverage` (33 tests under Verilator) | 302 s | 664 s |
+| `make formal` | 70 s | 184 s |
+| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 196 s | 689 s |
+| The equalizer's steps | 33.0 min | 53.7 min |
+| `make cdc-lint-elab` | 23 s | 30 s |
+| `make cdc-test` (19 tests and the model self-tests) | 52 s | not recorded |
+| `make cdc-coverage` (8 runs under Verilator) | 84 s | not recorded |
+| `make cdc-formal` | 25 s | not recorded |
+| `make cdc-mutants` (30 rows) | 32 s | not recorded |
+| The compensator's steps | 3.6 min | not recorded |
+| `make ci` | 36.6 min | not recorded |
 
 | Target | What it runs |
 |---|---|
