@@ -200,7 +200,7 @@ load), so they measure the register reset values.
 | Relock after a dead input (1,536 beats of constant codes after lock, ACQ_TIMEOUT 8) | within 50,000 symbols after the signal returns, no clipped ingest output sample | 22,224 symbols on seeds 1 and 2 and with lanes stuck at -128 and +100 (seed 3); loss of signal set 19 beats after the input went dead and released 19 beats after it returned; gain, DC, taps and frequency estimate unchanged across the loss; no restart; no clipped sample; P = 4: 1,852 symbols | `make test` (top_corner_dead_p4, top_corner_dead_stuck_p4), `make test TIER=long` (top_corner_dead, top_corner_dead_s2, top_corner_dead_stuck) |
 | Lock under programmed dispersion limits | lock follows DISP_LIM | limits of 64 (below the 72 to 73 of separated outputs): no lock; reset limits: lock 384 beats after the commit; 64 under lock: lock lost 128 beats later with no action; 255: lock 384 beats later; the same at P = 4 | `make test` (top_corner_limits_p4), `make test TIER=long` (top_corner_limits) |
 | 3 LSB rms input at P = 4, reset LOS_FLOOR | no loss of signal | none in 4,000 beats, gain from 1.0 to 1.89 | `make test` (top_los_weak_p4) |
-| Line and branch coverage | 90% | 99.1% of lines (3,142 of 3,170) and 99.0% of branches (867 of 876), 89 of 89 cover points, with the 20 reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
+| Line and branch coverage | 90% | 99.1% of lines (3,209 of 3,237) and 99.0% of branches (879 of 888), 91 of 91 cover points, with the 20 reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 85 of 85 | `make coverage` |
 | Formal properties | proved | 15 supervisor properties (3 of them helpers of the window count) and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 47 rows, 24 of them in control logic: 38 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
