@@ -523,7 +523,7 @@ of the plan.
 | Engine time from a commit to a complete staging set | within N + 64 clocks | N + 8 (264 clocks at N = 256) | `make cdc-test` (cdc_top_targets, unit_cdc_engine_n32, unit_cdc_engine_n256) |
 | Compensator in front of the equalizer, both default builds, DP-QPSK at 12 dB, the equalizer's lock channel with +2,000 and -2,000 ps/nm | lock within 100,000 symbols, bit error ratio at most 1e-3 after convergence, SNR estimate within 0.3 dB of the chain with the floating-point compensator | lock after 27,648 symbols at both, bit error ratio 2.5e-4 and 2.6e-4, SNR estimate within 0.043 and 0.039 dB of the twin chain, every equalizer output beat equal to the bit-exact model chain | `make cdc-test TIER=long` (system_cdc_eq_p2000, system_cdc_eq_m2000) |
 | Monitor sweep in steps of 100 ps/nm, 12 dB, 20 ppm sampling-clock offset, T = 11, each swept value committed at the block window's peak offset (specification section 8.4) | largest result within 300 ps/nm of the channel's dispersion, across the range | for channels of -2,500, -1,300, 0, +1,200 and +2,500 ps/nm, largest result at -2,500, -1,200, -100, +1,300 and +2,400 (seed 1), -2,500, -1,400, +100, +1,200 and +2,500 (seed 2), -2,400, -1,200, -100, +1,200 and +2,500 (seed 3), so within 100 ps/nm on every channel and seed; about 53 minutes a seed on the model with three seeds at once | `make cdc-test TIER=long` (dv/cdc/model/test_search_target.py on the bit-exact model); the RTL equals the model on three sweep points (top_cdc_search_m2500, _p1200, _p2500) and on a short point in CI (top_cdc_search_short) |
-| Line and branch coverage of `rtl/cdc` and `rtl/common` | 90% | 100% of lines (735) and branches (170) with the 15 reasoned exclusions of `dv/cdc/coverage_exclusions.txt` (119 points) | `make cdc-coverage` |
+| Line and branch coverage of `rtl/cdc` and `rtl/common` | 90% | 100% of lines (730) and branches (168) with the 15 reasoned exclusions of `dv/cdc/coverage_exclusions.txt` (119 points) | `make cdc-coverage` |
 | Cover points of the test plan | every one hit | 59 of 59 | `make cdc-coverage` |
 | Formal properties at N = 32 | proved | staging owner, swap only with an even half and one stamp per block, two output beats per block at the fixed latency, blocks in flight bounded, engine done within N + 8 clocks; all unbounded | `make cdc-formal` |
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
