@@ -421,7 +421,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Slice borders at P = 48 | In the tap update built alone the rebuild path between two tap filters missed by 6 ps and the gradient slice sum by 33 ps. The skew engine is now pipelined (operand split into two half products, three coefficients interleaved, a run still done well before the swap at t_a + 128): alone at P = 4 it meets with 208 ps to spare (`make synth-unit UNIT=skew_engine`, medium effort). The ingest alone at P = 48 was not synthesized again on this RTL. With the configuration registers of the second round it missed by 8 ps (was 91), on the fan-out of the lane's gain register into its multiply. The tap update alone was not synthesized again. |
 | Proofs of two glue layouts | The equivalence checker finds no partner for the reset synchronizer's second flop of the top level's glue and gives no answer under its rule against pulses on clears, so that one proof runs without the rule and does not check pulses on the reset net. In the supervisor's glue the decision error sums have no reset, and from any power-up state the checker paired their bits with the wrong ones of the RTL and found no relation (no answer), so that proof starts from two cycles of reset and says nothing of the cycles before. |
 | 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, with the 16QAM error radius-directed from the first good window, none of the 24 runs (seeds 1 to 4, steps of 15, 20 and 25 degrees, P = 4 and 48) exceeds a bit error ratio of 1e-3 in a window after the relock, and every run drops lock 1.5 windows after the step and relocks within 3,840 symbols at P = 4 and 39,936 at P = 48 without a restart. Under the constant-modulus error up to lock, 4 of the 12 runs at P = 4 did, in one window right after the relock (0.18 to 0.28 %), and no limit of the decision error separates such windows from clean ones. After a step of 10 degrees, 3 of 4 seeds at P = 4 keep lock and re-converge under it through windows of 0.05 to 0.94 % bit errors (seeds 2 to 4, three to eight windows), which no test row covers. The 10-degree step at P = 48 and 16QAM below 18 dB were not measured. |
-| Noiseless 16QAM gap channel, slow seed | The 16QAM error is radius-directed from the first good window (specification section 6.3), so the seeds that left symbol errors before lock on the noiseless gap channel (22, 24 and 29 of seeds 1 to 40 on the bit-exact model at P = 48) are clean, and top_qam_gap_still_s22 passes. Seed 35 still gives 71 symbols in error after the 30,000 settling symbols. Its outputs stay mixed for four windows (dispersion count 105 to 111) and drift toward one polarization until a rebuild after the fourth window, at beat 576, and the errors fall on beats 625 to 773, while the equalizer converges after the rebuild and before the first decision that follows it. At P = 4 the seed is clean, because the settling length is 7,500 beats there. No requirement sets a 16QAM acquisition time, and the seed has no row in the test list. |
+| Noiseless 16QAM gap channel, slow seed | The 16QAM error is radius-directed from the first good window (specification section 6.3), so the seeds that left symbol errors before lock on the noiseless gap channel (22, 24 and 29 of seeds 1 to 40 on the bit-exact model at P = 48) are clean, and top_qam_gap_still_s22 passes. Seed 35 still gives 71 symbols in error after the 30,000 settling symbols. Its outputs stay mixed for four windows (dispersion count 105 to 111) and drift toward one polarization until a rebuild after the fourth window, at beat 576, and the errors fall on beats 625 to 773, while the equalizer converges after the rebuild and before the first decision that follows it. LOCK is low through all of them and is set at beat 1,057. At P = 4 the seed is clean, because the settling length is 7,500 beats there. No requirement sets a 16QAM acquisition time, and the seed has no row in the test list. |
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate is laid out as a slice for each polarization (`nnq_freq_est_pol`, 23,876 cells synthesized alone) and its own logic (`nnq_freq_est_glue`, 17,309 cells), 65,061 cells in all against 62,749 for the unit before the split, each synthesized alone. The two slices repeat the table of the symbol phases and the border is registered, so the estimate holds 6,501 registers against 6,054. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. The estimate's delay of F ahead of the CORDIC gave up one of its stages to the border registers and keeps six. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
