@@ -994,7 +994,7 @@ these that holds is taken:
 
 1. diverged: restart (RESTART_DIV).
 2. singular: rebuild.
-3. walked: re-center.
+3. walked: re-center. In ACQUIRE the window is also counted as in rule 4.
 4. In ACQUIRE: a good window increments the good count, and the count
    reaching LOCK_COUNT enters TRACK (LOCK_GAINED). Any other window clears
    the count.
@@ -1006,7 +1006,7 @@ acquisition count, whichever of the above it takes, and so does a decision
 in TRACK that returns to ACQUIRE because the window is quiet. When the count
 reaches ACQ_TIMEOUT and no other action is taken, a restart is requested
 (RESTART_TMO). ACQ_TIMEOUT = 0 disables the timeout. LOCK (STATUS) is set on
-entering TRACK and stays set through a re-center made in TRACK.
+entering TRACK, also by a decision that re-centers.
 
 The decision takes effect in cycle t_bN + 65: the new state, LOCK, SUP_ERR,
 the event pulses and any requested action appear in that cycle. The good
@@ -1018,17 +1018,18 @@ timeout masked by another action fires at the next decision.
 
 A requested action is made in cycle t_bN + 65. The state is REBUILD,
 RECENTER or RESTART in that cycle alone, and returns to ACQUIRE in the next
-cycle, or to TRACK after a re-center made in TRACK. Every other action clears
-lock (LOCK_LOST if it was set), the good count and, after a restart, the
-acquisition count. A software load (section 6.4) acts as an action here
-too. A RESTART command made in cycle c requests a restart in cycle c + 1
-(RESTART_SW), which wins over any action of the supervisor in that cycle.
-For a RESTART or TAP_LOAD command completed in cycle c, LOCK is cleared and
-LOCK_LOST pulses, if lock was set, in cycle c + 2. An action that loses to
-another in its cycle (to a RESTART command, or a rebuild or re-center to a
-load) is not made and raises no event. A decision made in the cycle of a
-restart or software load does not enter TRACK, because the action clears
-lock and the good count.
+cycle, or to TRACK after a re-center under lock. A re-center keeps lock and
+the good count, because it leaves the output unchanged but for the tap that
+falls off (section 6.4). Every other action clears lock (LOCK_LOST if it was
+set), the good count and, after a restart, the acquisition count. A
+software load (section 6.4) acts as an action here too. A RESTART command
+made in cycle c requests a restart in cycle c + 1 (RESTART_SW), which wins
+over any action of the supervisor in that cycle. For a RESTART or TAP_LOAD
+command completed in cycle c, LOCK is cleared and LOCK_LOST pulses, if lock
+was set, in cycle c + 2. An action that loses to another in its cycle (to a
+RESTART command, or a rebuild or re-center to a load) is not made and raises
+no event. A decision made in the cycle of a restart or software load does
+not enter TRACK, because the action clears lock and the good count.
 
 For a rebuild, the reversal point r is 12 plus the number of the values r'
 = 12, 13, 14, 15 for which ``4 * SX1 >= (2 r' + 1) * SX0``, so r is twice
@@ -1057,7 +1058,9 @@ beats of P symbols per polarization, the worst relock time from the step is
 ``(LOCK_COUNT + 2) * 2^W * P`` symbols plus the settling time of the
 equalizer at STEP_ACQ, with the evaluation offset of 64 cycles added once.
 At the reset values (W = 7, LOCK_COUNT = 3, P = 48) the bound is 30,720
-symbols plus the settling time.
+symbols plus the settling time. A re-center during the relock keeps the good
+count and adds the 57 beats of the window that it aborts (2,736 symbols at
+P = 48). A rebuild or restart clears the count, and the relock starts again.
 
 **Loss of signal.** When the supervisor sees a beat that carries the loss
 (section 6.1), in cycle t_b + 20, the window in progress is cleared and a
@@ -1074,7 +1077,7 @@ decision is aborted by the beat that sets LOS. With the taps and the ingest loop
 held, the first windows after the return are good, so lock returns
 ``LOCK_COUNT * 2^W * P`` symbols plus LOS_COUNT beats and 64 cycles after
 the signal (about 22,300 symbols at the reset values and P = 48), unless a
-recovery action clears the good count first.
+rebuild or restart clears the good count first.
 
 **Dead input.** A dead input (any constant code, or noise below LOS_FLOOR)
 sets LOS after LOS_COUNT beats and is handled as above. With LOS_FLOOR 0 the

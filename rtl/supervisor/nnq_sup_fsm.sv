@@ -204,6 +204,7 @@ module nnq_sup_fsm
   logic                           rebuild;
   logic                           recenter;
   logic                           recovery;
+  logic                           counted;
   logic           [      GoodW:0] good_next;
   logic           [      GoodW:0] good_need;
   logic                           gain;
@@ -214,12 +215,15 @@ module nnq_sup_fsm
   assign rebuild = rcfg_i.auto_en && !diverged && singular;
   assign recenter = rcfg_i.auto_en && !diverged && !singular && walked;
   assign recovery = restart_div || rebuild || recenter;
+  // A re-center leaves the output as it was but for the tap that falls off,
+  // so a window that only re-centers still counts toward lock
+  assign counted = !restart_div && !rebuild;
 
   assign good_next = (GoodW + 1)'(good_q) + 1'b1;
   assign good_need = (rcfg_i.lock_count == '0) ? (GoodW + 1)'(1) : (GoodW + 1)'(rcfg_i.lock_count);
   assign acq_next = (acq_q == '1) ? acq_q : acq_q + 1'b1;
 
-  assign gain = !lock_q && !recovery && good && (good_next >= good_need);
+  assign gain = !lock_q && counted && good && (good_next >= good_need);
   assign lose = lock_q && !recovery && bad;
   // A window lost for want of input power starts the acquisition count, so
   // a dead input restarts ACQ_TIMEOUT windows after it is first seen
@@ -243,11 +247,13 @@ module nnq_sup_fsm
       recenter_up_q <= 1'b0;
       sup_err_q     <= '0;
     end else if (act_any_o || los_i) begin
-      // Only a re-center made under lock keeps it, and a loss of signal
+      // A re-center keeps lock and the good count, and a loss of signal
       // leaves the acquisition count as it is
       state_q <= (act_o.recenter && lock_q && !los_i) ? NNQ_SUP_TRACK : NNQ_SUP_ACQUIRE;
       lock_q  <= act_o.recenter && lock_q && !los_i;
-      good_q  <= '0;
+      if (!act_o.recenter || los_i) begin
+        good_q <= '0;
+      end
       if (act_o.restart) begin
         acq_q <= '0;
       end
@@ -276,7 +282,7 @@ module nnq_sup_fsm
       end
 
       if (!lock_q) begin
-        good_q <= (good && !recovery && !gain) ? good_next[GoodW-1:0] : '0;
+        good_q <= (good && counted && !gain) ? good_next[GoodW-1:0] : '0;
       end
       if (acq_counts) begin
         acq_q <= gain ? '0 : acq_next;
@@ -321,8 +327,9 @@ module nnq_sup_fsm
     end
   end
 
-  // The good count clears in the cycle after an action, so the action cycle
-  // itself is masked here to show the count as cleared with the state.
+  // An action other than a re-center clears the good count in the next
+  // cycle, and every action cycle is masked here, so a 16QAM beat that meets
+  // one takes the constant-modulus radius as it does in TRACK.
   assign sup_good_o = (good_q != '0) && !act_any_o;
 
   // ---------------------------------------------------------------------------
@@ -437,6 +444,11 @@ module nnq_sup_fsm
   assert property (
     @(posedge clk) disable iff (!rst_n)
     state_q inside {NNQ_SUP_ACQUIRE, NNQ_SUP_TRACK} |-> lock_q == (state_q == NNQ_SUP_TRACK)
+  );
+
+  a_recenter_keeps_count :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) act_o.recenter && !los_i |=> good_q == $past(good_q)
   );
 
   a_good_in_acquire :
