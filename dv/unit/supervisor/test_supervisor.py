@@ -306,6 +306,7 @@ class Bench:
         self.last_load = -10
         # Software pulses of the current cycle, written one cycle before
         self.pulses = (0, 0)
+        self.outputs = None
 
     def idle_inputs(self):
         dut = self.dut
@@ -539,6 +540,7 @@ class Bench:
             "events": int(dut.events_o.value),
             "sup_err": int(dut.sup_err_o.value),
         }
+        self.outputs = got
         want = {
             "restart": int(act["restart"]),
             "rebuild": int(act["rebuild"]),
@@ -1021,3 +1023,135 @@ async def test_window_length_change(dut):
     for opened, changed, beats, aborted, length in lengths:
         assert length == 1 << (changed if aborted else opened), lengths
     assert bench.counts.get("lock gained", 0) >= 2, bench.counts
+
+
+# -----------------------------------------------------------------------------
+# Re-center during acquisition
+# -----------------------------------------------------------------------------
+
+# STATUS states and event bits
+STATE_ACQUIRE, STATE_TRACK, STATE_RECENTER = 0, 1, 3
+EVENT_LOCK_GAINED, EVENT_RECENTER = 1 << 0, 1 << 3
+
+# After a tap write in cycle a the next window starts with the beat of cycle
+# a - 7, and a decision takes effect 65 cycles after the last beat
+WRITE_LEAD = 7
+DECISION_AT = 65
+
+
+def spike_bank(offset):
+    """Unit spikes on XX and YY, offset taps from the center."""
+    taps = [[(0, 0)] * NUM_TAPS for _ in range(FILTERS)]
+    taps[XX][CENTER_TAP + offset] = (TAP_ONE, 0)
+    taps[YY][CENTER_TAP + offset] = (TAP_ONE, 0)
+    return taps
+
+
+def decided_at(action, windows, win_log2):
+    """Cycle in which the decision of the given window after an action takes
+    effect, with a valid beat in every cycle."""
+    return action - WRITE_LEAD + windows * (1 << win_log2) - 1 + DECISION_AT
+
+
+def recenter_trace(action, lock_count, good_before, walk_up, win_log2):
+    """Outputs from the cycle after a restart, when good_before good windows
+    are followed by one good walked window and then by good windows."""
+    recenter = decided_at(action, good_before + 1, win_log2)
+    count = good_before + 1
+    need = max(1, lock_count)
+    gained = recenter if count >= need else decided_at(recenter, need - count, win_log2)
+    end = max(gained, decided_at(recenter, 1, win_log2)) + 2
+    counted = [decided_at(action, j, win_log2) for j in range(1, good_before + 1)]
+
+    trace = {}
+    for t in range(action + 1, end + 1):
+        lock = t >= gained
+        if t == recenter:
+            state = STATE_RECENTER
+        else:
+            state = STATE_TRACK if lock else STATE_ACQUIRE
+
+        # The count is kept through the re-center, masked in its cycle and
+        # cleared on entering TRACK
+        good = not lock and t != recenter and (t > recenter or any(d <= t for d in counted))
+
+        events = 0
+        if t == gained:
+            events |= EVENT_LOCK_GAINED
+        if t == recenter:
+            events |= EVENT_RECENTER
+        trace[t] = {
+            "restart": 0,
+            "rebuild": 0,
+            "recenter": int(t == recenter),
+            "recenter_up": int(t == recenter and walk_up),
+            "state": state,
+            "good": int(good),
+            "lock": int(lock),
+            "events": events,
+        }
+    return trace, recenter
+
+
+async def recenter_in_acquire(bench, lock_count, good_before, walk_up):
+    """Restart, then good windows of a centered bank with one good window of
+    a bank walked by one tap. Every output is compared with the trace of
+    section 6.8, and the conditions of each window with the stimulus meant."""
+    win_log2 = 6
+    stim = bench.stim
+    stim.cfg.update(win_log2=win_log2, lock_count=lock_count, acq_timeout=0, auto_en=1)
+    stim.y_kind, stim.err_kind, stim.valid_rate = "qpsk", "low", 1.0
+    stim.fmt_mode = 0
+    stim.bank = spike_bank(0)
+    await bench.reset()
+    for _ in range(30):
+        await bench.cycle(pulse_rate=0)
+
+    await bench.cycle(pulse_rate=0, force=(0, 1))
+    action = bench.t
+    await bench.cycle(pulse_rate=0)
+    assert bench.outputs["restart"] == 1, ("software restart", bench.outputs)
+    trace, recenter = recenter_trace(action, lock_count, good_before, walk_up, win_log2)
+    walk_from = decided_at(action, good_before, win_log2)
+    walked_bank = spike_bank(-1 if walk_up else 1)
+
+    windows = []
+    decisions = bench.model.decisions
+    for t in sorted(trace):
+        assert bench.t == t
+        stim.bank = walked_bank if walk_from <= t <= recenter else spike_bank(0)
+        await bench.cycle(pulse_rate=0)
+
+        if bench.model.decisions != decisions:
+            decisions = bench.model.decisions
+            conditions = bench.model.last_decision["conditions"]
+            windows.append((t, conditions["good"], conditions["walked"]))
+        got = {name: bench.outputs[name] for name in trace[t]}
+        assert got == trace[t], (f"lock count {lock_count}, good count {good_before}, cycle {t} "
+                                 f"(re-center in {recenter}): got {got}, expected {trace[t]}")
+
+    want = [(recenter - 1, True, True) if t == recenter - 1 else (t, True, False) for t, _, _ in windows]
+    assert windows == want, ("stimulus", windows)
+    bench.note(f"re-center at good count {good_before + 1} of {lock_count}")
+
+
+@cocotb.test()
+async def test_recenter_gains_lock(dut):
+    """A good walked window in ACQUIRE at a good count of LOCK_COUNT - 1
+    re-centers and gains lock in one decision, and the state is TRACK after
+    the re-center, without a restart."""
+    bench = await start(dut, 21)
+    for lock_count, walk_up in [(3, False), (2, True), (1, False), (4, True)]:
+        await recenter_in_acquire(bench, lock_count, lock_count - 1, walk_up)
+    dut._log.info("counts %s", bench.counts)
+
+
+@cocotb.test()
+async def test_recenter_keeps_count(dut):
+    """A good walked window in ACQUIRE at a lower good count re-centers and
+    keeps the count with its own window added, so lock is gained LOCK_COUNT
+    good windows after the restart, the walked one included."""
+    bench = await start(dut, 22)
+    for lock_count, good_before, walk_up in [(3, 0, False), (3, 1, True), (4, 1, False), (4, 2, True)]:
+        await recenter_in_acquire(bench, lock_count, good_before, walk_up)
+    dut._log.info("counts %s", bench.counts)
