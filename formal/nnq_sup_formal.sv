@@ -168,7 +168,7 @@ module nnq_sup_formal
   // Recovery bound: ACQUIRE or TRACK again at most two cycles after a recovery
   assert property (@(posedge clk) !rst_n || !(recovery_q2 && recovery_q && recovery));
 
-  // The good count is shown in ACQUIRE alone, and an action clears it in its own cycle
+  // The good count is shown in ACQUIRE alone, and never in an action's cycle
   assert property (@(posedge clk) !rst_n || !sup_good || (sup_state == NNQ_SUP_ACQUIRE && !any_act));
 
   // Events are single-cycle pulses, and bit 7 belongs to another unit
@@ -229,4 +229,121 @@ bind nnq_sup_accum nnq_sup_accum_formal #(
     .count_q   (count_q),
     .last_index(last_index),
     .skipping  (skip_q != '0)
+);
+
+// =============================================================================
+// Good count and lock of the decisions
+// =============================================================================
+
+// The rules are written from the window's conditions and the configuration,
+// not from the state machine's own gain and count terms. A window is counted
+// unless it restarts or rebuilds, so a walked window counts in ACQUIRE.
+module nnq_sup_count_formal
+  import nnq_pkg::*;
+#(
+    parameter int unsigned GOOD_W = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  decide,
+    input logic                  auto_en,
+    input logic [           3:0] lock_count,
+    input logic                  diverged,
+    input logic                  singular,
+    input logic                  walked,
+    input logic                  good,
+    input logic                  lock,
+    input logic [    GOOD_W-1:0] good_count,
+    input logic                  action,
+    input logic                  recenter,
+    input logic                  software,
+    input logic                  los,
+    input nnq_sup_state_e        state,
+    input logic                  lock_gained
+);
+
+`ifndef NNQ_FORMAL_WINDOW
+  logic [GOOD_W:0] need;
+  logic            counted;
+  logic            reaches;
+  logic            recenters;
+
+  assign need      = (lock_count == '0) ? (GOOD_W + 1)'(1) : (GOOD_W + 1)'(lock_count);
+  assign counted   = !(auto_en && (diverged || singular));
+  assign reaches   = (GOOD_W + 1)'(good_count) + 1'b1 >= need;
+  assign recenters = auto_en && !diverged && !singular && walked;
+
+  // Decision and action of the cycle before
+  logic              gain_q;
+  logic              gain_recenter_q;
+  logic              advance_q;
+  logic              drop_q;
+  logic              kept_q;
+  logic              track_q;
+  logic              cleared_q;
+  logic [GOOD_W-1:0] count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_q          <= 1'b0;
+      gain_recenter_q <= 1'b0;
+      advance_q       <= 1'b0;
+      drop_q          <= 1'b0;
+      kept_q          <= 1'b0;
+      track_q         <= 1'b0;
+      cleared_q       <= 1'b0;
+      count_q         <= '0;
+    end else begin
+      gain_q          <= decide && !lock && counted && good && reaches;
+      gain_recenter_q <= decide && !lock && counted && good && reaches && recenters;
+      advance_q       <= decide && !lock && counted && good && !reaches;
+      drop_q          <= decide && !lock && !(counted && good);
+      kept_q          <= recenter && !los;
+      track_q         <= recenter && lock && !los;
+      cleared_q       <= (action && !recenter) || los;
+      count_q         <= good_count;
+    end
+  end
+
+  // Rule 4 in ACQUIRE, walked windows included
+  assert property (@(posedge clk) !rst_n || !advance_q || good_count == count_q + 1'b1);
+  assert property (@(posedge clk) !rst_n || !drop_q || good_count == '0);
+  assert property (@(posedge clk) !rst_n || !gain_q || (lock && good_count == '0));
+
+  // A decision that re-centers and gains lock shows both in its cycle,
+  // unless a command overrides the re-center there
+  assert property (
+    @(posedge clk) !rst_n || !gain_recenter_q || (lock_gained && (state == NNQ_SUP_RECENTER || software))
+  );
+
+  // A re-center keeps the good count and lock, a loss of signal aside
+  assert property (@(posedge clk) !rst_n || !kept_q || good_count == count_q);
+  assert property (@(posedge clk) !rst_n || !track_q || (lock && (state == NNQ_SUP_TRACK || software)));
+
+  // Every other action, and a loss of signal, clears both
+  assert property (@(posedge clk) !rst_n || !cleared_q || (good_count == '0 && !lock));
+`endif
+
+endmodule
+
+bind nnq_sup_fsm nnq_sup_count_formal #(
+    .GOOD_W(GoodW)
+) u_count_formal (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .decide     (decide),
+    .auto_en    (rcfg_i.auto_en),
+    .lock_count (rcfg_i.lock_count),
+    .diverged   (diverged),
+    .singular   (singular),
+    .walked     (walked),
+    .good       (good),
+    .lock       (lock_q),
+    .good_count (good_q),
+    .action     (act_any_o),
+    .recenter   (act_o.recenter),
+    .software   (sw_restart_q || load_req_q),
+    .los        (los_i),
+    .state      (sup_state_o),
+    .lock_gained(events_o[NNQ_EVT_LOCK_GAINED])
 );
