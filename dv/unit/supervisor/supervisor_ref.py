@@ -259,7 +259,9 @@ class Supervisor:
             events |= 1 << (EVT_RESTART_DIV if pend["div"] else EVT_RESTART_TMO)
         if sw_restart:
             events |= 1 << EVT_RESTART_SW
-        # the good count in force, which an action clears in its own cycle
+        # The good count is shown where it selects the 16QAM error, which an
+        # action cycle never does, so it reads 0 there even when a re-center
+        # keeps the count for the cycles after.
         action = sw_restart or load or self.pending is not None
         good = self.good > 0 and not action
         return {"act": act, "state": state, "good": good, "lock": self.lock, "events": events,
@@ -282,8 +284,9 @@ class Supervisor:
             seen = None
 
         if action:
-            self.lock = out["act"]["recenter"] and self.lock and not los
-            self.good = 0
+            kept = out["act"]["recenter"] and not los
+            self.lock = kept and self.lock
+            self.good = self.good if kept else 0
             if out["act"]["restart"]:
                 self.acq = 0
             self.pending = None
@@ -358,14 +361,16 @@ class Supervisor:
             action = {"kind": "recenter", "up": m["s1"] < 0}
 
         if not self.lock:
+            # a walked window still counts toward lock
             need = max(1, cfg["lock_count"])
-            gain = action is None and c["good"] and self.good + 1 >= need
+            counted = action is None or action["kind"] == "recenter"
+            gain = counted and c["good"] and self.good + 1 >= need
             if gain:
                 self.lock = True
                 self.good = 0
                 self.acq = 0
             else:
-                self.good = self.good + 1 if (c["good"] and action is None) else 0
+                self.good = self.good + 1 if (c["good"] and counted) else 0
                 self.acq_count()
                 action = self.acq_timeout(action, auto, compare)
         elif action is None and c["bad"]:
