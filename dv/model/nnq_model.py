@@ -1299,17 +1299,18 @@ class NnqModel:
             elif cond["walked"]:
                 request = ("recenter", record["S1"] > 0)
 
-        # lock decisions
+        # lock decisions, where a walked window still counts in ACQUIRE
         enter = lost = False
-        if request is None:
-            if state == sup.ACQUIRE:
-                if cond["good"]:
-                    self._good_count += 1
-                    enter = self._good_count >= cfg.lock_count
-                else:
-                    self._good_count = 0
-            elif state == sup.TRACK and cond["bad"]:
-                lost = True
+        good_before = self._good_count
+        counted = request is None or request[0] == "recenter"
+        if state == sup.ACQUIRE and counted:
+            if cond["good"]:
+                self._good_count += 1
+                enter = self._good_count >= cfg.lock_count
+            else:
+                self._good_count = 0
+        elif state == sup.TRACK and request is None and cond["bad"]:
+            lost = True
 
         # acquisition timeout, counted from a window lost for want of power too
         if (state == sup.ACQUIRE and not enter) or (lost and cond["quiet"]):
@@ -1324,7 +1325,8 @@ class NnqModel:
         self._sup_err = min(record["E"], sup.SUP_ERR_MAX)
         record.update(cycle=t, state=state, conditions=cond, action=request,
                       r=request[1] if request and request[0] == "rebuild" else None,
-                      enter=enter, lost=lost, good_count=self._good_count,
+                      enter=enter, lost=lost, good_before=good_before,
+                      good_count=self._good_count,
                       acq_count=self._acq_count)
         self.decisions.append(record)
         return record
@@ -1370,8 +1372,8 @@ class NnqModel:
             events |= 1 << sup.EVT_REBUILD
         else:
             state = sup.RECENTER
-            if not lock:
-                self._good_count = 0
+            if decision is not None and decision["enter"]:
+                lock = 1
             events |= 1 << sup.EVT_RECENTER
 
         if lock and not self._lock:

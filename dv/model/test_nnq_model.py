@@ -1937,6 +1937,66 @@ def test_divergence_and_timeout_restarts():
     assert model.actions[0] == {"cycle": t0 + 192, "kind": "restart", "event": sup.EVT_RESTART_TMO, "d": 0}
     assert model.decisions[2]["acq_count"] == 1
 
+def walk_run(lock_count, seed):
+    """Main taps two places down, each window good, frozen taps: two windows
+    walk before the response sits at tap 7. Returns the model, the load cycle
+    and the decided windows."""
+    model = NnqModel(P=4, G=4, B=4)
+    supervisor_setup(model, extra=[(nm.REG_SUP_CTRL, (lock_count << 8) | 0x16)])
+    rng = np.random.default_rng(seed)
+    taps = np.zeros((4, 15, 2), dtype=np.int64)
+    taps[0, 9, 0] = taps[3, 9, 0] = 256
+    load_taps(model, taps, 0)
+    c = issue(model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    run_beats(model, 420, rng, modulus=True)
+    decided = [d for d in model.decisions if "aborted_in" not in d]
+    return model, c, decided
+
+
+def test_walked_windows_count_toward_lock():
+    # the beats start with the load's cycle c, and each re-center aborts the
+    # window, so decisions come 121 cycles apart, and the good count runs 1, 2
+    # through both re-centers to lock on the third
+    model, c, decided = walk_run(3, 39)
+    first, second, third = decided[:3]
+    assert [d["cycle"] for d in decided[:3]] == [c + 127, c + 248, c + 369]
+    assert all(d["state"] == sup.ACQUIRE and d["conditions"]["good"] for d in decided[:3])
+    assert first["conditions"]["walked"] and second["conditions"]["walked"]
+    assert not third["conditions"]["walked"]
+    assert [d["action"] for d in decided[:3]] == [("recenter", True), ("recenter", True), None]
+    assert [d["good_before"] for d in decided[:3]] == [0, 1, 2]
+    assert [d["good_count"] for d in decided[:2]] == [1, 2] and third["enter"]
+    assert [(a["cycle"], a["kind"]) for a in model.actions] == [
+        (c + 1, "load"), (c + 128, "recenter"), (c + 249, "recenter")]
+
+    assert model.state_at(c + 128) == (sup.RECENTER, 0)
+    assert model.state_at(c + 129) == (sup.ACQUIRE, 0)
+    assert model.state_at(c + 369) == (sup.ACQUIRE, 0)
+    assert model.state_at(c + 370) == (sup.TRACK, 1)
+    assert model.apb_read(nm.REG_CNT_RECENTER)[0] == 2
+    assert model.apb_read(nm.REG_CNT_LOCK)[0] == 1
+    assert model.apb_read(nm.REG_CNT_UNLOCK)[0] == 0
+
+
+def test_walked_window_gains_lock_and_recenters():
+    # at LOCK_COUNT 2 the second walked window gains lock in the decision
+    # that re-centers: RECENTER with LOCK in the action cycle, then TRACK
+    model, c, decided = walk_run(2, 40)
+    first, second = decided[:2]
+    assert first["good_count"] == 1 and not first["enter"]
+    assert second["enter"] and second["action"] == ("recenter", True)
+    assert second["good_before"] == 1 and second["good_count"] == 0
+    a = c + 249
+    assert model.actions[-1] == {"cycle": a, "kind": "recenter", "down": True,
+                                 "slip": sup.SLIP_NONE, "d": 0}
+    assert model.state_at(a - 1) == (sup.ACQUIRE, 0)
+    assert model.state_at(a) == (sup.RECENTER, 1)
+    assert model.state_at(a + 1) == (sup.TRACK, 1)
+    assert model.state_at(c + 371) == (sup.TRACK, 1)
+    assert model.apb_read(nm.REG_CNT_LOCK)[0] == 1
+    assert model.apb_read(nm.REG_CNT_UNLOCK)[0] == 0
+    assert model.apb_read(nm.REG_CNT_RECENTER)[0] == 2
+
 # =============================================================================
 # Timing-error word
 # =============================================================================
@@ -2754,3 +2814,26 @@ def test_16qam_error_stays_cma_while_no_window_is_good():
     assert all(not d["conditions"]["good"] and d["good_count"] == 0 for d in decided)
     kinds = [error_kind(run.model, t) for t in arrivals if t in run.model.log]
     assert "cma" in kinds and "rde" not in kinds
+
+
+def test_16qam_error_stays_directed_through_a_recenter():
+    # a good walked window in ACQUIRE re-centers and keeps its good count of
+    # 1, so only the beat whose error meets the action cycle takes R2_16QAM
+    run = GridRun(extra=[(nm.REG_SUP_CTRL, (3 << 8) | 0x16)], seed=65)
+    taps = np.zeros((4, 15, 2), dtype=np.int64)
+    taps[0, 8, 0] = taps[3, 8, 0] = 256
+    load_taps(run.model, taps, 1)
+    issue(run.model, nm.REG_CMD, nm.CMD_TAP_LOAD)
+    arrivals = run.beats(64 * 4, ON_GRID, ON_GRID)
+    first, second = run.decided()[:2]
+    assert first["conditions"]["good"] and first["conditions"]["walked"]
+    assert first["action"] == ("recenter", True) and first["good_count"] == 1
+    a = first["cycle"] + 1
+    assert run.model.actions[-1]["cycle"] == a and run.model.actions[-1]["kind"] == "recenter"
+    assert run.model.state_at(a) == (sup.RECENTER, 0)
+    assert run.model.state_at(a + 1) == (sup.ACQUIRE, 0)
+    kinds = {t: error_kind(run.model, t) for t in arrivals
+             if t in run.model.log and a - 40 <= t + 14 < second["cycle"]}
+    assert all(kind in (None, "cma") for t, kind in kinds.items() if t + 14 <= a)
+    assert all(kind in (None, "rde") for t, kind in kinds.items() if t + 14 > a)
+    assert kinds[a - 14] == "cma" and kinds[a - 13] == "rde"
