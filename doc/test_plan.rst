@@ -373,6 +373,24 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
        TRACK
      - top_cover_sup_p4 (cover_recenters)
      - c_recenter_acquire, c_recenter_track
+   * - A good walked window in ACQUIRE counts toward lock. At a good count
+       of LOCK_COUNT - 1 its decision re-centers and sets LOCK in one cycle,
+       and TRACK follows without a restart. At a lower count the re-center
+       keeps the count with its own window added, and lock is gained
+       LOCK_COUNT good windows after a restart (LOCK_COUNT 1 to 4, both
+       directions, every output compared in every cycle)
+     - unit_supervisor, unit_supervisor_p4 (test_recenter_gains_lock,
+       test_recenter_keeps_count), top_cover_sup_p4 (a re-center that gains
+       lock)
+     - c_recenter_at_good_count, c_recenter_enters_track
+   * - Good count and lock in the decisions. A counted good window adds
+       one and any other window clears the count, LOCK_COUNT reached sets
+       LOCK also in a decision that re-centers, a re-center keeps the count
+       unless LOS arrives with it, and every other action or LOS clears the
+       count and LOCK
+     - ``make formal`` (prove task), assertion ``a_recenter_keeps_count``
+       in every run
+     -
    * - A tap load, a software restart and a commit in the cycle of each
        recovery action
      - top_cover_sup_p4
@@ -517,6 +535,11 @@ the tests of ``dv/coverlist`` unless ``dv/cover/unhit.txt`` lists it.
    * - nnq_sup_cover.c_load_at_good_count, c_sw_restart_at_good_count
      - A tap load or software restart acts while the good count selects the
        radius-directed error in ACQUIRE
+   * - nnq_sup_cover.c_recenter_at_good_count
+     - A re-center is made in ACQUIRE with a good count of 1 or more, which
+       it keeps
+   * - nnq_sup_cover.c_recenter_enters_track
+     - A re-center is made in the cycle in which its decision sets LOCK
    * - nnq_sup_cover.c_off_grid_acquire, c_off_grid_keep_acquire
      - A window decided in ACQUIRE meets every other condition of a good
        window and is off the grid, within DEC_KEEP or beyond it

@@ -66,6 +66,8 @@ bind nnq_sup_fsm nnq_sup_cover u_cover (
     .load_req     (load_req_q),
     .sw_restart   (sw_restart_q),
     .good_count   (good_q != '0),
+    .recenter     (act_o.recenter),
+    .lock_shown   (lock_shown_q),
     .decide       (decide),
     .lock         (lock_q),
     .recovery     (recovery),

@@ -11,6 +11,8 @@ module nnq_sup_cover
     input logic           load_req,
     input logic           sw_restart,
     input logic           good_count,
+    input logic           recenter,
+    input logic           lock_shown,
 
     // Decision of a window and its conditions other than the decision error
     input logic decide,
@@ -41,6 +43,13 @@ module nnq_sup_cover
   cover property (@(posedge clk) disable iff (!rst_n) good_count && !lock && load_req);
   c_sw_restart_at_good_count :
   cover property (@(posedge clk) disable iff (!rst_n) good_count && !lock && sw_restart);
+
+  // A re-center made in ACQUIRE keeps a good count, and one whose decision
+  // reached LOCK_COUNT shows lock newly set in its own cycle
+  c_recenter_at_good_count :
+  cover property (@(posedge clk) disable iff (!rst_n) recenter && !lock && good_count);
+  c_recenter_enters_track :
+  cover property (@(posedge clk) disable iff (!rst_n) recenter && lock && !lock_shown);
 
   // The decision error test alone keeps a window from counting toward lock
   // in ACQUIRE, or alone decides it in TRACK
