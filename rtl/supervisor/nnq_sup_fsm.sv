@@ -451,6 +451,51 @@ module nnq_sup_fsm
     @(posedge clk) disable iff (!rst_n) act_o.recenter && !los_i |=> good_q == $past(good_q)
   );
 
+  // Good count and lock, from the window's conditions and the configuration
+  logic           window_counted;
+  logic [GoodW:0] count_need;
+  logic           count_reached;
+  logic           adds_one;
+  logic           reaches_lock;
+
+  assign window_counted = !(rcfg_i.auto_en && (diverged || singular));
+  assign count_need = (rcfg_i.lock_count == '0) ? (GoodW + 1)'(1) : (GoodW + 1)'(rcfg_i.lock_count);
+  assign count_reached = (GoodW + 1)'(good_q) + 1'b1 >= count_need;
+  assign adds_one = decide && !lock_q && window_counted && good && !count_reached;
+  assign reaches_lock = decide && !lock_q && window_counted && good && count_reached;
+
+  a_good_window_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) adds_one |=> good_q == $past(good_q) + 1'b1);
+
+  a_other_window_clears :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) decide && !lock_q && !(window_counted && good) |=> good_q == '0
+  );
+
+  a_count_gains_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) reaches_lock |=> lock_q && good_q == '0);
+
+  // A command in the re-center's cycle overrides it
+  a_recenter_gains_lock :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    reaches_lock && rcfg_i.auto_en && walked
+    |=> events_o[NNQ_EVT_LOCK_GAINED] && (sup_state_o == NNQ_SUP_RECENTER || sw_restart_q || load_req_q)
+  );
+
+  a_recenter_keeps_lock :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    act_o.recenter && lock_q && !los_i
+    |=> lock_q && (sup_state_o == NNQ_SUP_TRACK || sw_restart_q || load_req_q)
+  );
+
+  a_action_clears_count :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (act_any_o && !act_o.recenter) || los_i |=> good_q == '0 && !lock_q
+  );
+
   a_good_in_acquire :
   assert property (
     @(posedge clk) disable iff (!rst_n) sup_good_o |-> sup_state_o == NNQ_SUP_ACQUIRE && !act_any_o
