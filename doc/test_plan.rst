@@ -388,8 +388,10 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
        LOCK also in a decision that re-centers, a re-center keeps the count
        unless LOS arrives with it, and every other action or LOS clears the
        count and LOCK
-     - ``make formal`` (prove task), assertion ``a_recenter_keeps_count``
-       in every run
+     - ``make formal`` (prove task), assertions ``a_good_window_counts``,
+       ``a_other_window_clears``, ``a_count_gains_lock``,
+       ``a_recenter_gains_lock``, ``a_recenter_keeps_count``,
+       ``a_recenter_keeps_lock`` and ``a_action_clears_count`` in every run
      -
    * - A tap load, a software restart and a commit in the cycle of each
        recovery action
