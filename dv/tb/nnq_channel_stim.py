@@ -158,6 +158,7 @@ class Scenario:
     source: list                     # generated beat index of every valid entry
     ops: dict = dataclasses.field(default_factory=dict)   # entry -> [(addr, data)]
     info: dict = dataclasses.field(default_factory=dict)
+    reads: dict = dataclasses.field(default_factory=dict)  # entry -> [addr], value of that cycle
 
     @property
     def beats(self):
@@ -173,6 +174,7 @@ class Capture:
     cycles: list = dataclasses.field(default_factory=list)   # output cycle
     locks: list = dataclasses.field(default_factory=list)    # model lock in that cycle
     polls: list = dataclasses.field(default_factory=list)    # (cycle, STATUS) read from the design
+    reads: list = dataclasses.field(default_factory=list)    # (cycle of the value, addr, data)
     counters: list = None
     irq_raw: int = None
     model: object = None

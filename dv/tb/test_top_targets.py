@@ -52,20 +52,30 @@ async def play(env, scenario, capture):
     capture.t0 = env.model_sb.model_cycle(start)
     env.adc.play(scenario.entries, at_cycle=start)
 
-    # scheduled writes complete in the cycle of their entry
-    scheduled = sorted((start + index - 1, addr, data)
-                       for index, writes in scenario.ops.items() for addr, data in writes)
+    # Scheduled writes complete in the cycle of their entry, and scheduled
+    # reads return the register as it was in that cycle.
+    scheduled = [(start + index - 1, addr, data)
+                 for index, writes in scenario.ops.items() for addr, data in writes]
+    scheduled += [(start + index - 1, addr, None)
+                  for index, addrs in scenario.reads.items() for addr in addrs]
+    scheduled.sort(key=lambda item: item[:2])
     stop = {"done": False}
     poller = cocotb.start_soon(poll_status(env, capture, [c for c, _, _ in scheduled], stop))
     for setup_cycle, addr, data in scheduled:
         await env.wait_until(setup_cycle - POLL_GUARD)
         while env.apb.phase != "idle" or env.apb.queue:
             await env.wait_cycles(1)
-        txn = env.apb.start(ApbTxn(addr, True, data), at_cycle=setup_cycle)
+        write = data is not None
+        txn = env.apb.start(ApbTxn(addr, write, data if write else 0), at_cycle=setup_cycle)
         await env.apb.wait(txn)
-        if txn.cycle != setup_cycle + 1:
-            env.error(f"scheduled write to 0x{addr:03x} completed in cycle {txn.cycle}, "
-                      f"planned {setup_cycle + 1}")
+        done = setup_cycle + (1 if write else 2)
+        if txn.cycle != done:
+            env.error(f"scheduled {'write to' if write else 'read of'} 0x{addr:03x} completed in "
+                      f"cycle {txn.cycle}, planned {done}")
+        if not write:
+            capture.reads.append((env.model_sb.model_cycle(txn.cycle - 1), addr, txn.rdata))
+            if addr == cs.REG["STATUS"]:
+                capture.polls.append((env.model_sb.model_cycle(txn.cycle), txn.rdata))
     await env.adc.wait_idle()
     await env.wait_cycles(64)
     stop["done"] = True
