@@ -35,6 +35,7 @@ Long-tier test            CI test that checks the same rule
 ========================  ==============================================================
 top_corner_limits         top_corner_limits_p4 (lock follows DISP_LIM, at P = 4)
 top_qam_polstep           top_qam_polstep_p4 (the same 16QAM rotation step at P = 4)
+top_qam_polstep_walk      top_qam_polstep_walk_p4 (the same re-center in the relock at P = 4)
 top_qam_phase             top_qam_phase_p4 (16QAM and QPSK phases without noise, and the
                           1 GHz offset, at P = 4), top_qam_gap (16QAM at P = 48)
 top_regs_no16qam          unit_regs_no16qam, top_model_no16qam (register map and data
@@ -361,6 +362,18 @@ are those of ``nnq_top_cover`` and ``nnq_sup_cover``.
        (Relock time)
      - top_qam_polstep_p4, top_qam_polstep (20 degrees, PRBS31 at 22 dB,
        carrier offset and phase noise, reset values but CTRL and STEP)
+     -
+   * - A walked window in ACQUIRE counts toward lock, and a re-center keeps
+       lock and the good count. The walk test does not fire on this channel
+       at the reset T_WALK, so after a 35-degree step as above T_WALK is
+       committed as 0 for the decision of the second good window of the
+       relock alone. That window re-centers, and the third, one tap off
+       center, re-centers again. STATUS shows RECENTER in the cycle of each
+       re-center, CNT_RECENTER counts both, and LOCK is set by the decision
+       of the third good window at the cycle that the window timing gives
+       (Relock time), within 50,000 symbols and without a restart
+     - top_qam_polstep_walk_p4 (ends eight windows after the relock),
+       top_qam_polstep_walk
      -
    * - Software restart and tap load from ACQUIRE and TRACK
      - top_cover_sup_p4 (cover_restarts)

@@ -768,6 +768,198 @@ def polstep_scenario(P, seed, step_deg, model_factory):
                               step_deg=step_deg, plain_lock=lock_cycle - capture.t0))
 
 
+# Supervisor states in STATUS [6:4]
+STATE_ACQUIRE = 0
+STATE_TRACK = 1
+
+ACTION_STATE = {"rebuild": 2, "recenter": 3, "restart": 4}
+
+# Beats lost with the window that a re-center aborts, with a valid beat in every cycle
+RECENTER_ABORT = 57
+LOCK_COUNT = 3
+
+# The walk centroid of the rotation step channel stays below a tenth of the
+# reset threshold (12, 0.75 tap), so the walk case commits T_WALK 0 for the
+# decision of one window of the relock alone. Each commit completes
+# WALK_COMMIT_DELAY cycles after the decision before, clear of the reads
+# around it.
+T_WALK_RESET = 12
+WALK_FORCED = 0
+WALK_COMMIT_DELAY = 16
+
+# Windows run after the expected relock of a shortened walk case
+WALK_TAIL_WINDOWS = 8
+
+
+def status_state(status):
+    return (status >> 4) & 7
+
+
+def relock_by_rule(decisions, step_cycle, lock_count):
+    """Replays the decision rules on the conditions of every window decided
+    from the step on, locked at the step and with AUTO_EN set. Returns one
+    entry per decision, with the cycle of its effect, the state and good
+    count it met, its action and the lock that follows it."""
+    state, count = STATE_TRACK, 0
+    replay = []
+    for d in decisions:
+        if d["first_beat"] < step_cycle:
+            continue
+        cond = d["conditions"]
+        action = None
+        if cond["diverged"]:
+            action = "restart"
+        elif cond["singular"]:
+            action = "rebuild"
+        elif cond["walked"]:
+            action = "recenter"
+        met = count
+        before = state
+        if state == STATE_ACQUIRE and action in (None, "recenter"):
+            count = count + 1 if cond["good"] else 0
+            if count >= lock_count:
+                state, count = STATE_TRACK, 0
+        elif state == STATE_TRACK and action is None and cond["bad"]:
+            state = STATE_ACQUIRE
+        if action in ("restart", "rebuild"):
+            state, count = STATE_ACQUIRE, 0
+        replay.append(dict(cycle=d["cycle"] + 1, first=d["first_beat"], last=d["last_beat"],
+                           win_log2=d["win_log2"], state=before, met=met, good=cond["good"],
+                           action=action, lock=state == STATE_TRACK))
+    return replay
+
+
+def walk_of_relock(replay, lock_count):
+    """The first re-center made in ACQUIRE at a good count of one or more
+    and counted toward the relock that follows, with that relock and the
+    windows counted for it, or None."""
+    for index, entry in enumerate(replay):
+        if not (entry["state"] == STATE_ACQUIRE and entry["action"] == "recenter"
+                and entry["met"] >= 1 and entry["good"]):
+            continue
+        first = index - entry["met"]
+        last = first + lock_count - 1
+        if last >= len(replay) or not replay[last]["lock"]:
+            return None
+        counted = replay[first:last + 1]
+        if any(e["state"] != STATE_ACQUIRE or not e["good"] or e["action"] not in (None, "recenter")
+               for e in counted) or any(e["lock"] for e in counted[:-1]):
+            return None
+        return dict(recenter=entry["cycle"], lock=replay[last]["cycle"], counted=counted,
+                    met=entry["met"])
+    return None
+
+
+def relock_cycle_by_timing(counted):
+    """Effect cycle of the lock decision from the first counted window's first
+    beat: LOCK_COUNT windows, 57 beats for every re-center before the last
+    decision, and the evaluation offset."""
+    first = counted[0]
+    aborts = sum(e["action"] == "recenter" for e in counted[:-1])
+    beats = sum(1 << e["win_log2"] for e in counted)
+    return first["first"] + beats + RECENTER_ABORT * aborts + DECISION_EFFECT - 1
+
+
+def polwalk_scenario(P, seed, step_deg, model_factory, shorten=False):
+    """The rotation step of polstep_scenario with a re-center forced in
+    ACQUIRE between good windows of the relock.
+
+    A model run of the plain step finds the good windows that lead to the
+    relock. T_WALK is committed as 0 after the decision of the first of them
+    and back to its reset value after the decision of the second, so the
+    second is walked whatever its centroid. A second model run finds the
+    re-centers and the relock, and STATUS is read around each of them, with
+    CNT_RECENTER on both sides. With shorten the run ends WALK_TAIL_WINDOWS
+    windows after the relock.
+    """
+    scenario = polstep_scenario(P, seed, step_deg, model_factory)
+    scenario.name = f"polwalk_{step_deg:g}"
+    lock_count = LOCK_COUNT
+
+    # good windows of the plain relock
+    model = model_factory()
+    step_cycle = model.cycle + 2 * len(scenario.setup) + scenario.info["step_beat"]
+    capture = run_model(scenario, model, stop=until_relock(step_cycle))
+    assert capture.t0 + scenario.info["step_beat"] == step_cycle
+    plain = relock_run(relock_by_rule(decided_windows(capture.model), step_cycle, lock_count),
+                       lock_count)
+    if plain is None:
+        raise ValueError(f"seed {seed}, {step_deg:g} degrees: no relock of {lock_count} good "
+                         f"windows to place a re-center in")
+    for decision, t_walk in ((plain[0], WALK_FORCED), (plain[1], T_WALK_RESET)):
+        entry = decision["cycle"] - capture.t0 + WALK_COMMIT_DELAY
+        scenario.ops[entry - 4] = [(REG["SUP_TH"], sup_th(t_walk))]
+        scenario.ops[entry] = [(REG["CMD"], CMD_COMMIT)]
+
+    # the relock with the forced walk
+    capture = run_model(scenario, model_factory(), stop=until_relock(step_cycle))
+    replay = relock_by_rule(decided_windows(capture.model), step_cycle, lock_count)
+    walk = walk_of_relock(replay, lock_count)
+    if walk is None or walk["recenter"] != plain[1]["cycle"]:
+        raise ValueError(f"seed {seed}, {step_deg:g} degrees: the forced walk gives no re-center "
+                         f"in ACQUIRE between good windows, decisions (cycle, state, good count "
+                         f"met, good, action) {replay_text(replay, capture.t0)}")
+    if shorten:
+        beats = min(scenario.beats, walk["lock"] - capture.t0 + WALK_TAIL_WINDOWS * POLSTEP_WINDOW)
+        scenario.entries = scenario.entries[:beats]
+        scenario.source = scenario.source[:beats]
+
+    # STATUS around every re-center and the relock, CNT_RECENTER outside them
+    marks = [e["cycle"] - capture.t0 for e in walk["counted"] if e["action"] == "recenter"]
+    relock = walk["lock"] - capture.t0
+    status = sorted({m + k for m in marks + [relock] for k in (-3, 0, 3)})
+    scenario.reads = {entry: [REG["STATUS"]] for entry in status}
+    for entry in (marks[0] - 6, max(marks + [relock]) + 6):
+        scenario.reads[entry] = [REG["CNT_RECENTER"]]
+    scenario.info.update(walk=dict(walk, recenters=marks, relock=relock), lock_count=lock_count,
+                         relock_recenters=marks)
+    return scenario
+
+
+def until_relock(step_cycle):
+    """Stop condition of a model run: lock set again after it was lost after the step."""
+    lost = [False]
+
+    def stop(model):
+        lock = model.state_at(model.cycle - 1)[1]
+        if model.cycle - 1 > step_cycle and not lock:
+            lost[0] = True
+        return lost[0] and lock == 1
+    return stop
+
+
+def sup_th(t_walk, t_det=16, t_corr=128):
+    return (t_walk << 16) | (t_det << 8) | t_corr
+
+
+def relock_run(replay, lock_count):
+    """The decisions that count the good windows of the first relock."""
+    for index, entry in enumerate(replay):
+        if entry["state"] == STATE_ACQUIRE and entry["lock"]:
+            first = index - lock_count + 1
+            return replay[first:index + 1] if first >= 0 else None
+    return None
+
+
+def replay_text(replay, t0, count=12):
+    return [(e["cycle"] - t0, e["state"], e["met"], int(e["good"]), e["action"])
+            for e in replay[:count]]
+
+
+def status_by_rule(replay, cycle):
+    """(state, LOCK) of STATUS in a cycle, from the replayed decisions."""
+    state, lock = STATE_TRACK, True
+    for entry in replay:
+        if entry["cycle"] > cycle:
+            break
+        lock = entry["lock"]
+        if entry["cycle"] == cycle and entry["action"] is not None:
+            state = ACTION_STATE[entry["action"]]
+        else:
+            state = STATE_TRACK if lock else STATE_ACQUIRE
+    return state, lock
+
+
 PHASES_RAD = (0.10, 0.30, -0.55, 0.75)
 
 
@@ -852,7 +1044,8 @@ def check_common(v):
     # Without a clock offset nothing walks, and a re-center would slip a
     # symbol. A dead input runs the gain up, the signal returns overdriven and
     # the taps can settle off center, so a re-center from the dead input to the
-    # first lock after it is part of that recovery.
+    # first lock after it is part of that recovery. The walk case of the
+    # rotation step expects re-centers in ACQUIRE during its relock.
     if s.link.config.clock_ppm == 0:
         recenters = actions_between(c.model, c.t0, c.model.cycle, ("recenter",))
         if "dead_at" in s.info:
@@ -864,6 +1057,11 @@ def check_common(v):
             if recovery:
                 v.note(f"re-centers at cycles {recovery} in the recovery from the dead input")
             recenters = [a for a in recenters if a["cycle"] not in recovery]
+        if "relock_recenters" in s.info:
+            relock = {c.t0 + entry for entry in s.info["relock_recenters"]}
+            expected = [a["cycle"] for a in recenters if a["cycle"] in relock]
+            v.note(f"re-centers at cycles {expected} in ACQUIRE during the relock")
+            recenters = [a for a in recenters if a["cycle"] not in relock]
         if recenters:
             v.fail(f"re-centers at cycles {[a['cycle'] for a in recenters]} without a clock offset")
 
@@ -1478,6 +1676,78 @@ def evaluate_polstep(v):
         v.fail(f"(c) restart events in IRQ_RAW 0x{c.irq_raw:03x}")
 
 
+def evaluate_polwalk(v):
+    """The checks of the rotation step, and a relock that re-centers in
+    ACQUIRE between good windows. The re-center must count its window, and
+    lock must return on the decision of the LOCK_COUNT-th good window counted
+    through it, at the cycle that the window timing gives. Every scheduled
+    STATUS read must show the state and LOCK that the decision rules give,
+    and CNT_RECENTER must count every re-center between its two reads."""
+    evaluate_polstep(v)
+    s, c = v.scenario, v.capture
+    walk = s.info["walk"]
+    lock_count = s.info["lock_count"]
+    step_cycle = v.cycle_of_entry(s.info["step_beat"])
+
+    # the relock of this run, by the decision rules
+    replay = relock_by_rule(decided_windows(v.model), step_cycle, lock_count)
+    v.note(f"decisions from the step (entry, state, good count met, good, action): "
+           f"{replay_text(replay, c.t0)}")
+    seen = walk_of_relock(replay, lock_count)
+    if seen is None:
+        v.fail("no re-center in ACQUIRE between good windows of the relock")
+        return
+    marks = [e["cycle"] - c.t0 for e in seen["counted"] if e["action"] == "recenter"]
+    relock = seen["lock"] - c.t0
+    v.note(f"re-centers at entries {marks}, the first at a good count of {seen['met']}, relock at "
+           f"entry {relock}, {(seen['lock'] - step_cycle) * s.P} symbols after the step")
+    if (marks, relock) != (walk["recenters"], walk["relock"]):
+        v.fail(f"re-centers at entries {marks} and relock at {relock}, the scenario's model run "
+               f"gave {walk['recenters']} and {walk['relock']}")
+    made = {a["cycle"] - c.t0 for a in v.model.actions if a["kind"] == "recenter"}
+    if not set(marks) <= made:
+        v.fail(f"the model made no re-center at entries {sorted(set(marks) - made)}")
+
+    # lock on the decision of the counted windows, and the model with it
+    timed = relock_cycle_by_timing(seen["counted"])
+    if timed != seen["lock"]:
+        v.fail(f"relock decision in cycle {seen['lock']}, the window timing gives {timed}")
+
+    # relock bound, with the settling time ending where the first counted window starts
+    window = 1 << seen["counted"][0]["win_log2"]
+    settle = seen["counted"][0]["first"] - step_cycle
+    bound = settle + (lock_count + 2) * window + RECENTER_ABORT * len(marks) + DECISION_EFFECT - 1
+    v.note(f"relock {(seen['lock'] - step_cycle) * s.P} symbols after the step, bound "
+           f"{bound * s.P} with {settle * s.P} symbols of settling")
+    if seen["lock"] - step_cycle > bound:
+        v.fail(f"relock {(seen['lock'] - step_cycle) * s.P} symbols after the step, bound {bound * s.P}")
+    rises = [r for r in lock_edges(v.model, step_cycle, v.model.cycle - 1)[0] if r > step_cycle]
+    if not rises or rises[0] != seen["lock"]:
+        v.fail(f"model lock rises in cycles {rises[:2]}, the decision rules give {seen['lock']}")
+
+    # the design's registers around the re-centers and the relock
+    values = {(cycle - c.t0, addr): data for cycle, addr, data in c.reads}
+    listed = sorted((entry, f"0x{addr:03x}", data) for (entry, addr), data in values.items())
+    v.note(f"reads (entry, address, value): {listed}")
+    for entry in sorted(e for e, addrs in s.reads.items() if REG["STATUS"] in addrs):
+        state, lock = status_by_rule(replay, c.t0 + entry)
+        status = values.get((entry, REG["STATUS"]))
+        if status is None:
+            v.fail(f"STATUS of entry {entry} not read")
+        elif status_state(status) != state or bool(status & STATUS_LOCK) != lock:
+            v.fail(f"STATUS 0x{status:02x} at entry {entry}, expected state {state} and LOCK "
+                   f"{int(lock)} (re-centers at {marks}, relock at {relock})")
+    counted = sorted(e for e, addrs in s.reads.items() if REG["CNT_RECENTER"] in addrs)
+    counts = [values.get((entry, REG["CNT_RECENTER"])) for entry in counted]
+    if len(counts) != 2 or None in counts:
+        v.fail(f"CNT_RECENTER not read on both sides of the re-centers ({counts})")
+    elif counts[1] - counts[0] != len(marks):
+        v.fail(f"CNT_RECENTER {counts[0]} before the re-centers and {counts[1]} after "
+               f"{len(marks)} of them")
+    if c.irq_raw is not None and not c.irq_raw & (1 << RECENTER):
+        v.fail(f"re-center event not set in IRQ_RAW 0x{c.irq_raw:03x}")
+
+
 def evaluate_phase(v):
     fmt = v.scenario.info["fmt"]
     found = bit_errors(v.scenario, v.capture, fmt, PHASE_SETTLE[fmt])
@@ -1526,6 +1796,7 @@ EVALUATORS = {
     "dead": evaluate_dead, "switch": evaluate_switch, "walk": evaluate_walk,
     "qam": evaluate_qam, "phase": evaluate_phase, "limits": evaluate_limits,
     "los": evaluate_los, "weak": evaluate_weak, "polstep": evaluate_polstep,
+    "polwalk": evaluate_polwalk,
     "lowered": evaluate_lowered,
 }
 

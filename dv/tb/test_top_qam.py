@@ -37,6 +37,9 @@ GAP_ROTATION_SPAN = 2048
 # Rotation step of the center section under lock
 POLSTEP_DEG = 20.0
 
+# Rotation step of the walk case, the largest of target 4
+WALK_STEP_DEG = 35.0
+
 
 def phase_builder(fmt, phase):
     return lambda P, factory: cs.phase_scenario(P, seed(), fmt, phase)
@@ -167,7 +170,15 @@ async def qam(dut):
     +NNQ_CASE=polstep: 16QAM with a PRBS31 payload, a 20-degree rotation step
     of the center section 600 beats or more after lock. Lock must drop
     within two windows, never stand over flagged bits after them, and
-    return with clean bits within 50,000 symbols without a restart."""
+    return with clean bits within 50,000 symbols without a restart.
+    +NNQ_CASE=polstep_walk: the same step of 35 degrees with T_WALK at 0 for
+    the decision of the second good window of the relock. The walk centroid
+    of this channel stays far below the reset T_WALK, so the write makes the
+    walk test fire there, and the re-center falls between good windows. Lock
+    must return on the decision of the third good window, counted through
+    the re-center, within 50,000 symbols and without a restart.
+    +NNQ_CASE=polstep_walk_short: polstep_walk ending eight windows after
+    the relock."""
     name = case_name()
     if not build_options()[0]:
         raise TbError("16QAM cases need a build with 16QAM")
@@ -200,6 +211,11 @@ async def qam(dut):
     elif name == "polstep":
         _, verdict = await run_scenario(
             dut, lambda P, factory: cs.polstep_scenario(P, seed(), POLSTEP_DEG, factory))
+        finish([verdict])
+    elif name in ("polstep_walk", "polstep_walk_short"):
+        short = name.endswith("_short")
+        _, verdict = await run_scenario(
+            dut, lambda P, factory: cs.polwalk_scenario(P, seed(), WALK_STEP_DEG, factory, short))
         finish([verdict])
     else:
         raise TbError(f"unknown case {name}")
