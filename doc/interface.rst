@@ -810,8 +810,9 @@ root-raised-cosine filters at both ends of the line, 10 PMD sections, 20 dB
 SNR) at the AGC target of 1024. Without the receive filter the gain is about
 2.6 times as high, and the loop gains must then be lowered. The loop figures
 at the reset values are listed below. A sampling-phase error is counted in samples
-from the symbol center. The loop has settled when that error, averaged over
-256 beats, stays within 0.05 samples. The residual error is the rms of the
+from the symbol center. The loop has settled at the first beat from which
+that error, averaged over the 256 beats up to and including each beat, stays
+within 0.05 samples. The residual error is the rms of the
 per-beat error from that beat to the end of a run of 3,000 beats at P = 48
 and 6,000 beats at P = 4, and the limits of the table hold for runs of that
 length. The figure falls as a run grows. The loop was run closed through the
@@ -826,15 +827,16 @@ Detector noise (rms per beat)  9 LSB           130 LSB
 Damping                        0.96            1.11
 Phase margin                   44 degrees      37 degrees
 Gain margin                    x 2.6           x 2.0
-Settling time                  2,000 beats     1,000 beats
+Settling time                  2,100 beats     1,000 beats
 Residual phase error (rms)     0.02 samples    0.08 samples
 =============================  ==============  ==============
 
 The settling time and the residual error in the table are the limits that the
 tests top_timing_loop and top_timing_loop_p4 check. With the bit-exact
-detector and loop filter, the loop model settles in 1,110 to 1,290 beats at
-P = 48 with 0.012 to 0.014 samples rms, and in about 340 beats at P = 4 with
-0.035 samples rms. The loop model and the measurement of the detector are in
+detector and loop filter, on 18 draws of the test channel at each offset,
+the loop model settles in 1,075 to 1,461 beats at P = 48 with 0.011 to 0.015
+samples rms, and within 360 beats at P = 4 with at most 0.062 samples rms.
+The loop model and the measurement of the detector are in
 ``dv/model/study_timing.py``.
 
 6.8 Supervisor

@@ -129,7 +129,8 @@ def loop_roots(gain, kp_shift, ki_shift):
 
 
 def settling(errors):
-    """First beat from which the averaged error stays within the band."""
+    """First beat from which the error, averaged over the SETTLE_AVERAGE
+    beats up to and including each beat, stays within the band."""
     kernel = np.ones(SETTLE_AVERAGE) / SETTLE_AVERAGE
     averaged = np.convolve(errors, kernel, mode="valid")
     outside = np.nonzero(np.abs(averaged) > SETTLE_BAND)[0]
@@ -184,6 +185,8 @@ def main():
     parser.add_argument("--kp", type=int, nargs="+", default=[1, 2, 3, 4])
     parser.add_argument("--ki", type=int, nargs="+", default=[9, 10, 11, 12, 13])
     parser.add_argument("--beats", type=int, default=6000)
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1],
+                        help="draws of the test channel for the bit-exact closed loop")
     parser.add_argument("--exact", action="store_true",
                         help="run the bit-exact closed loop instead of the linear model")
     args = parser.parse_args()
@@ -209,13 +212,14 @@ def main():
             for kp_shift in args.kp:
                 for ki_shift in args.ki:
                     for ppm in args.ppm:
-                        errors, words = closed_loop(P, kp_shift, ki_shift, ppm, args.beats)
-                        settle = settling(errors)
-                        mean, rms, peak = residual(errors, settle)
-                        print(f"bit-exact P = {P}, {ppm:+.0f} ppm, KP {kp_shift} KI "
-                              f"{ki_shift}: settle {settle} beats, mean {mean:.4f}, rms "
-                              f"{rms:.4f}, peak {peak:.4f} samples, word mean "
-                              f"{words[settle:].mean():.1f}")
+                        for seed in args.seeds:
+                            errors, words = closed_loop(P, kp_shift, ki_shift, ppm, args.beats, seed)
+                            settle = settling(errors)
+                            mean, rms, peak = residual(errors, settle)
+                            print(f"bit-exact P = {P}, {ppm:+.0f} ppm, seed {seed}, KP {kp_shift} "
+                                  f"KI {ki_shift}: settle {settle} beats, mean {mean:.4f}, rms "
+                                  f"{rms:.4f}, peak {peak:.4f} samples, word mean "
+                                  f"{words[settle:].mean():.1f}")
 
 
 if __name__ == "__main__":

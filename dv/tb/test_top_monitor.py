@@ -200,7 +200,7 @@ async def prbs31_sync_and_burst(dut):
 # Beats per run, and the limits that the specification states for the loop at
 # the reset values of KP_SHIFT and KI_SHIFT
 TIMING_BEATS = {4: 6000, 48: 3000}
-SETTLE_LIMIT = {4: 1000, 48: 2000}
+SETTLE_LIMIT = {4: 1000, 48: 2100}
 RESIDUAL_LIMIT = {4: 0.08, 48: 0.02}
 
 

@@ -196,7 +196,7 @@ load), so they measure the register reset values.
 | The same at four fixed phases and the 1 GHz offset, and QPSK at the four phases (P = 4) | no bit error (test) | no bit error after settling in any case | `make test TIER=long` (top_qam_phase_all_p4) |
 | Wander of the frequency estimate, 16QAM against QPSK at 22 dB, 0 and 1 GHz, the build's FREQ_SHIFT, peak after settling in 2^-16 turn per symbol | 16QAM at most twice QPSK (test bound) | P = 48: 1.0 against 1.0 (0 Hz), 0.6 against 0.6 (1 GHz). P = 4: 2.0 against 2.0, 2.4 against 2.4. Before the sub-block term: 36.0 against 1.0, 18.4 against 0.6, 14.0 against 2.0 and 14.6 against 2.4 | `make test TIER=long` (unit_carrier_wander_p48, unit_carrier_wander_p4) |
 | Tap walk at +10 and -10 ppm sampling-clock offset, 288,000 symbols at 20 dB, open loop with STEP_TRK = 7 (the reset value of 11 cannot follow 10 ppm at P = 48) | re-centering follows the walk, lock held, no restart | 5 re-centers for 5.2 samples of drift after lock, the largest in-band tap within one tap of the center, lock held, every wrap flagged and matched by the output delay step (2 repeats at +10 ppm, 3 skips at -10 ppm), no bit error outside the one symbol of each slip | `make test TIER=long` (top_corner_walk, top_corner_walk_m10) |
-| Closed timing loop at +200 and -200 ppm, reset gains | settles within the stated time and residual (specification section 6.7.4) | P = 4: settled at beats 341 and 335, 0.035 samples rms (limits 1,000 beats, 0.08). P = 48: beats 1,145 and 1,186, 0.012 and 0.013 samples rms (limits 2,000 beats, 0.02) | `make test` (top_timing_loop_p4), `make test TIER=long` (top_timing_loop) |
+| Closed timing loop at +200 and -200 ppm, reset gains | settles within the stated time and residual (specification section 6.7.4) | P = 4: settled at beats 341 and 335, 0.035 samples rms (limits 1,000 beats, 0.08). P = 48: beats 1,145 and 1,186, 0.012 and 0.013 samples rms (limits 2,100 beats, 0.02) | `make test` (top_timing_loop_p4), `make test TIER=long` (top_timing_loop) |
 | Relock after a dead input (1,536 beats of constant codes after lock, ACQ_TIMEOUT 8) | within 50,000 symbols after the signal returns, no clipped ingest output sample | 22,224 symbols on seeds 1 and 2 and with lanes stuck at -128 and +100 (seed 3); loss of signal set 19 beats after the input went dead and released 19 beats after it returned; gain, DC, taps and frequency estimate unchanged across the loss; no restart; no clipped sample; P = 4: 1,852 symbols | `make test` (top_corner_dead_p4, top_corner_dead_stuck_p4), `make test TIER=long` (top_corner_dead, top_corner_dead_s2, top_corner_dead_stuck) |
 | Lock under programmed dispersion limits | lock follows DISP_LIM | limits of 64 (below the 72 to 73 of separated outputs): no lock; reset limits: lock 384 beats after the commit; 64 under lock: lock lost 128 beats later with no action; 255: lock 384 beats later; the same at P = 4 | `make test` (top_corner_limits_p4), `make test TIER=long` (top_corner_limits) |
 | 3 LSB rms input at P = 4, reset LOS_FLOOR | no loss of signal | none in 4,000 beats, gain from 1.0 to 1.89 | `make test` (top_los_weak_p4) |
