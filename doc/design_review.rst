@@ -889,6 +889,41 @@ model study of the step.
        bounds the bit error ratio under lock at 1e-3.
      - top_qam_polstep_p4, top_qam_polstep.
 
+1.13 Re-center during a relock
+------------------------------
+
+A relock after a rotation step showed that decision rule 3 threw away the
+good windows counted before a re-center in ACQUIRE.
+
+.. list-table:: Relock finding
+   :header-rows: 1
+   :widths: 3 32 7 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 72
+     - DP-16QAM at 22 dB on the channel of target 2, P = 48, a 35-degree
+       rotation step of the center section under lock, and a good window
+       of the relock that is also walked (T_WALK 0 for its decision). Rule
+       3 re-centers in ACQUIRE and the re-center clears the good count, so
+       lock returns LOCK_COUNT windows later. The model of the rule took
+       69,984 symbols from the step, against 50,000.
+     - high
+     - A walked window in ACQUIRE is also counted as in rule 4, and a
+       re-center keeps lock and the good count, because it leaves the
+       output unchanged but for the tap that falls off (specification
+       section 6.8). A rebuild, a restart, a software load and a loss of
+       signal still clear the count.
+     - top_qam_polstep_walk_p4, top_qam_polstep_walk (long tier),
+       unit_supervisor and unit_supervisor_p4 (test_recenter_gains_lock, a
+       good, walked window at a good count of LOCK_COUNT - 1, and
+       test_recenter_keeps_count), the good count and lock proofs of make
+       formal, model self-tests, mutant M85, cover points
+       c_recenter_at_good_count and c_recenter_enters_track.
+
 2 CD compensator
 ================
 
