@@ -213,7 +213,7 @@ GATE_TESTS    := gate_reset_x,gate_model_p4
 PNR_REPORT_NAME := results.md
 endif
 
-# One simulation of the layout build's netlist takes about 10 GB, so the
+# One simulation of the layout build's netlist takes up to 19 GB, so the
 # tests run one at a time
 GATE_JOBS     ?= 1
 
