@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 # =============================================================================
-# study_polstep.py : 16QAM rotation step under lock on the bit-exact model
+# study_polstep.py : rotation step under lock on the bit-exact model
 # =============================================================================
-"""Runs DP-16QAM with a PRBS31 payload through the PMD channel into the
-bit-exact model, steps the rotation of the center section under lock, and
-prints per supervisor window the lock state, SUP_ERR, the dispersion count,
-the decision error E/D of each output (in 1/1024) and the PRBS flags of
-the window's output bits.
+"""Runs DP-16QAM or DP-QPSK with a PRBS31 payload through the PMD channel
+into the bit-exact model, steps the rotation of the center section under
+lock, and prints per supervisor window the lock state, SUP_ERR, the
+dispersion count, the decision error E/D of each output (in 1/1024) and the
+PRBS flags of the window's output bits. The summary gives per run the
+relock time, the actions of the relock, the re-centers decided in ACQUIRE
+with the good count that each met, and the bit errors from the relock on.
 """
 
 import argparse
@@ -36,13 +38,20 @@ SAMPLE_RATE = 50e9
 FREQ_TURNS = 1e-4
 PHASE_RMS_RAD = 1e-4
 
-CHANNEL = dict(fmt=bits.QAM16, payload="prbs31", snr_db=22.0, sections=10, dgd=0.03,
+CHANNEL = dict(payload="prbs31", sections=10, dgd=0.03,
                freq_offset_hz=FREQ_TURNS * SAMPLE_RATE,
                linewidth_hz=PHASE_RMS_RAD ** 2 * SAMPLE_RATE / (2 * math.pi), rms_lsb=32.0)
 
 # 16QAM, DC, AGC and frequency loops on, and the 16QAM step word
 CTRL_16QAM = 0x71
 STEP_16QAM = (16 << 16) | (9 << 8) | 7
+
+# Channel format, Es/N0 and the writes made before the run, per format.
+# QPSK runs at the reset values.
+FORMATS = {
+    "16qam": (bits.QAM16, 22.0, [(nm.REG_CTRL, CTRL_16QAM), (nm.REG_STEP, STEP_16QAM)]),
+    "qpsk":  (bits.QPSK,  12.0, []),
+}
 
 BUILDS = {4: (4, 4, 4), 48: (48, 8, 8)}
 
@@ -51,8 +60,21 @@ PRBS31 = 3
 WINDOW = 128
 LATENCY = nm.LATENCY
 
+# The walk centroid of this channel's relock stays far below the reset
+# T_WALK, so a walk in ACQUIRE is forced. SUP_TH with T_WALK 0 is written 12
+# and committed 16 cycles after the first good window's decision takes
+# effect, and the reset value likewise after the second one's.
+T_WALK_RESET = 12
+T_WALK_FORCED = 0
+WALK_WRITE = 13
+WALK_COMMIT = 17
+
 # Channel length per build: lock, the step and the relock target fit in it
 SYMBOLS = {4: 130_000, 48: 170_000}
+
+# A forced walk runs on past the target to see a late relock
+WALK_SYMBOLS = {4: 150_000, 48: 200_000}
+WALK_TAIL_SYMBOLS = 40_000
 STEP_AFTER_LOCK = 600
 RELOCK_SYMBOLS = 50_000
 TAIL_SYMBOLS = 8_000
@@ -65,23 +87,28 @@ TAIL_SYMBOLS = 8_000
 class Tracker:
     """Per-beat decision sums and PRBS flags of the model's output beats."""
 
-    def __init__(self):
+    def __init__(self, qam=True):
+        self.qam = qam
         self.history = np.zeros((2, mon.PRBS_HISTORY), dtype=np.int64)
         self.beats = {}
 
     def add(self, arrival, out):
         soft = np.asarray(out["soft"], dtype=np.int64)
         sums = mon.snr_beat_sums(soft, QAM_SCALE)
-        stream = mon.prbs_stream(np.asarray(out["bits"], dtype=np.int64), True)
+        stream = mon.prbs_stream(np.asarray(out["bits"], dtype=np.int64), self.qam)
         flags, self.history = mon.prbs_flags(stream, self.history, PRBS31, 0)
         self.beats[arrival] = (int(sums[0, 2]), int(sums[0, 3]), int(sums[1, 2]), int(sums[1, 3]),
                                int(flags[0].sum()), int(flags[1].sum()), stream.shape[1])
 
 
-def feed(model, beats, first, last, tracker, stop=None):
-    """Beats first..last-1 into the model; stop(model, b) ends the run early."""
+def feed(model, beats, first, last, tracker, stop=None, ops=None):
+    """Beats first..last-1 into the model, with the register writes of ops
+    {cycle: [(addr, data)]} made in their cycles; stop(model, b) ends the run
+    early."""
     for b in range(first, last):
         t = model.cycle
+        for addr, data in (ops or {}).get(t, ()):
+            model.apb_write(addr, data)
         out = model.step(True, *beats[:, b])
         if out["valid"]:
             tracker.add(t - LATENCY, out)
@@ -98,8 +125,8 @@ def drain(model, tracker, cycles=LATENCY + 70):
             tracker.add(t - LATENCY, out)
 
 
-def setup(model, dec_lim=None):
-    writes = [(nm.REG_CTRL, CTRL_16QAM), (nm.REG_STEP, STEP_16QAM)]
+def setup(model, fmt, dec_lim=None):
+    writes = list(FORMATS[fmt][2])
     if dec_lim is not None:
         writes.append((0x0DC, dec_lim))
     writes.append((nm.REG_CMD, nm.CMD_COMMIT))
@@ -141,16 +168,54 @@ def window_rows(model, tracker, t0, step_cycle):
     return rows
 
 
+def sup_th(t_walk, t_det=16, t_corr=128):
+    return (t_walk << 16) | (t_det << 8) | t_corr
+
+
 def run(job):
-    seed, P, step_deg, dec_lim, snr_db = job
+    """One run, or with walk set a second run of the same draw in which the
+    walk test fires on the second good window of the relock."""
+    *base, walk = job
+    tail = TAIL_SYMBOLS
+    if walk:
+        base[6] = base[6] or WALK_SYMBOLS[base[1]]
+        tail = WALK_TAIL_SYMBOLS
+    result, model = run_once(base, tail=tail)
+    if not walk or result.get("relock_symbols") is None:
+        return result
+    step_cycle = result["step_cycle"]
+    decided = [d for d in model.decisions if "aborted_in" not in d and d["cycle"] >= step_cycle]
+    enter = [i for i, d in enumerate(decided) if d["enter"]]
+    lock_count = model.config.lock_count
+    counted = decided[enter[0] - lock_count + 1:enter[0] + 1] if enter else []
+    if (len(counted) != lock_count or lock_count < 2
+            or any(d["action"] or not d["conditions"]["good"] for d in counted)):
+        result["error"] = "no relock of plain good windows to force the walk in"
+        return result
+
+    ops = {}
+    for d, t_walk in zip(counted[:2], (T_WALK_FORCED, T_WALK_RESET)):
+        ops[d["cycle"] + WALK_WRITE] = [(nm.REG_SUP_TH, sup_th(t_walk))]
+        ops[d["cycle"] + WALK_COMMIT] = [(nm.REG_CMD, nm.CMD_COMMIT)]
+    forced, _ = run_once(base, tail, ops)
+    forced["plain_relock_symbols"] = result["relock_symbols"]
+    forced["forced_window"] = counted[1]["cycle"] - step_cycle
+    forced["walk_fired"] = any(w["cycle"] == forced["forced_window"] and w["good_met"] >= 1
+                               for w in forced.get("acquire_recenters", []))
+    return forced
+
+
+def run_once(job, tail=TAIL_SYMBOLS, ops=None):
+    seed, P, step_deg, dec_lim, snr_db, fmt, symbols = job
     Pb, G, B = BUILDS[P]
-    link = dict(CHANNEL, snr_db=snr_db)
-    plain = channel.generate(channel.ChannelConfig(symbols=SYMBOLS[P], seed=seed, **link))
+    symbols = symbols or SYMBOLS[P]
+    link = dict(CHANNEL, fmt=FORMATS[fmt][0], snr_db=snr_db)
+    plain = channel.generate(channel.ChannelConfig(symbols=symbols, seed=seed, **link))
     beats = channel.to_beats(plain.lanes, P)
     model = nm.NnqModel(Pb, G, B)
     model.log_enabled = False
-    tracker = Tracker()
-    setup(model, dec_lim)
+    tracker = Tracker(fmt == "16qam")
+    setup(model, fmt, dec_lim)
     t0 = model.cycle
 
     # plain channel up to lock
@@ -158,10 +223,11 @@ def run(job):
         return m.lock == 1
 
     end = feed(model, beats, 0, beats.shape[1], tracker, locked)
-    result = {"seed": seed, "P": P, "step_deg": step_deg, "dec_lim": dec_lim, "snr_db": snr_db}
+    result = {"seed": seed, "P": P, "step_deg": step_deg, "dec_lim": dec_lim, "snr_db": snr_db,
+              "fmt": fmt}
     if not model.lock:
         result.update(lock_symbols=None)
-        return result
+        return result, model
     lock_cycle = model.cycle - 1
     result["lock_symbols"] = (lock_cycle - t0) * P
 
@@ -170,20 +236,20 @@ def run(job):
     start = decided[-1]["first_beat"]
     step_cycle = start + WINDOW * -(-(lock_cycle + STEP_AFTER_LOCK - start) // WINDOW)
     step_beat = step_cycle - t0
-    feed(model, beats, end, step_beat, tracker)
+    feed(model, beats, end, step_beat, tracker, ops=ops)
 
     # The stepped channel carries the same symbols and noise, and takes over
     # from the beat that holds the step. Its ADC scale differs by the step's
     # small change of the record's power.
     step_symbol = step_beat * P + P // 2
-    last = step_beat + (RELOCK_SYMBOLS + TAIL_SYMBOLS) // P
-    stepped = channel.generate(channel.ChannelConfig(symbols=SYMBOLS[P], seed=seed, step_symbol=step_symbol,
+    last = step_beat + (RELOCK_SYMBOLS + tail) // P
+    stepped = channel.generate(channel.ChannelConfig(symbols=symbols, seed=seed, step_symbol=step_symbol,
                                                      step_deg=step_deg, **link))
     beats = channel.to_beats(stepped.lanes, P)
     if last > beats.shape[1]:
-        raise RuntimeError(f"channel of {SYMBOLS[P]} symbols too short for a step at beat {step_beat}")
+        raise RuntimeError(f"channel of {symbols} symbols too short for a step at beat {step_beat}")
     result["scale_ratio"] = stepped.scale / plain.scale
-    feed(model, beats, step_beat, last, tracker)
+    feed(model, beats, step_beat, last, tracker, ops=ops)
     drain(model, tracker)
 
     rows = window_rows(model, tracker, t0, step_cycle)
@@ -215,7 +281,54 @@ def run(job):
     if back:
         clean = [r for r in after if r["cycle"] > back[0] and r["flagged"]]
         result["flagged_after_relock"] = [r["first"] for r in clean]
-    return result
+    result.update(relock_record(model, tracker, step_cycle, back[0] if back else None))
+    return result, model
+
+
+def run_caught(job):
+    """A run whose channel is too short is reported, not dropped."""
+    try:
+        return run(job)
+    except RuntimeError as error:
+        seed, P, step_deg, dec_lim, snr_db, fmt, _, _ = job
+        return {"seed": seed, "P": P, "step_deg": step_deg, "dec_lim": dec_lim, "snr_db": snr_db,
+                "fmt": fmt, "lock_symbols": None, "error": str(error)}
+
+
+def relock_record(model, tracker, step_cycle, back):
+    """Actions and ACQUIRE re-centers of the relock, in cycles from the step,
+    bit errors from the relock on and restarts from the step on."""
+    end = back if back is not None else model.cycle
+    actions = [(a["kind"], a["cycle"] - step_cycle) for a in model.actions
+               if step_cycle <= a["cycle"] <= end]
+    recenters = []
+    trace = []
+    for d in model.decisions:
+        if "aborted_in" in d or not step_cycle <= d["cycle"] < end:
+            continue
+        cond = d["conditions"]
+        kind = d["action"][0] if d["action"] else ("lock" if d["enter"] else ("lost" if d["lost"] else ""))
+        # a model without good_before leaves the good count of an action's decision as it met it
+        met = d.get("good_before", d["good_count"])
+        trace.append((d["cycle"] - step_cycle, sup.STATE_NAMES[d["state"]][:3], int(cond["good"]),
+                      int(cond["walked"]), kind, met))
+        if d["state"] == sup.ACQUIRE and d["action"] and d["action"][0] == "recenter":
+            recenters.append({"cycle": d["cycle"] - step_cycle, "good_met": met,
+                              "window_good": bool(cond["good"])})
+
+    # each bit error is flagged three times by the PRBS31 check
+    flags = np.zeros(2, dtype=np.int64)
+    count = 0
+    if back is not None:
+        for arrival, beat in tracker.beats.items():
+            if arrival + LATENCY >= back:
+                flags += np.asarray(beat[4:6])
+                count += beat[6]
+    restarts = sum(1 for a in model.actions if a["kind"] == "restart" and a["cycle"] >= step_cycle)
+    return {"relock_actions": actions, "acquire_recenters": recenters, "relock_trace": trace,
+            "errors_after_relock": (flags / 3.0).tolist(), "bits_after_relock": count,
+            "restarts": restarts,
+            "rebuilds": sum(1 for kind, _ in actions if kind == "rebuild")}
 
 # -----------------------------------------------------------------------------
 # Report
@@ -251,18 +364,65 @@ def ed_ranges(result):
 
 
 def summary(results):
-    print(f"{'P':>3s} {'seed':>4s} {'deg':>4s} {'lock':>7s} {'drop (win)':>10s} {'relock':>8s} "
+    print(f"{'fmt':>5s} {'P':>3s} {'seed':>4s} {'deg':>4s} {'lock':>7s} {'drop (win)':>10s} {'relock':>8s} "
           f"{'end':>4s} {'flag+lock':>9s} {'after':>6s} {'clean E/D max':>13s} {'wrong E/D min':>13s}"
           f"  actions")
     for r in results:
         clean, wrong = ed_ranges(r)
         drop = "-" if r.get("drop_windows") is None else f"{r['drop_windows']:.2f}"
         relock = "-" if r.get("relock_symbols") is None else str(r["relock_symbols"])
-        print(f"{r['P']:3d} {r['seed']:4d} {r['step_deg']:4g} {str(r['lock_symbols']):>7s} {drop:>10s} "
-              f"{relock:>8s} {int(r.get('locked_at_end', 0)):4d} {len(r.get('flagged_locked', [])):9d} "
-              f"{len(r.get('flagged_after_relock', [])):6d} "
+        print(f"{r['fmt']:>5s} {r['P']:3d} {r['seed']:4d} {r['step_deg']:4g} {str(r['lock_symbols']):>7s} "
+              f"{drop:>10s} {relock:>8s} {int(r.get('locked_at_end', 0)):4d} "
+              f"{len(r.get('flagged_locked', [])):9d} {len(r.get('flagged_after_relock', [])):6d} "
               f"{(max(clean) if clean else float('nan')):13.1f} "
               f"{(min(wrong) if wrong else float('nan')):13.1f}  {r.get('actions')}")
+
+
+RELOCK_HEADER = (f"{'fmt':>5s} {'P':>3s} {'deg':>4s} {'seed':>4s} {'relock':>8s} {'restarts':>8s} "
+                 f"{'rebuilds':>8s} {'errors X, Y':>11s} {'bits':>9s}  "
+                 f"ACQUIRE re-centers (cycle, good met)")
+
+
+def relock_line(r):
+    relock = r.get("relock_symbols")
+    errors = r.get("errors_after_relock", [float("nan")] * 2)
+    walks = [(w["cycle"], w["good_met"]) for w in r.get("acquire_recenters", [])]
+    line = (f"{r['fmt']:>5s} {r['P']:3d} {r['step_deg']:4g} {r['seed']:4d} "
+            f"{'-' if relock is None else relock:>8} {r.get('restarts', '-'):>8} "
+            f"{r.get('rebuilds', '-'):>8} {errors[0]:5.1f} {errors[1]:5.1f} "
+            f"{r.get('bits_after_relock', 0):9d}  {walks}")
+    if "forced_window" in r:
+        line += (f"  forced at {r['forced_window']}, fired {int(r['walk_fired'])}, "
+                 f"plain relock {r['plain_relock_symbols']}")
+    if "error" in r:
+        line += f"  not run: {r['error']}"
+    return line
+
+
+def relock_summary(results):
+    """Relock per run, then the worst per case against the target."""
+    print(RELOCK_HEADER)
+    cases = {}
+    for r in results:
+        print(relock_line(r))
+        cases.setdefault((r["fmt"], r["P"], r["step_deg"]), []).append(r)
+    print()
+    for (fmt, P, deg), runs in sorted(cases.items()):
+        missing = [r["seed"] for r in runs if r.get("relock_symbols") is None and "error" not in r]
+        failed = [(r["seed"], r["error"]) for r in runs if "error" in r]
+        times = [r["relock_symbols"] for r in runs
+                 if r.get("relock_symbols") is not None and "error" not in r]
+        unfired = [r["seed"] for r in runs if "forced_window" in r and not r["walk_fired"]]
+        worst = max(times) if times else None
+        errored = [r["seed"] for r in runs if sum(r.get("errors_after_relock", [0, 0])) > 0]
+        restarted = [r["seed"] for r in runs if r.get("restarts")]
+        print(f"{fmt} P {P} {deg:g} deg: {len(runs)} runs, worst relock {worst} symbols "
+              f"(target {RELOCK_SYMBOLS}), over the target {sum(t > RELOCK_SYMBOLS for t in times)}, "
+              f"no relock {missing}, restarts {restarted}, bit errors after relock {errored}")
+        for seed, error in failed:
+            print(f"  seed {seed} not run: {error}")
+        if unfired:
+            print(f"  forced walk without a re-center at a good count: seeds {unfired}")
 
 
 def main():
@@ -270,23 +430,34 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4])
     parser.add_argument("--builds", type=int, nargs="+", default=[4, 48], choices=sorted(BUILDS))
     parser.add_argument("--steps", type=float, nargs="+", default=[15.0, 20.0, 25.0])
+    parser.add_argument("--fmt", choices=sorted(FORMATS), default="16qam")
     parser.add_argument("--dec-lim", type=lambda s: int(s, 0), default=None)
-    parser.add_argument("--snr", type=float, default=CHANNEL["snr_db"], help="Es/N0 in dB")
+    parser.add_argument("--snr", type=float, help="Es/N0 in dB, 22 for 16QAM and 12 for QPSK if not given")
+    parser.add_argument("--symbols", type=int, help="channel length, for runs that lock late")
+    parser.add_argument("--walk", action="store_true",
+                        help="T_WALK 0 for the decision of the second good window of the relock")
     parser.add_argument("--rows", type=int, default=0, help="windows printed per run")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--json", help="file for every run's windows")
     args = parser.parse_args()
 
-    jobs = [(seed, P, deg, args.dec_lim, args.snr) for P in args.builds for deg in args.steps
-            for seed in args.seeds]
+    snr = args.snr if args.snr is not None else FORMATS[args.fmt][1]
+    jobs = [(seed, P, deg, args.dec_lim, snr, args.fmt, args.symbols, args.walk) for P in args.builds
+            for deg in args.steps for seed in args.seeds]
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
         results = []
-        for r in pool.map(run, jobs):
+        if not args.rows:
+            print(RELOCK_HEADER, flush=True)
+        for r in pool.map(run_caught, jobs):
             results.append(r)
             if args.rows:
                 print_rows(r, count=args.rows)
                 print(flush=True)
+            else:
+                print(relock_line(r), flush=True)
     summary(results)
+    print()
+    relock_summary(results)
     if args.json:
         with open(args.json, "w") as handle:
             json.dump(results, handle, default=float)
