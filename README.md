@@ -188,6 +188,8 @@ load), so they measure the register reset values.
 | 16QAM without noise, four fixed phases and a 1 GHz carrier offset, P = 48 | no bit error (test) | no bit error after 30,000 symbols on seeds 1 to 4; the model gives none on seeds 1 to 8 | `make test TIER=long` (top_qam_phase, _s2 to _s4) |
 | Rotation step of 20 degrees under DP-16QAM lock, 22 dB, channel of target 2 with a carrier offset and phase noise, 16QAM step values | lock dropped within two windows while the bits are wrong, back in lock within 50,000 symbols, no restart | lock lost in the decision of the window that holds the step (192 cycles after it), back after 3,328 symbols at P = 4 and 33,792 at P = 48, no restart, bit error ratio at most 1e-3 in every window under lock after the two windows; before the decision error test lock held over 13 to 15 % bit errors | `make test` (top_qam_polstep_p4), `make test TIER=long` (top_qam_polstep) |
 | The same on the model, steps of 15, 20 and 25 degrees, seeds 1 to 4 | as above | lock lost in the window that holds the step in all 24 runs, back after 3,328 to 3,840 symbols (P = 4) and 33,792 to 39,936 (P = 48), no restart; E/D of separated outputs 6.9 to 19.1 /1024, of the mis-converged state 57 to 80 /1024 | `dv/model/study_polstep.py` (outside CI) |
+| Rotation step of 35 degrees under DP-16QAM lock as above, with a re-center in ACQUIRE between good windows of the relock (T_WALK 0 for the decision of the second good window) | back in lock within 50,000 symbols, no restart | back on the decision of the third good window, counted through both re-centers of the relock, 48,816 symbols after the step at P = 48 and 5,604 at P = 4, no restart | `make test` (top_qam_polstep_walk_p4), `make test TIER=long` (top_qam_polstep_walk) |
+| The same on the model, P = 48, steps of 20 and 35 degrees, seeds 1 to 24, and QPSK at 12 dB (35 degrees, seeds 1 to 12) | as above | two re-centers in ACQUIRE in every run, back after 36,528 to 42,672 symbols (20 degrees) and 42,672 to 48,816 (35 degrees), QPSK after 36,528, no restart | `dv/model/study_polstep.py --walk` (outside CI) |
 | 16QAM without noise, 26-degree carrier step during an input gap | no bit error after the fill of the gap (the sub-blocks whose search window holds outputs formed before the gap, 16 symbols here), but bits 1 and 0 of the next symbol (specification section 6.5) | 5 symbols in error in the fill, none elsewhere (seed 1); 7 in the fill and bits 1 and 0 of the next symbol (seed 4) | `make test` (top_qam_gap), `make test TIER=long` (top_qam_gap_s4) |
 | 16QAM at 22 dB with the 16QAM step values (STEP_ACQ 7, STEP_TRK 9), bit error ratio from symbol 60,000 | test bound 1e-3 | no bit error in 480,000 bits on each of seeds 1 to 4 | `make test TIER=long` (top_qam, top_qam_s2 to _s4) |
 | 16QAM at 22 dB in the layout build (P = 4), bits from 10,000 symbols after lock | test bound 1e-3 | no bit error in 151,072 bits (seed 1) | `make test` (top_qam_noise_p4), `make test TIER=long` (_s2, _s3) |
@@ -200,11 +202,11 @@ load), so they measure the register reset values.
 | Relock after a dead input (1,536 beats of constant codes after lock, ACQ_TIMEOUT 8) | within 50,000 symbols after the signal returns, no clipped ingest output sample | 22,224 symbols on seeds 1 and 2 and with lanes stuck at -128 and +100 (seed 3); loss of signal set 19 beats after the input went dead and released 19 beats after it returned; gain, DC, taps and frequency estimate unchanged across the loss; no restart; no clipped sample; P = 4: 1,852 symbols | `make test` (top_corner_dead_p4, top_corner_dead_stuck_p4), `make test TIER=long` (top_corner_dead, top_corner_dead_s2, top_corner_dead_stuck) |
 | Lock under programmed dispersion limits | lock follows DISP_LIM | limits of 64 (below the 72 to 73 of separated outputs): no lock; reset limits: lock 384 beats after the commit; 64 under lock: lock lost 128 beats later with no action; 255: lock 384 beats later; the same at P = 4 | `make test` (top_corner_limits_p4), `make test TIER=long` (top_corner_limits) |
 | 3 LSB rms input at P = 4, reset LOS_FLOOR | no loss of signal | none in 4,000 beats, gain from 1.0 to 1.89 | `make test` (top_los_weak_p4) |
-| Line and branch coverage | 90% | 99.1% of lines (3,209 of 3,237) and 99.0% of branches (879 of 888), 91 of 91 cover points, with the 20 reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
-| Cover points of the test plan | every one hit | 85 of 85 | `make coverage` |
-| Formal properties | proved | 15 supervisor properties (3 of them helpers of the window count) and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
+| Line and branch coverage | 90% | 99.1% of lines (3,211 of 3,239) and 99.0% of branches (883 of 892), 93 of 93 cover points, with the 20 reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
+| Cover points of the test plan | every one hit | 87 of 87 | `make coverage` |
+| Formal properties | proved | 22 supervisor properties (3 of them helpers of the window count) and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 47 rows, 24 of them in control logic: 38 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
-| Layout build (P = 4), slow corner, 1875 ps | met | 1,082,798 cells, met with 0 ps to spare by the synthesizer's estimate of the layout (high effort), on the RTL of this revision | `make synth-layout` |
+| Layout build (P = 4), slow corner, 1875 ps | met | 1,085,296 cells, met with 5 ps to spare by the synthesizer's estimate of the layout (high effort), on the RTL of commit e0cec1b, which differs from this revision only by assertions that synthesis does not read | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,963,450 cells, missed by 17 ps by the synthesizer's estimate (high effort) | `make synth` |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,627,120 cells, missed by 15 ps by the estimate (medium effort) | `make synth-no16qam SYN_EFFORT=medium` |
 | Build without the PRBS checker (P = 48) | synthesizes, 1875 ps | 6,097,053 cells, missed by 23 ps by the estimate (medium effort) | `make synth-noprbs SYN_EFFORT=medium` |
@@ -234,7 +236,7 @@ second at P = 48.
 
 ## Layout
 
-The layout build (P = 4, `NNQ_CFG_LAYOUT`) has 1,082,798 cells by
+The layout build (P = 4, `NNQ_CFG_LAYOUT`) has 1,085,296 cells by
 `make synth-layout`, far more than one layout may hold (40,000 cells), so
 `make pnr` lays it out unit by unit and the larger units slice by slice.
 Each unit or slice is synthesized alone with the parameters it has in the
@@ -265,13 +267,13 @@ build. Cells in the build are those of `make synth-layout`.
 
 | Unit | Cells in the build | Laid out (instances) | Not laid out |
 |---|---|---|---|
-| Timing, decision, PRBS checker, SNR estimate, registers, error | 68,791 | each whole unit (1) | nothing |
-| Ingest | 65,151 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1), `nnq_ingest_glue` (1) | nothing |
-| Butterfly | 181,686 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
-| Tap update | 311,360 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
-| Supervisor | 122,064 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_metrics` (1), `nnq_sup_taps_glue` with the bank copy, the DC gains and the band filter (1), `nnq_supervisor_glue` (1) | nothing |
-| Carrier recovery | 333,704 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
-| Top level and reset synchronizer | 42 | `nnq_top_glue` (1) | nothing |
+| Timing, decision, PRBS checker, SNR estimate, registers, error | 68,963 | each whole unit (1) | nothing |
+| Ingest | 65,191 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1), `nnq_ingest_glue` (1) | nothing |
+| Butterfly | 181,723 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
+| Tap update | 312,725 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
+| Supervisor | 122,136 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_metrics` (1), `nnq_sup_taps_glue` with the bank copy, the DC gains and the band filter (1), `nnq_supervisor_glue` (1) | nothing |
+| Carrier recovery | 334,513 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
+| Top level and reset synchronizer | 45 | `nnq_top_glue` (1) | nothing |
 
 A unit built from slices is laid out as its slices and its own logic, the
 glue layout `nnq_UNIT_glue`. The unit is synthesized with its slice modules
@@ -371,7 +373,7 @@ was the same, byte for byte, as the one its layout began from.
 | nnq_sup_disp | 1,535 | 31.3 | 23.3 | 453.0 | 69.8 | equivalent |
 | nnq_snr_est | 22,201 | 206.0 | 21.1 | 535.6 | 55.5 | equivalent |
 | nnq_regs | 36,412 | 189.5 | 9.9 | 512.3 | 47.7 | equivalent |
-| nnq_sup_fsm | 1,730 | 65.4 | 24.7 | 460.4 | 76.3 | equivalent |
+| nnq_sup_fsm | 1,750 | 20.5 | 29.2 | 446.4 | 75.2 | equivalent |
 | nnq_ingest_lane | 17,394 | 160.4 | 20.0 | 515.5 | 38.5 | equivalent |
 | nnq_ingest_glue | 6,370 | 49.1 | 21.7 | 461.8 | 61.7 | equivalent |
 | nnq_top_glue | 39 | 129.0 | 27.6 | 455.4 | 85.3 | equivalent |
@@ -397,11 +399,14 @@ state, with unknown data inputs, it must leave reset with `out_valid_o`,
 known for 200 clocks (gate_reset_x). It must also pass top_model_p4
 bit-exact against the reference model at a scale of 0.05 (gate_model_p4),
 shorter than the CI's 0.25 because the netlist runs at about 0.8 seconds
-per clock. Both tests ran on the netlist that `make synth-layout` gave from
-the RTL of this revision (commit 2952f2a), by `make pnr-gate`.
-gate_model_p4 took 26 minutes for 5,069 ns of simulated time. One
-simulation of the netlist takes about 10 GB of memory, so the two tests run
-one at a time. The results are listed below.
+per clock. Both tests ran, one at a time by the recipe of `make pnr-gate`,
+on the netlist that `make synth-layout` gave from the RTL of commit e0cec1b.
+The RTL of this revision differs from it only by assertions that synthesis
+does not read, and the synthesized netlist of the unit that holds them
+(nnq_sup_fsm) is the same, byte for byte. gate_model_p4 took 22 minutes for
+5,069 ns of simulated time. One simulation of the netlist takes up to 19 GB
+of memory while the netlist is elaborated and about 9 GB after, so the two
+tests run one at a time. The results are listed below.
 
 | Netlist test | Result |
 |---|---|
@@ -420,7 +425,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Timing of the P = 48 builds | After two rounds of fixes the default build misses 1875 ps by 17 ps by the estimate (high effort), and the builds without 16QAM and without the PRBS checker by 15 and 23 ps (medium effort). Every remaining path crosses the border of a kept unit: the status outputs of the SNR estimate, supervisor and timing loop into the register file (-10 to -23 ps), and the configuration outputs of the register file into the timing loop, supervisor, ingest lanes and tap filters (-2 to -10 ps). The fix needs a register on the far side of each crossing, in those units. The layout build (P = 4) meets 1875 ps. A further round registered every status word inside the register file, registered the configuration at the input of the ingest lanes, timing loop, tap update and supervisor (each field read one cycle earlier), and moved the rebuild to the last select of the accumulators. On that RTL the default build missed by 19 ps (6,045,956 cells, high effort): the ingest lane's low flag of the loss-of-signal detector (-18.7 ps), the lane's coefficient fan-out into the fractional-delay products (-13.2 ps), configuration into the timing loop (-9.2 ps), the status select in front of the read data (-7.5 ps), the active set into the configuration outputs (-6.4 ps) and the rebuild between two tap filters (-5.8 ps). Because that round moved visible cycles without closing timing, only its pipelined skew engine, which moves none, is part of this revision. |
 | Slice borders at P = 48 | In the tap update built alone the rebuild path between two tap filters missed by 6 ps and the gradient slice sum by 33 ps. The skew engine is now pipelined (operand split into two half products, three coefficients interleaved, a run still done well before the swap at t_a + 128): alone at P = 4 it meets with 208 ps to spare (`make synth-unit UNIT=skew_engine`, medium effort). The ingest alone at P = 48 was not synthesized again on this RTL. With the configuration registers of the second round it missed by 8 ps (was 91), on the fan-out of the lane's gain register into its multiply. The tap update alone was not synthesized again. |
 | Proofs of two glue layouts | The equivalence checker finds no partner for the reset synchronizer's second flop of the top level's glue and gives no answer under its rule against pulses on clears, so that one proof runs without the rule and does not check pulses on the reset net. In the supervisor's glue the decision error sums have no reset, and from any power-up state the checker paired their bits with the wrong ones of the RTL and found no relation (no answer), so that proof starts from two cycles of reset and says nothing of the cycles before. |
-| 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, with the 16QAM error radius-directed from the first good window, none of the 24 runs (seeds 1 to 4, steps of 15, 20 and 25 degrees, P = 4 and 48) exceeds a bit error ratio of 1e-3 in a window after the relock, and every run drops lock 1.5 windows after the step and relocks within 3,840 symbols at P = 4 and 39,936 at P = 48 without a restart. Under the constant-modulus error up to lock, 4 of the 12 runs at P = 4 did, in one window right after the relock (0.18 to 0.28 %), and no limit of the decision error separates such windows from clean ones. After a step of 10 degrees, 3 of 4 seeds at P = 4 keep lock and re-converge under it through windows of 0.05 to 0.94 % bit errors (seeds 2 to 4, three to eight windows), which no test row covers. The 10-degree step at P = 48 and 16QAM below 18 dB were not measured. |
+| 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, with the 16QAM error radius-directed from the first good window, none of the 24 runs (seeds 1 to 4, steps of 15, 20 and 25 degrees, P = 4 and 48) exceeds a bit error ratio of 1e-3 in a window after the relock, and every run drops lock 1.5 windows after the step and relocks within 3,840 symbols at P = 4 and 39,936 at P = 48 without a restart. Under the constant-modulus error up to lock, 4 of the 12 runs at P = 4 did, in one window right after the relock (0.18 to 0.28 %), and no limit of the decision error separates such windows from clean ones. After a step of 10 degrees, 3 of 4 seeds at P = 4 keep lock and re-converge under it through windows of 0.05 to 0.94 % bit errors (seeds 2 to 4, three to eight windows), which no test row covers. The 10-degree step at P = 48 and 16QAM below 18 dB were not measured. The walk test never fired during a relock on this channel at the reset T_WALK (the walk centroid stays below 0.04 tap in the windows after the step of seeds 1 to 20, against 0.75 tap), so the rows with a re-center in the relock force it with a T_WALK write, and a relock in which it fires on its own was not seen. A decision that re-centers and gains lock sets LOCK in the cycle of the re-center, so when that re-center wraps, the first beat under lock carries its one-symbol slip, flagged in its tag (specification section 6.4). On the model 14 of the 24 forced runs at 20 degrees and 13 of 24 at 35 degrees had bit errors after the relock (146 and 130 in all), below the bound of 1e-3 in every window, and in the run that was traced they all fell in that first beat. |
 | Noiseless 16QAM gap channel, slow seed | The 16QAM error is radius-directed from the first good window (specification section 6.3), so the seeds that left symbol errors before lock on the noiseless gap channel (22, 24 and 29 of seeds 1 to 40 on the bit-exact model at P = 48) are clean, and top_qam_gap_still_s22 passes. Seed 35 still gives 71 symbols in error after the 30,000 settling symbols. Its outputs stay mixed for four windows (dispersion count 105 to 111) and drift toward one polarization until a rebuild after the fourth window, at beat 576, and the errors fall on beats 625 to 773, while the equalizer converges after the rebuild and before the first decision that follows it. LOCK is low through all of them and is set at beat 1,057. At P = 4 the seed is clean, because the settling length is 7,500 beats there. No requirement sets a 16QAM acquisition time, and the seed has no row in the test list. |
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate is laid out as a slice for each polarization (`nnq_freq_est_pol`, 23,876 cells synthesized alone) and its own logic (`nnq_freq_est_glue`, 17,309 cells), 65,061 cells in all against 62,749 for the unit before the split, each synthesized alone. The two slices repeat the table of the symbol phases and the border is registered, so the estimate holds 6,501 registers against 6,054. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. The estimate's delay of F ahead of the CORDIC gave up one of its stages to the border registers and keeps six. |
@@ -428,7 +433,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Layout under the composed port budgets | The 43 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout). The routed nnq_freq_est_glue is not proved equal to its RTL. On its netlist under the earlier reset budget (19,594 cells routed, setup and hold met) the equivalence checker gave no answer (exit 2) and found no relation between the registers after 3,353 s of its 3,600 s budget, and a second run on that layout was stopped after about 800 s. The proof of the layout in the table was stopped unfinished after 1,200 s, still searching. A third proof of that layout, started from two cycles of reset as the supervisor's glue is, also ended with no answer and no relation between the registers after 3,439 s of its 3,600 s budget. A glue that took the eight steer products of 33 by 18 bits in halves of 17 by 18 bits, laid out at 20,700 cells with setup and hold met, gave no answer after 1,800 s either and was not kept. nnq_freq_est_pol is proved, and the unit and top-level simulations at P = 4 pass bit-exact on the RTL of the split. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests ran on this revision's RTL and passed (section Layout). |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
-| Long tier | On the RTL of this revision only top_qam_polstep and top_qam_gap_still_s22 ran, and both passed. The other 16QAM rows of the long tier (top_qam, _s2 to _s4, top_qam_phase, _s2 to _s4, top_qam_gap_s4, top_qam_phase_all_p4, top_qam_noise_p4_s2 and _s3, top_corner_switch_s2) ran only on the reference model of this revision, each scenario with the test's own check, and all passed there. The other rows of the results table that name the long tier were measured on earlier revisions. |
+| Long tier | On the RTL of this revision only top_qam_polstep, top_qam_polstep_walk, top_target_step35_s2 to _s4 and top_corner_dropout_s2 ran, and all passed. The other rows of the results table that name the long tier were measured on earlier revisions. |
 | CI time on two CPUs | The equalizer's steps miss the 45 minutes allowed on a two-CPU machine. A clean clone run by `.ci/run` on two CPUs of an 8-core machine (`taskset -c 0,1`, a revision of this work before its last RTL changes) took 53.7 minutes for them: lint-elab 134 s, test 1,549 s, coverage 664 s, formal 184 s and mutants 689 s. Those wall times are inflated, because other jobs of the machine shared the two CPUs for part of the run, but the steps' own processes used 5,290 CPU seconds, which are 44.1 minutes even if both CPUs are busy the whole time. The test step is almost all simulation (2,699 CPU seconds, about 65 % in the simulator and 35 % in the testbench's Python), the mutant step is mostly the seven proofs of equivalent mutants (M53 alone 402 CPU seconds), and the model builds that made up 57 % of the coverage step are now cut by building cold code at -O0, small models as one file and one run-time library. On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. The compensator's steps on two CPUs were not measured on this revision. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
