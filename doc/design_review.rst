@@ -909,8 +909,8 @@ good windows counted before a re-center in ACQUIRE.
        rotation step of the center section under lock, and a good window
        of the relock that is also walked (T_WALK 0 for its decision). Rule
        3 re-centers in ACQUIRE and the re-center clears the good count, so
-       lock returns LOCK_COUNT windows later. The model of the rule took
-       69,984 symbols from the step, against 50,000.
+       lock returns LOCK_COUNT windows later. On the model the relock
+       took 69,984 symbols from the step, against 50,000.
      - high
      - A walked window in ACQUIRE is also counted as in rule 4, and a
        re-center keeps lock and the good count, because it leaves the

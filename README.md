@@ -120,32 +120,29 @@ and simulator and passed. The run of a faulty copy stops at its first failed
 test case, which already catches the fault.
 
 The times below were measured by running `.ci/run` on a clean clone with an
-empty HOME and `CI=true`. Revision 35a2260, whose code is that of this
-revision, ran on all eight CPUs of an 8-core machine while layouts, a
-netlist simulation and the two-CPU run shared the machine with it. Revision
-5a8e1d1, an earlier merge of this revision's work, ran on two CPUs
-(`taskset -c 0,1`) of the same machine, and other jobs also ran on those two
-CPUs for part of the run. Its test and coverage steps failed on one row
-(unit_supervisor) whose bench this revision mends, and its equalizer steps
-took longer than the 45 minutes that a two-CPU machine allows them (known
-issues). The compensator's steps of that run were not recorded.
+empty HOME and `CI=true`. Revision 35a2260, an earlier revision, ran on all
+eight CPUs of an 8-core machine while layouts, a netlist simulation and
+another run shared the machine with it. Revision c41292a, whose code is
+that of this revision, ran on two CPUs (`taskset -c 0,1`) of the same
+machine, and its run passed in 32.5 minutes. For about its first half the
+long tier ran on the other six CPUs, and the machine was otherwise idle.
 
-| Step | 8 CPUs (35a2260) | 2 CPUs (5a8e1d1) |
-|---|---|---|
-| System and Python packages, tool check | 27 s | 18 s |
-| `make lint-elab` (lint and elaboration of the four builds) | 134 s | 134 s |
-| `make test` (64 tests of the CI tier and the model self-tests) | 1,276 s | 1,549 s |
-| `make coverage` (33 tests under Verilator) | 302 s | 664 s |
-| `make formal` | 70 s | 184 s |
-| `make mutants` (47 rows, 13 runs without a fault taken from `make test`) | 196 s | 689 s |
-| The equalizer's steps | 33.0 min | 53.7 min |
-| `make cdc-lint-elab` | 23 s | 30 s |
-| `make cdc-test` (19 tests and the model self-tests) | 52 s | not recorded |
-| `make cdc-coverage` (8 runs under Verilator) | 84 s | not recorded |
-| `make cdc-formal` | 25 s | not recorded |
-| `make cdc-mutants` (30 rows) | 32 s | not recorded |
-| The compensator's steps | 3.6 min | not recorded |
-| `make ci` | 36.6 min | not recorded |
+| Step | 2 CPUs (c41292a) |
+|---|---|
+| System and Python packages, tool check | 16 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 90 s |
+| `make test` (65 tests of the CI tier and the model self-tests) | 769 s |
+| `make coverage` (33 tests under Verilator) | 387 s |
+| `make formal` | 49 s |
+| `make mutants` (48 rows, 13 runs without a fault taken from `make test`) | 326 s |
+| The equalizer's steps | 27.0 min |
+| `make cdc-lint-elab` | 22 s |
+| `make cdc-test` (19 tests and the model self-tests) | 70 s |
+| `make cdc-coverage` (8 runs under Verilator) | 120 s |
+| `make cdc-formal` | 30 s |
+| `make cdc-mutants` (30 rows) | 69 s |
+| The compensator's steps | 5.2 min |
+| `make ci` | 32.2 min |
 
 | Target | What it runs |
 |---|---|
@@ -205,7 +202,7 @@ load), so they measure the register reset values.
 | Line and branch coverage | 90% | 99.1% of lines (3,211 of 3,239) and 99.0% of branches (883 of 892), 93 of 93 cover points, with the 20 reasoned exclusions of `dv/coverage_exclusions.txt` | `make coverage` |
 | Cover points of the test plan | every one hit | 87 of 87 | `make coverage` |
 | Formal properties | proved | 22 supervisor properties (3 of them helpers of the window count) and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
-| Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 47 rows, 24 of them in control logic: 38 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
+| Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 48 rows, 25 of them in control logic: 39 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
 | Layout build (P = 4), slow corner, 1875 ps | met | 1,085,296 cells, met with 5 ps to spare by the synthesizer's estimate of the layout (high effort), on the RTL of commit e0cec1b, which differs from this revision only by assertions that synthesis does not read | `make synth-layout` |
 | Default build (P = 48), slow corner, 1875 ps | met | 5,963,450 cells, missed by 17 ps by the synthesizer's estimate (high effort) | `make synth` |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,627,120 cells, missed by 15 ps by the estimate (medium effort) | `make synth-no16qam SYN_EFFORT=medium` |
@@ -224,10 +221,9 @@ each butterfly slice and gradient slice lies in the unit, so every slice
 output drives one flop. The remaining misses of the P = 48 builds are listed
 in the known issues.
 
-The whole long tier (`make test TIER=long`) last ran on revision bad2e51.
-The loss-of-signal detector, the 16QAM frequency term and the frequency loop
-settings by build have changed the RTL and the model since, so the long-tier
-figures of other rows are those of earlier revisions (see the known issues).
+The whole long tier (`make test TIER=long`, 123 rows with those of the CI
+tier) ran on the RTL of this revision and every row passed. Most of its
+figures in the table were measured on earlier revisions (known issues).
 
 The simulator runs the default build (P = 48) at about 60 to 250 clocks per
 second under cocotb, with the model in lockstep, and the layout build at
@@ -433,8 +429,8 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Layout under the composed port budgets | The 43 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout). The routed nnq_freq_est_glue is not proved equal to its RTL. On its netlist under the earlier reset budget (19,594 cells routed, setup and hold met) the equivalence checker gave no answer (exit 2) and found no relation between the registers after 3,353 s of its 3,600 s budget, and a second run on that layout was stopped after about 800 s. The proof of the layout in the table was stopped unfinished after 1,200 s, still searching. A third proof of that layout, started from two cycles of reset as the supervisor's glue is, also ended with no answer and no relation between the registers after 3,439 s of its 3,600 s budget. A glue that took the eight steer products of 33 by 18 bits in halves of 17 by 18 bits, laid out at 20,700 cells with setup and hold met, gave no answer after 1,800 s either and was not kept. nnq_freq_est_pol is proved, and the unit and top-level simulations at P = 4 pass bit-exact on the RTL of the split. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests ran on this revision's RTL and passed (section Layout). |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
-| Long tier | On the RTL of this revision only top_qam_polstep, top_qam_polstep_walk, top_target_step35_s2 to _s4 and top_corner_dropout_s2 ran, and all passed. The other rows of the results table that name the long tier were measured on earlier revisions. |
-| CI time on two CPUs | The equalizer's steps miss the 45 minutes allowed on a two-CPU machine. A clean clone run by `.ci/run` on two CPUs of an 8-core machine (`taskset -c 0,1`, a revision of this work before its last RTL changes) took 53.7 minutes for them: lint-elab 134 s, test 1,549 s, coverage 664 s, formal 184 s and mutants 689 s. Those wall times are inflated, because other jobs of the machine shared the two CPUs for part of the run, but the steps' own processes used 5,290 CPU seconds, which are 44.1 minutes even if both CPUs are busy the whole time. The test step is almost all simulation (2,699 CPU seconds, about 65 % in the simulator and 35 % in the testbench's Python), the mutant step is mostly the seven proofs of equivalent mutants (M53 alone 402 CPU seconds), and the model builds that made up 57 % of the coverage step are now cut by building cold code at -O0, small models as one file and one run-time library. On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for the equalizer's steps, so the time grows with slower CPUs. The compensator's steps on two CPUs were not measured on this revision. |
+| Long-tier figures | Every row of the long tier passed on the RTL of this revision, but of the figures that the results table gives for it only those of top_qam_polstep, top_qam_polstep_walk and top_timing_loop were read from that run. The others were measured on earlier revisions. |
+| CI time on two CPUs | The equalizer's steps took 27.0 minutes of the 45 allowed on two CPUs of an 8-core machine, and used 3,625 CPU seconds for the whole run (section Running the checks). On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for them, so a slower machine can still exceed the limit. This revision was not run on such a machine. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## CD compensator
