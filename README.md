@@ -120,12 +120,10 @@ and simulator and passed. The run of a faulty copy stops at its first failed
 test case, which already catches the fault.
 
 The times below were measured by running `.ci/run` on a clean clone with an
-empty HOME and `CI=true`. Revision 35a2260, an earlier revision, ran on all
-eight CPUs of an 8-core machine while layouts, a netlist simulation and
-another run shared the machine with it. Revision c41292a, whose code is
-that of this revision, ran on two CPUs (`taskset -c 0,1`) of the same
-machine, and its run passed in 32.5 minutes. For about its first half the
-long tier ran on the other six CPUs, and the machine was otherwise idle.
+empty HOME and `CI=true`. Revision c41292a, whose code is that of this
+revision, ran on two CPUs (`taskset -c 0,1`) of an 8-core machine, and its
+run passed in 32.5 minutes. For about its first half the long tier ran on
+the other six CPUs, and the machine was otherwise idle.
 
 | Step | 2 CPUs (c41292a) |
 |---|---|
