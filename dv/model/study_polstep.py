@@ -308,8 +308,7 @@ def relock_record(model, tracker, step_cycle, back):
             continue
         cond = d["conditions"]
         kind = d["action"][0] if d["action"] else ("lock" if d["enter"] else ("lost" if d["lost"] else ""))
-        # a model without good_before leaves the good count of an action's decision as it met it
-        met = d.get("good_before", d["good_count"])
+        met = d["good_before"]
         trace.append((d["cycle"] - step_cycle, sup.STATE_NAMES[d["state"]][:3], int(cond["good"]),
                       int(cond["walked"]), kind, met))
         if d["state"] == sup.ACQUIRE and d["action"] and d["action"][0] == "recenter":
