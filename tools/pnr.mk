@@ -106,7 +106,7 @@ empty :=
 space := $(empty) $(empty)
 comma := ,
 
-.PHONY: pnr pnr-unit pnr-netlist pnr-layout pnr-eq pnr-retime pnr-report
+.PHONY: pnr pnr-block pnr-units pnr-unit pnr-netlist pnr-layout pnr-eq pnr-retime pnr-report
 
 pnr-netlist:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
@@ -177,17 +177,43 @@ pnr-retime:
 	    tail -n 5 $(PNR_WORK)/retime.log; echo "pnr $(PNR_NAME): retiming FAILED"; exit 1; fi; \
 	  cat $(PNR_REPORTS)/6_signoff.rpt
 
-pnr-unit: pnr-netlist
+# The results of an earlier run go first, so that a unit that fails this time
+# is missing from the table instead of standing on old figures
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
+	@rm -rf $(PNR_WORK)
+	@$(MAKE) --no-print-directory pnr-netlist UNIT=$(UNIT)
 	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	@$(MAKE) --no-print-directory pnr-eq UNIT=$(UNIT)
 
-# Units one at a time, each to its end, then the table of results
-pnr:
-	@rc=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || rc=1; \
-	done; \
+# Units run side by side, PNR_CORES threads each, as many as the CPUs hold.
+# Each unit writes its own log, and the table fails on any unit that did not
+# finish with every figure in its limit.
+PNR_JOBS ?= $(shell jobs=$$(( $(JOBS) / $(PNR_CORES) )); [ $$jobs -ge 1 ] || jobs=1; echo $$jobs)
+
+pnr-units: $(addprefix pnr-one-,$(PNR_UNITS))
+
+pnr-one-%:
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr $*: started, log $(PNR_DIR)/$*.log"
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$* > $(PNR_DIR)/$*.log 2>&1 \
+	  && echo "pnr $*: passed" || echo "pnr $*: FAILED"
+
+# One block: every unit and slice, a new netlist of its layout build for the
+# netlist tests, and the table of results
+pnr-block:
+	@rc=0; \
+	$(MAKE) --no-print-directory -j $(PNR_JOBS) pnr-units || rc=1; \
+	$(MAKE) --no-print-directory $(GATE_SYNTH) || rc=1; \
 	$(MAKE) --no-print-directory pnr-gate || rc=1; \
 	$(MAKE) --no-print-directory pnr-report || rc=1; exit $$rc
+
+# Both blocks, the equalizer first
+pnr:
+	@rc=0; \
+	$(MAKE) --no-print-directory pnr-block || rc=1; \
+	$(MAKE) --no-print-directory pnr-block PNR_BLOCK=cdc || rc=1; \
+	if [ $$rc -ne 0 ]; then echo "pnr: FAILED"; else echo "pnr: passed"; fi; exit $$rc
 
 pnr-report:
 	@python3 scripts/pnr_report.py --dir $(PNR_DIR) --gate $(GATE_DIR) --gate-tests $(GATE_TESTS) \
@@ -231,6 +257,10 @@ pnr-gate:
 
 .PHONY: cdc-pnr cdc-pnr-unit cdc-pnr-layout cdc-pnr-eq cdc-pnr-retime cdc-pnr-gate cdc-pnr-report
 
-# The same targets on the reduced build (N = 32) and pnr/cdc_units.mk
-cdc-pnr cdc-pnr-unit cdc-pnr-layout cdc-pnr-eq cdc-pnr-retime cdc-pnr-gate cdc-pnr-report:
+# The same targets on the reduced build (N = 32) and pnr/cdc_units.mk. The
+# compensator's make pnr is its block alone.
+cdc-pnr:
+	@$(MAKE) --no-print-directory pnr-block PNR_BLOCK=cdc
+
+cdc-pnr-unit cdc-pnr-layout cdc-pnr-eq cdc-pnr-retime cdc-pnr-gate cdc-pnr-report:
 	@$(MAKE) --no-print-directory $(patsubst cdc-%,%,$@) PNR_BLOCK=cdc

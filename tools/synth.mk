@@ -98,15 +98,22 @@ SYN_RUN = mkdir -p $(SYN_DIR)/$(1) && \
   if [ $$rc -ne 0 ]; then echo "synth $(1): FAILED"; exit 1; fi; \
   cat $(SYN_DIR)/$(1)/units.txt $(SYN_DIR)/$(1)/results.txt $(SYN_DIR)/$(1)/worst_paths.txt
 
-.PHONY: synth synth-layout synth-no16qam synth-noprbs synth-unit synth-borders \
+.PHONY: synth synth-default synth-layout synth-no16qam synth-noprbs synth-unit synth-borders \
         synth-cdc synth-cdc-reduced
 
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
 
-# Full build at P = 48, several million cells, a long run outside CI
+# Full builds of both blocks, several million cells, a long run outside CI
 synth:
+	@rc=0; \
+	$(MAKE) --no-print-directory synth-default || rc=1; \
+	$(MAKE) --no-print-directory synth-cdc || rc=1; \
+	if [ $$rc -ne 0 ]; then echo "synth: FAILED"; else echo "synth: passed"; fi; exit $$rc
+
+# The equalizer at P = 48
+synth-default:
 	@$(call SYN_RUN,default,nnq_top,NNQ_CFG_DEFAULT,,$(SYN_UNITS),0,$(SYN_SLICES))
 
 synth-layout:
