@@ -13,8 +13,8 @@ import sys
 import xml.etree.ElementTree as ET
 
 CORNERS = ("WC", "BC")
-FIGURES = ("design", "cells", "unrouted_nets", "drc_violations", "port_delay_warnings") + tuple(
-    f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold"))
+SLACKS = tuple(f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold"))
+FIGURES = ("design", "cells", "unrouted_nets", "drc_violations", "port_delay_warnings") + SLACKS
 CELL_LIMIT = 40000
 
 
@@ -77,7 +77,7 @@ def check(unit, figures, report):
     for name in ("unrouted_nets", "drc_violations", "port_delay_warnings"):
         if int(figures[name]) != 0:
             faults.append(f"{name} {figures[name]}")
-    for name in ("setup_slack_WC", "hold_slack_BC"):
+    for name in SLACKS:
         if float(figures[name]) < 0:
             faults.append(f"{name} {figures[name]} ps")
     if report["exit_code"] != 0 or report["verdict"] != "EQUIVALENT":
