@@ -40,6 +40,7 @@ PNR_STAGES     = $(PNR_SYN_DIR)/unit/$(PNR_MODULE)/stages
 # in the cut and go to the proof as synthesized.
 PNR_BOXES      = $(strip $(PNR_BOXES_$(PNR_NAME)))
 PNR_KEEP       = $(strip $(PNR_KEEP_$(PNR_NAME)))
+PNR_CHECKABLE  = $(strip $(PNR_CHECKABLE_$(PNR_NAME)))
 PNR_GLUE_DIR   = $(PNR_SYN_DIR)/glue
 PNR_LAYOUT_TOP = $(if $(PNR_BOXES),$(PNR_NAME),$(PNR_MODULE))
 PNR_LAYOUT_NET = $(if $(PNR_BOXES),$(PNR_GLUE_DIR)/glue.v,$(PNR_NETLIST))
@@ -112,7 +113,7 @@ pnr-netlist:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_MODULE) UNIT_PARAMS="$(PNR_PARAMS)" \
 	  SYN_DIR=$(PNR_SYN_DIR) SYN_THREADS=$(PNR_CORES) \
-	  SYN_OPTIONS="stages $(PNR_STAGES)$(if $(PNR_BOXES), blackbox $(PNR_BOX_WORD))$(if $(PNR_KEEP), keep_ports $(subst $(space),$(comma),$(PNR_KEEP)))$(if $(PNR_PERIOD_SHARE), aim $(PNR_PERIOD_SHARE))"
+	  SYN_OPTIONS="stages $(PNR_STAGES)$(if $(PNR_BOXES), blackbox $(PNR_BOX_WORD))$(if $(PNR_KEEP), keep_ports $(subst $(space),$(comma),$(PNR_KEEP)))$(if $(PNR_PERIOD_SHARE), aim $(PNR_PERIOD_SHARE))$(if $(PNR_CHECKABLE), checkable 1)"
 ifneq ($(PNR_BOXES),)
 	@rm -rf $(PNR_GLUE_DIR) && mkdir -p $(PNR_GLUE_DIR)
 	@$(REF_RUN) -o $(PNR_GLUE_DIR)/ref.v > $(PNR_GLUE_DIR)/ref.log 2>&1 \

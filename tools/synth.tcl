@@ -148,6 +148,12 @@ set synth_options [list -effort $opt(effort)]
 if {[info exists opt(stages)]} {
   lappend synth_options -stages $opt(stages)
 }
+
+# Without the rewrites that are hardest to prove, for units whose proof did
+# not end in its budget
+if {[info exists opt(checkable)] && $opt(checkable)} {
+  lappend synth_options -provable
+}
 synthesize {*}$synth_options
 write_netlist $opt(out)/$opt(top).v
 
