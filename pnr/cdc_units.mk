@@ -49,6 +49,14 @@ PNR_PARAMS_nnq_cdc_combine_low   = $(CDC_REDUCED) FIRST=0 LANES=8
 PNR_MODULE_nnq_cdc_combine_high  = nnq_cdc_combine_slice
 PNR_PARAMS_nnq_cdc_combine_high  = $(CDC_REDUCED) FIRST=8 LANES=8
 
+# Synthesis merges each twiddle product and its rounding into one sum of
+# shifted terms, and for some twiddles (lanes 5 to 7 and 9 to 11, each built
+# alone) it does not prove that merge itself. The equivalence checker then
+# has to, and on nnq_cdc_combine_low it ran past its budget, so both slices
+# are built without such rewrites.
+PNR_CHECKABLE_nnq_cdc_combine_low  = 1
+PNR_CHECKABLE_nnq_cdc_combine_high = 1
+
 # Half the lanes of the multiply, and four of the monitor's eight units. The
 # two instances of each are alike, so one layout stands for both.
 PNR_PARAMS_nnq_cdc_mult_slice    = $(CDC_REDUCED) LANES=8
