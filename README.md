@@ -530,7 +530,7 @@ of the plan.
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
 | Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, 335,387 registers, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, on the RTL before the multiply, monitor and combine were cut into slices and before the shared APB4 port) | `make synth-cdc` |
 | Synthesis of the reduced build | synthesizes | 216,870 cells, 34,091 registers, met with 2 ps to spare by the estimate | `make synth-cdc-reduced` |
-| Layout of the reduced build, unit by unit and slice by slice, under port budgets that compose between layouts | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | all 22 layouts (section Layout below): every net routed, no router DRC, no negative setup at WC or hold at BC, five of them with the platform's hold buffers; 21 proved equal, the proof of nnq_cdc_combine_low not decided | `make cdc-pnr-unit UNIT=NAME` for each |
+| Layout of the reduced build, unit by unit and slice by slice, under port budgets that compose between layouts | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | all 22 layouts (section Layout below): every net routed, no router DRC, no negative setup at WC or hold at BC, five of them with the platform's hold buffers; all 22 proved equal | `make cdc-pnr-unit UNIT=NAME` for each |
 | Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, on the netlist of this revision: cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
 
 ### Layout
@@ -554,6 +554,15 @@ tree runs in up to four rounds. In the first two stages of both transforms
 and in the multiply's glue, plain buffers fill the rows before every output
 holds at BC, so their repair may also use the platform's hold buffers, as in
 the equalizer's wide glue layouts (section Layout of the equalizer).
+
+The two combine slices are synthesized without the rewrites that are
+hardest to prove (`PNR_CHECKABLE_name` in `pnr/cdc_units.mk`, and
+`tools/README.rst`). Otherwise synthesis merges each twiddle product with
+its rounding into one sum of shifted terms and leaves some of those merges
+unproved, and the equivalence checker gave no answer on nnq_cdc_combine_low
+within its 60 minutes and took 33 minutes on nnq_cdc_combine_high. Built this
+way the slices have 5% and 13% more area before layout, and their proofs
+took 41 s and 106 s on three threads.
 
 The rows below ran by `make cdc-pnr-unit UNIT=NAME`, one layout at a time, on
 the RTL of this revision. nnq_cdc_combine_low, nnq_cdc_combine_high,
@@ -584,8 +593,8 @@ layout, and the platform's hold buffers among them are also given alone.
 | nnq_cdc_fft_s8 | 22,919 | 41.1 | 17.3 | 456.2 | 60.9 | 0 | equivalent |
 | nnq_cdc_ifft_s4 | 22,572 | 28.1 | 16.3 | 452.8 | 46.6 | 0 | equivalent |
 | nnq_cdc_ifft_s8 | 23,800 | 26.1 | 15.3 | 456.9 | 36.3 | 0 | equivalent |
-| nnq_cdc_combine_low | 25,284 | 56.9 | 13.2 | 469.4 | 55.3 | 0 | not decided (stopped at its limit of 60 minutes) |
-| nnq_cdc_combine_high | 25,736 | 28.6 | 13.2 | 453.5 | 56.8 | 0 | equivalent |
+| nnq_cdc_combine_low | 26,565 | 31.2 | 15.5 | 453.5 | 55.0 | 0 | equivalent |
+| nnq_cdc_combine_high | 28,826 | 15.0 | 18.1 | 449.8 | 51.8 | 0 | equivalent |
 | nnq_cdc_monitor_slice | 24,013 | 68.6 | 18.5 | 488.3 | 81.2 | 0 | equivalent |
 | nnq_cdc_mult_slice | 34,168 | 146.8 | 16.2 | 497.8 | 41.8 | 0 | equivalent |
 | nnq_cdc_combine_glue | 160 | 197.5 | 27.0 | 548.7 | 72.0 | 0 | equivalent |
@@ -604,8 +613,8 @@ plain buffers.
 
 | Item | State |
 |---|---|
-| Layout | All 22 layouts meet setup at WC and hold at BC under the port budgets of this revision (section Layout). The proof of nnq_cdc_combine_low was not decided within its limit of 60 minutes, nor in a second run of 22 minutes on four threads, so that layout is not signed off (nnq_cdc_combine_high, the same slice with other twiddles, was proved equal in 33 minutes). nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1, nnq_cdc_ifft_s2 and nnq_cdc_mult_glue meet hold only with the platform's hold buffers, whose use the platform's owner should confirm. Eighteen of the figures come from layouts made under an earlier reset budget and timed again under the present constraints. |
-| Timing of the units alone | Timed alone without wires under the port budgets, the input-to-register paths of the transform stages, the combine slices, the output stage and the monitor glue needed 31 to 165 ps more than the 842.5 ps of their side, while the synthesizer's estimate met them by 0 to 6 ps. Every layout meets setup at WC, with 26.1 ps (nnq_cdc_ifft_s8) or more, so the margin of these paths lies in the layout's own sizing. |
+| Layout | All 22 layouts meet setup at WC and hold at BC under the port budgets of this revision and are proved equal to their RTL (section Layout). nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1, nnq_cdc_ifft_s2 and nnq_cdc_mult_glue meet hold only with the platform's hold buffers, whose use the platform's owner should confirm. Eighteen of the figures come from layouts made under an earlier reset budget and timed again under the present constraints. |
+| Timing of the units alone | Timed alone without wires under the port budgets, the input-to-register paths of the transform stages, the combine slices, the output stage and the monitor glue needed 31 to 165 ps more than the 842.5 ps of their side, while the synthesizer's estimate met them by 0 to 6 ps. Every layout meets setup at WC, with 15.0 ps (nnq_cdc_combine_high) or more, so the margin of these paths lies in the layout's own sizing. |
 | Timing on the final RTL | `make synth-cdc` has not run on this revision's RTL. The slicing moves logic into submodules that synthesis flattens, but a rerun is needed to show it. |
 | Margin of the dispersion search | Each sweep point's result varies by 1.3% (one standard deviation) at T = 11, against a fall of 0.8 to 2.7% within 300 ps/nm of the peak, and the data (PRBS15) repeats about six times in a window, so a single noiseless record moves the peak by about 60 ps/nm. The peak offsets of the search hold for N = 256 and a roll-off of 0.1 only. Fifteen channel and seed results are a small sample. |
 | Random initial state under coverage | cdc_top_random_init_n32 runs on the simulator only. Under Verilator's random start the synchronized reset can start low and its flops keep random values until the first clock edge. |
