@@ -118,37 +118,83 @@ module nnq_cordic_atan
   // Stage registers
   // ---------------------------------------------------------------------------
 
-  if (RESET_STATE) begin : g_reset
-    // Reset to the state left by a zero input, so the output after reset is
-    // the angle of zero however few clocks the reset lasted
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int k = 0; k < Iterations; k++) begin
-          x_q[k]    <= '0;
-          v_q[k]    <= '0;
-          zero_q[k] <= 1'b1;
+  // A stage holds only the bits that can change. The folded x fits IN_W
+  // bits, and an angle is zero below the lowest set bit of the steps taken so
+  // far. Flops of constant bits would be removed by synthesis, and under the
+  // reset state the equivalence checker then finds no partner for the
+  // reference's own.
+  function automatic int unsigned angle_low(int unsigned stage);
+    int unsigned low;
+    low = NNQ_PH_W - 1;
+    for (int unsigned i = 0; i < stage; i++) begin
+      for (int unsigned b = 0; b < NNQ_PH_W; b++) begin
+        if (AtanStep[i][b] && b < low) begin
+          low = b;
         end
-        for (int k = 0; k <= Iterations; k++) begin
-          angle_q[k] <= '0;
-        end
-      end else begin
-        x_q     <= x_d;
-        v_q     <= v_d;
-        angle_q <= angle_d;
-        zero_q  <= zero_d;
       end
     end
-  end else begin : g_plain
+    return low;
+  endfunction
+
+  for (genvar k = 0; k <= Iterations; k++) begin : g_stage
+    localparam int unsigned AngleLow = angle_low(k);
+    localparam int unsigned XW = k == 0 ? IN_W : WorkW;
+
+    logic [NNQ_PH_W-1:AngleLow] angle_bits_q;
+
+    if (RESET_STATE) begin : g_reset
+      // Reset to the state left by a zero input, so the output after reset is
+      // the angle of zero however few clocks the reset lasted
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          angle_bits_q <= '0;
+        end else begin
+          angle_bits_q <= angle_d[k][NNQ_PH_W-1:AngleLow];
+        end
+      end
+    end else begin : g_plain
+      always_ff @(posedge clk) begin
+        angle_bits_q <= angle_d[k][NNQ_PH_W-1:AngleLow];
+      end
+    end
+
+    assign angle_q[k] = angle_t'(angle_bits_q) << AngleLow;
+
+    if (k < Iterations) begin : g_rotate
+      logic  [XW-1:0] x_bits_q;
+      work_t          v_bits_q;
+      logic           zero_bit_q;
+
+      if (RESET_STATE) begin : g_reset
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            x_bits_q   <= '0;
+            v_bits_q   <= '0;
+            zero_bit_q <= 1'b1;
+          end else begin
+            x_bits_q   <= x_d[k][XW-1:0];
+            v_bits_q   <= v_d[k];
+            zero_bit_q <= zero_d[k];
+          end
+        end
+      end else begin : g_plain
+        always_ff @(posedge clk) begin
+          x_bits_q   <= x_d[k][XW-1:0];
+          v_bits_q   <= v_d[k];
+          zero_bit_q <= zero_d[k];
+        end
+      end
+
+      assign x_q[k]    = WorkW'(x_bits_q);
+      assign v_q[k]    = v_bits_q;
+      assign zero_q[k] = zero_bit_q;
+    end
+  end
+
+  if (!RESET_STATE) begin : g_no_reset
     logic unused_rst_n;
 
     assign unused_rst_n = rst_n;
-
-    always_ff @(posedge clk) begin
-      x_q     <= x_d;
-      v_q     <= v_d;
-      angle_q <= angle_d;
-      zero_q  <= zero_d;
-    end
   end
 
   assign angle_o = angle_q[Iterations];
