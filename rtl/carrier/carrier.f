@@ -3,6 +3,7 @@ rtl/carrier/nnq_cordic_atan.sv
 rtl/carrier/nnq_sincos_rom.sv
 rtl/carrier/nnq_rotator.sv
 rtl/carrier/nnq_freq_est_pol.sv
+rtl/carrier/nnq_freq_est_fine.sv
 rtl/carrier/nnq_freq_est.sv
 rtl/carrier/nnq_nco.sv
 rtl/carrier/nnq_phase_vv.sv

@@ -64,7 +64,6 @@ module nnq_freq_est
   // Sub-blocks of the largest power of two that divides P, at most 16
   localparam int unsigned LowBit = P & ~(P - 1);
   localparam int unsigned SubLen = LowBit < 16 ? LowBit : 16;
-  localparam int unsigned SubShift = $clog2(SubLen);
   localparam int unsigned NumSub = P / SubLen;
   localparam int unsigned LagW = 33;
 
@@ -82,11 +81,6 @@ module nnq_freq_est
     logic signed [AccW-1:0] re;
     logic signed [AccW-1:0] im;
   } acc_t;
-
-  typedef struct packed {
-    logic signed [LagW-1:0] re;
-    logic signed [LagW-1:0] im;
-  } lag_t;
 
   typedef logic [ShiftCount-1:0] shift_sel_t;
 
@@ -228,88 +222,7 @@ module nnq_freq_est
   logic settled_next;
 
   if (CFG.EN_16QAM) begin : g_fine
-    localparam int unsigned RestW = 6;
-    // 201 / 2^15 is 64 * 2 pi / 65536, one unit of angle in radians at the
-    // phasor's scale of 64
-    localparam int unsigned StepFactor = 201;
-    localparam int unsigned CoefW = 11;
-    localparam int unsigned StepW = RestW + 9;
-    localparam int unsigned StepProdW = CoefW + StepW;
-    localparam int unsigned StepRound = 15;
-    localparam int unsigned StepScale = 6;
-    localparam int unsigned PhasorW = CoefW + StepScale + 1;
-    localparam int unsigned SteerW = LagW + PhasorW + 1;
-    localparam int unsigned FineSumW = SteerW + $clog2(NNQ_POLS * NumSub) + 1;
-    localparam int unsigned FineRound = 22;
     localparam int unsigned FineW = 30 - GainShift;
-    localparam int unsigned IndexW = 10;
-    localparam int unsigned QuarterW = 8;
-    localparam int unsigned TableW = 10;
-
-    typedef struct packed {
-      logic signed [CoefW-1:0] cos;
-      logic signed [CoefW-1:0] sin;
-    } phasor_t;
-
-    typedef struct packed {
-      logic signed [PhasorW-1:0] cos;
-      logic signed [PhasorW-1:0] sin;
-    } steer_phasor_t;
-
-    typedef struct packed {
-      logic signed [SteerW-1:0] re;
-      logic signed [SteerW-1:0] im;
-    } steer_t;
-
-    // Full-turn table entry from the first-quadrant table and the quadrant
-    function automatic phasor_t table_entry(logic [1:0] quadrant, logic [TableW-1:0] cos_r,
-                                            logic [TableW-1:0] sin_r);
-      phasor_t e;
-      logic signed [CoefW-1:0] c;
-      logic signed [CoefW-1:0] s;
-      c = signed'({1'b0, cos_r});
-      s = signed'({1'b0, sin_r});
-      unique case (quadrant)
-        2'd0: begin
-          e.cos = c;
-          e.sin = s;
-        end
-        2'd1: begin
-          e.cos = -s;
-          e.sin = c;
-        end
-        2'd2: begin
-          e.cos = -c;
-          e.sin = -s;
-        end
-        default: begin
-          e.cos = s;
-          e.sin = -c;
-        end
-      endcase
-      return e;
-    endfunction
-
-    // Table index of four times a phase, ((4 phi + 32) >>> 6) mod 1024
-    function automatic logic [IndexW-1:0] index_of_fourfold(logic [NNQ_PH_W-1:0] phase);
-      logic [NNQ_PH_W-1:0] fourfold;
-      fourfold = phase << 2;
-      return fourfold[NNQ_PH_W-1-:IndexW] + IndexW'(fourfold[NNQ_PH_W-IndexW-1]);
-    endfunction
-
-    function automatic logic signed [AccW-1:0] sat_fine(logic signed [FineSumW-1:0] value);
-      logic signed [FineSumW-1:0] rounded;
-      logic signed [    AccW-1:0] result;
-      rounded = (value + FineSumW'(1 <<< (FineRound - 1))) >>> FineRound;
-      if (rounded > FineSumW'(2 ** (FineW - 1) - 1)) begin
-        result = AccW'(2 ** (FineW - 1) - 1);
-      end else if (rounded < -FineSumW'(2 ** (FineW - 1))) begin
-        result = -AccW'(2 ** (FineW - 1));
-      end else begin
-        result = AccW'(rounded);
-      end
-      return result;
-    endfunction
 
     // Beat flags
     logic [EstimateLat:1] qam_pipe_q;
@@ -322,129 +235,27 @@ module nnq_freq_est
       end
     end
 
-    // Lag products of the slices, registered as they arrive
-    lag_t [NNQ_POLS-1:0][NumSub-1:0] lag_q;
-    logic                            backward;
-    logic                            backward_q;
+    // The applied-frequency phasor, the steer products and their sum lie in a
+    // slice of their own. Its registered outputs break the loop from F through
+    // the CORDIC and back, which the equivalence checker cannot close around
+    // the wide products.
+    logic signed [FineW-1:0] fine_re;
+    logic signed [FineW-1:0] fine_im;
+    logic                    fine_backward;
 
-    always_ff @(posedge clk) begin
-      for (int pol = 0; pol < NNQ_POLS; pol++) begin
-        for (int s = 0; s < NumSub; s++) begin
-          lag_q[pol][s].re <= pol_lag_re[pol][s];
-          lag_q[pol][s].im <= pol_lag_im[pol][s];
-        end
-      end
-    end
-
-    // Applied frequency, fourfold. The table entry is turned on by the rest
-    // of the index to first order, because the 64-unit steps of the table
-    // alone bias the estimate by several units.
-    logic signed   [ NNQ_PH_W-1:0] dphi_beat_q;
-    logic          [   IndexW-1:0] dphi_index_q;
-    logic signed   [    RestW-1:0] dphi_rest_q;
-    logic          [   TableW-1:0] dphi_cos;
-    logic          [   TableW-1:0] dphi_sin;
-    phasor_t                       dphi_entry_q;
-    phasor_t                       dphi_entry_d4_q;
-    phasor_t                       dphi_entry_d5_q;
-    logic signed   [    StepW-1:0] dphi_step_q;
-    logic signed   [StepProdW-1:0] step_cos_prod_q;
-    logic signed   [StepProdW-1:0] step_sin_prod_q;
-    logic signed   [  PhasorW-1:0] step_cos_q;
-    logic signed   [  PhasorW-1:0] step_sin_q;
-    steer_phasor_t                 dphi_phasor_q;
-    steer_phasor_t                 dphi_phasor_late;
-
-    // The rest of four times dphi below the table step is the low bits of dphi
-    always_ff @(posedge clk) begin
-      dphi_beat_q  <= freq_en_i ? dphi_o : '0;
-      dphi_index_q <= index_of_fourfold(dphi_beat_q);
-      dphi_rest_q  <= {dphi_beat_q[RestW-3:0], 2'b00};
-    end
-
-    nnq_sincos_rom u_dphi_rom (
-        .index_i(dphi_index_q[QuarterW-1:0]),
-        .cos_o  (dphi_cos),
-        .sin_o  (dphi_sin)
+    nnq_freq_est_fine #(
+        .CFG(CFG)
+    ) u_fine (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .dphi_i    (dphi_o[NNQ_PH_W-3:0]),
+        .freq_en_i (freq_en_i),
+        .lag_re_i  (pol_lag_re),
+        .lag_im_i  (pol_lag_im),
+        .fine_re_o (fine_re),
+        .fine_im_o (fine_im),
+        .backward_o(fine_backward)
     );
-
-    always_ff @(posedge clk) begin
-      dphi_entry_q <= table_entry(dphi_index_q[IndexW-1:QuarterW], dphi_cos, dphi_sin);
-      dphi_step_q <= StepW'(dphi_rest_q) * $signed(StepW'(StepFactor));
-      step_cos_prod_q <= StepProdW'(dphi_entry_q.cos) * StepProdW'(dphi_step_q);
-      step_sin_prod_q <= StepProdW'(dphi_entry_q.sin) * StepProdW'(dphi_step_q);
-      dphi_entry_d4_q <= dphi_entry_q;
-      step_cos_q <= PhasorW'((step_cos_prod_q + StepProdW'(1 <<< (StepRound - 1))) >>> StepRound);
-      step_sin_q <= PhasorW'((step_sin_prod_q + StepProdW'(1 <<< (StepRound - 1))) >>> StepRound);
-      dphi_entry_d5_q <= dphi_entry_d4_q;
-      dphi_phasor_q.cos <= (PhasorW'(dphi_entry_d5_q.cos) <<< StepScale) - step_sin_q;
-      dphi_phasor_q.sin <= (PhasorW'(dphi_entry_d5_q.sin) <<< StepScale) + step_cos_q;
-    end
-
-    // Two stages, one of them for the border register of the lag products
-    nnq_carrier_delay #(
-        .data_t(steer_phasor_t),
-        .DEPTH (2),
-        .RESET (1'b0)
-    ) u_dphi_delay (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .data_i(dphi_phasor_q),
-        .data_o(dphi_phasor_late)
-    );
-
-    // A lag product with a negative real part lies outside the range in which
-    // its imaginary part over L follows the residual, so its beat takes the
-    // ring pairs
-    always_comb begin
-      backward = 1'b0;
-      for (int pol = 0; pol < NNQ_POLS; pol++) begin
-        for (int s = 0; s < NumSub; s++) begin
-          backward |= lag_q[pol][s].re[LagW-1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      backward_q <= backward;
-    end
-
-    // Lag products with the imaginary part over L, turned by +4 dphi. The
-    // products are registered apart from their sums, which the beat sum
-    // takes.
-    steer_t [NNQ_POLS-1:0][NumSub-1:0] steer_cos_q;
-    steer_t [NNQ_POLS-1:0][NumSub-1:0] steer_sin_q;
-
-    always_ff @(posedge clk) begin
-      for (int pol = 0; pol < NNQ_POLS; pol++) begin
-        for (int s = 0; s < NumSub; s++) begin
-          logic signed [LagW-1:0] scaled_im;
-          scaled_im = lag_q[pol][s].im >>> SubShift;
-          steer_cos_q[pol][s].re <= SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.cos);
-          steer_cos_q[pol][s].im <= SteerW'(scaled_im) * SteerW'(dphi_phasor_late.cos);
-          steer_sin_q[pol][s].re <= SteerW'(lag_q[pol][s].re) * SteerW'(dphi_phasor_late.sin);
-          steer_sin_q[pol][s].im <= SteerW'(scaled_im) * SteerW'(dphi_phasor_late.sin);
-        end
-      end
-    end
-
-    // Beat sum
-    acc_t fine_q;
-
-    always_ff @(posedge clk) begin
-      logic signed [FineSumW-1:0] sum_re;
-      logic signed [FineSumW-1:0] sum_im;
-      sum_re = '0;
-      sum_im = '0;
-      for (int pol = 0; pol < NNQ_POLS; pol++) begin
-        for (int s = 0; s < NumSub; s++) begin
-          sum_re = sum_re + FineSumW'(steer_cos_q[pol][s].re) - FineSumW'(steer_sin_q[pol][s].im);
-          sum_im = sum_im + FineSumW'(steer_cos_q[pol][s].im) + FineSumW'(steer_sin_q[pol][s].re);
-        end
-      end
-      fine_q.re <= sat_fine(sum_re);
-      fine_q.im <= sat_fine(sum_im);
-    end
 
     // Term select, registered a cycle ahead of the update
     logic use_fine_q;
@@ -453,12 +264,13 @@ module nnq_freq_est
       if (!rst_n) begin
         use_fine_q <= 1'b0;
       end else begin
-        use_fine_q <= qam_pipe_q[EstimateLat-1] && !backward_q && settled_next;
+        use_fine_q <= qam_pipe_q[EstimateLat-1] && !fine_backward && settled_next;
       end
     end
 
-    assign fine_term = fine_q;
-    assign use_fine  = use_fine_q;
+    assign fine_term.re = AccW'(fine_re);
+    assign fine_term.im = AccW'(fine_im);
+    assign use_fine     = use_fine_q;
 
   end else begin : g_no_fine
     logic unused_fine;
@@ -472,19 +284,28 @@ module nnq_freq_est
   // Leaky accumulator
   // ---------------------------------------------------------------------------
 
-  acc_t                  target;
-  acc_t                  target_high;
-  acc_t                  target_low;
-  acc_t                  freq_q;
-  shift_sel_t            shift_sel_q;
-  logic       [AccW-1:0] low_mask_q;
+  acc_t                        target;
+  acc_t                        target_high;
+  acc_t                        target_low;
+  acc_t                        freq_q;
+  shift_sel_t                  shift_sel_q;
+  logic       [ShiftCount-3:1] low_mask_mid_q;
+  logic       [      AccW-1:0] shift_low_mask;
 
   // The shift is taken one clock before the update as a one-hot word, so the
-  // accumulator reaches its own adder through one AND-OR level
+  // accumulator reaches its own adder through one AND-OR level. Of the mask
+  // below the shift only the middle bits have flops of their own. Its end bits
+  // equal bits of the one-hot word and the rest are zero, and synthesis would
+  // merge or remove such flops, which leaves the equivalence checker without
+  // partners for those of the reference.
   always_ff @(posedge clk) begin
     shift_sel_q <= shift_sel_t'(1) << freq_shift_q;
-    low_mask_q  <= ~({AccW{1'b1}} << freq_shift_q);
+    for (int j = 1; j < ShiftCount - 2; j++) begin
+      low_mask_mid_q[j] <= freq_shift_q > SHIFT_W'(j);
+    end
   end
+
+  assign shift_low_mask = AccW'({shift_sel_q[ShiftCount-1], low_mask_mid_q, !shift_sel_q[0]});
 
   acc_t              term;
   logic [CountW-1:0] count_q;
@@ -511,8 +332,8 @@ module nnq_freq_est
         target_high.im = target.im >>> j;
       end
     end
-    target_low.re = target.re & low_mask_q;
-    target_low.im = target.im & low_mask_q;
+    target_low.re = target.re & shift_low_mask;
+    target_low.im = target.im & shift_low_mask;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -521,8 +342,12 @@ module nnq_freq_est
     end else if (restart_q || !freq_en_q) begin
       freq_q <= '0;
     end else if (valid_q[EstimateLat] && !hold_q[EstimateLat]) begin
-      freq_q.re <= leaky_step(freq_q.re, target_high.re, target_low.re, shift_sel_q, low_mask_q);
-      freq_q.im <= leaky_step(freq_q.im, target_high.im, target_low.im, shift_sel_q, low_mask_q);
+      freq_q.re <= leaky_step(
+          freq_q.re, target_high.re, target_low.re, shift_sel_q, shift_low_mask
+      );
+      freq_q.im <= leaky_step(
+          freq_q.im, target_high.im, target_low.im, shift_sel_q, shift_low_mask
+      );
     end
   end
 
@@ -625,8 +450,8 @@ module nnq_freq_est
   if (CFG.EN_16QAM) begin : g_fine_checks
     a_fine_after_settling : assert property (
       @(posedge clk) disable iff (!rst_n)
-      use_fine |-> track_late_q && |(count_q & ~low_mask_q[CountW-1:0]) &&
-          g_fine.qam_pipe_q[EstimateLat] && $past(g_fine.backward_q) == 1'b0
+      use_fine |-> track_late_q && |(count_q & ~shift_low_mask[CountW-1:0]) &&
+          g_fine.qam_pipe_q[EstimateLat] && $past(g_fine.fine_backward) == 1'b0
     );
   end
   // verilog_format: on
