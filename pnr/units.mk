@@ -6,8 +6,8 @@
 PNR_UNITS ?= timing decision prbs_check snr_est regs error \
              sup_quot_walk sup_quot_det sup_quot_corr nco skew_engine \
              sup_fsm sup_disp grad_select phase_vv sup_ratio sup_accum \
-             rotator_phase rotator_freq ingest_lane freq_est_pol tap_filter_spike \
-             tap_filter_zero bf_slice sup_beat grad_slice_t7 grad_slice_t8
+             rotator_phase rotator_freq ingest_lane freq_est_pol freq_est_fine \
+             tap_filter_spike tap_filter_zero bf_slice sup_beat grad_slice_t7 grad_slice_t8
 
 # Slices that the glue layouts leave, then the own logic of each sliced unit
 PNR_UNITS += sup_energy_tap sup_energy_band sup_metrics
@@ -95,10 +95,11 @@ PNR_BOXES_nnq_supervisor_glue    = nnq_sup_beat nnq_sup_accum nnq_sup_taps nnq_s
 PNR_MODULE_nnq_tap_update_glue   = nnq_tap_update
 PNR_BOXES_nnq_tap_update_glue    = nnq_grad_select nnq_grad_slice nnq_tap_filter
 
-# The frequency estimate's slices take one polarization each. Its own logic
-# holds the border registers, the beat sums, the accumulator and the CORDIC.
+# The frequency estimate's slices take one polarization each, and a third
+# takes the sub-block term from dphi and the lag products. Its own logic holds
+# the border registers of the sums, the accumulator and the CORDIC.
 PNR_MODULE_nnq_freq_est_glue     = nnq_freq_est
-PNR_BOXES_nnq_freq_est_glue      = nnq_freq_est_pol
+PNR_BOXES_nnq_freq_est_glue      = nnq_freq_est_pol nnq_freq_est_fine
 
 # The unwrap, the delay lines and the phase search's own registers go with
 # the carrier
