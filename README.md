@@ -266,7 +266,7 @@ build. Cells in the build are those of `make synth-layout`.
 | Butterfly | 181,723 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
 | Tap update | 312,725 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
 | Supervisor | 122,136 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_metrics` (1), `nnq_sup_taps_glue` with the bank copy, the DC gains and the band filter (1), `nnq_supervisor_glue` (1) | nothing |
-| Carrier recovery | 334,513 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
+| Carrier recovery | 334,513 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_fine`, its sub-block term (1), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
 | Top level and reset synchronizer | 45 | `nnq_top_glue` (1) | nothing |
 
 A unit built from slices is laid out as its slices and its own logic, the
@@ -290,7 +290,12 @@ synchronizer and the ready flop) is proved together with their own logic as
 synthesized, with their slices as boxes. A sliced unit can itself be a box
 of another glue layout. The frequency estimate is a box of the carrier
 recovery's glue, and its own glue layout holds its logic around its two
-polarization slices, so each proof covers one level of the hierarchy.
+polarization slices and its sub-block slice (`nnq_freq_est_fine`), so each
+proof covers one level of the hierarchy. The sub-block slice also cuts the
+estimate's loop from the accumulator through the CORDIC and the steer
+products. The estimate's glue and slices keep no flop that synthesis can
+remove as constant or merge with another, because the equivalence checker
+then finds no partner for the reference's own (`tools/README.rst`).
 
 Under these budgets every path from a flop to an output port of a layout,
 and every input port, must hold for about 237.5 ps at the BC corner, which
@@ -315,12 +320,12 @@ WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). Setup is
 required at WC and hold at BC, and the other two columns are given for
 reference. Cells are the logic cells after layout, without fillers and taps,
 hold buffers included. Every row has 0 unrouted nets and 0 router DRC
-violations, and every routed netlist but that of nnq_freq_est_glue was
-proved equal to its RTL, that of nnq_supervisor_glue from two cycles of
-reset (known issues). Every row meets setup at WC and hold at BC.
+violations, and every routed netlist was proved equal to its RTL, that of
+nnq_supervisor_glue from two cycles of reset (known issues). Every row meets
+setup at WC and hold at BC.
 
 The layouts of nnq_tap_filter_spike, nnq_tap_filter_zero,
-nnq_butterfly_glue, nnq_bf_slice, nnq_phase_vv, nnq_sup_ratio,
+nnq_butterfly_glue, nnq_bf_slice, nnq_sup_ratio,
 nnq_sup_quot_corr, nnq_sup_energy_tap, nnq_sup_energy_band,
 nnq_bps_cost_g0 to g3 and nnq_grad_select ran on the RTL of revision
 86b8b42 under an earlier reset budget (1600 and 685 ps). Their RTL, with
@@ -338,7 +343,7 @@ was the same, byte for byte, as the one its layout began from.
 | nnq_butterfly_glue | 22,045 | 206.0 | 6.4 | 512.2 | 44.0 | equivalent |
 | nnq_carrier_glue | 28,894 | 256.8 | 10.9 | 553.1 | 41.1 | equivalent |
 | nnq_bf_slice | 28,394 | 70.9 | 26.2 | 472.6 | 65.2 | equivalent |
-| nnq_phase_vv | 8,075 | 74.1 | 20.7 | 475.8 | 67.3 | equivalent |
+| nnq_phase_vv | 8,058 | 73.1 | 21.7 | 475.7 | 68.2 | equivalent |
 | nnq_sup_ratio | 9,533 | 65.3 | 22.0 | 477.2 | 48.2 | equivalent |
 | nnq_sup_quot_corr | 676 | 34.6 | 24.5 | 439.9 | 73.4 | equivalent |
 | nnq_sup_energy_tap | 32,426 | 113.2 | 7.0 | 493.2 | 56.7 | equivalent |
@@ -374,17 +379,21 @@ was the same, byte for byte, as the one its layout began from.
 | nnq_sup_accum | 14,868 | 29.6 | 18.7 | 442.1 | 55.6 | equivalent |
 | nnq_supervisor_glue | 5,405 | 260.2 | 18.1 | 567.1 | 48.5 | equivalent from reset |
 | nnq_freq_est_pol | 26,458 | 130.8 | 18.6 | 497.1 | 41.8 | equivalent |
-| nnq_freq_est_glue | 19,562 | 136.5 | 24.0 | 498.1 | 44.4 | not proved |
+| nnq_freq_est_fine | 11,419 | 157.1 | 24.0 | 512.1 | 50.9 | equivalent |
+| nnq_freq_est_glue | 8,574 | 81.3 | 22.5 | 486.5 | 48.4 | equivalent |
 
 nnq_freq_est_pol was laid out under the reset budget before this
 revision's (885 ps at `rst_n`), `make pnr-retime` gave the figures of its
 own sign-off again, and synthesized again on this revision its netlist was
-the same, byte for byte. The decision error unit nnq_sup_grid
-lies in the supervisor's glue layout. Synthesized alone under these budgets,
-no unit or slice of the table has a path from an input to an output. The
-rows were run in several build folders, and `make pnr-report` was run over
-each folder's rows but not over all of them at once. It fails on the
-equivalence of nnq_freq_est_glue.
+the same, byte for byte. nnq_phase_vv, nnq_freq_est_fine and
+nnq_freq_est_glue were laid out on the RTL of this revision, because the
+CORDIC that the phase estimator shares with the frequency estimate keeps
+flops only for the bits of a stage that can change (see the known issue on
+the layout budgets). The decision error unit nnq_sup_grid lies in the
+supervisor's glue layout. Synthesized alone under these budgets, no unit or
+slice of the table has a path from an input to an output. The rows were run
+in several build folders, and `make pnr-report` was run over each folder's
+rows but not over all of them at once.
 
 The netlist of `make synth-layout` runs in the simulator on the platform's
 cell models (`make pnr-gate`, `dv/gate/testlist`). Started from an unknown
@@ -395,12 +404,14 @@ bit-exact against the reference model at a scale of 0.05 (gate_model_p4),
 shorter than the CI's 0.25 because the netlist runs at about 0.8 seconds
 per clock. Both tests ran, one at a time by the recipe of `make pnr-gate`,
 on the netlist that `make synth-layout` gave from the RTL of commit e0cec1b.
-The RTL of this revision differs from it only by assertions that synthesis
-does not read, and the synthesized netlist of the unit that holds them
-(nnq_sup_fsm) is the same, byte for byte. gate_model_p4 took 22 minutes for
-5,069 ns of simulated time. One simulation of the netlist takes up to 19 GB
-of memory while the netlist is elaborated and about 9 GB after, so the two
-tests run one at a time. The results are listed below.
+The RTL of this revision differs from it by assertions that synthesis does
+not read, and by the frequency estimate's sub-block slice and the CORDIC's
+stage flops (known issues), which leave the outputs of the carrier recovery
+unchanged in the unit and top-level tests. The netlist tests were not run
+again on this revision. gate_model_p4 took 22 minutes for 5,069 ns of
+simulated time. One simulation of the netlist takes up to 19 GB of memory
+while the netlist is elaborated and about 9 GB after, so the two tests run
+one at a time. The results are listed below.
 
 | Netlist test | Result |
 |---|---|
@@ -422,9 +433,9 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, with the 16QAM error radius-directed from the first good window, none of the 24 runs (seeds 1 to 4, steps of 15, 20 and 25 degrees, P = 4 and 48) exceeds a bit error ratio of 1e-3 in a window after the relock, and every run drops lock 1.5 windows after the step and relocks within 3,840 symbols at P = 4 and 39,936 at P = 48 without a restart. Under the constant-modulus error up to lock, 4 of the 12 runs at P = 4 did, in one window right after the relock (0.18 to 0.28 %), and no limit of the decision error separates such windows from clean ones. After a step of 10 degrees, 3 of 4 seeds at P = 4 keep lock and re-converge under it through windows of 0.05 to 0.94 % bit errors (seeds 2 to 4, three to eight windows), which no test row covers. The 10-degree step at P = 48 and 16QAM below 18 dB were not measured. The walk test never fired during a relock on this channel at the reset T_WALK (the walk centroid stays below 0.04 tap in the windows after the step of seeds 1 to 20, against 0.75 tap), so the rows with a re-center in the relock force it with a T_WALK write, and a relock in which it fires on its own was not seen. A decision that re-centers and gains lock sets LOCK in the cycle of the re-center, so when that re-center wraps, the first beat under lock carries its one-symbol slip, flagged in its tag (specification section 6.4). On the model 14 of the 24 forced runs at 20 degrees and 13 of 24 at 35 degrees had bit errors after the relock (146 and 130 in all), below the bound of 1e-3 in every window, and in the run that was traced they all fell in that first beat. |
 | Noiseless 16QAM gap channel, slow seed | The 16QAM error is radius-directed from the first good window (specification section 6.3), so the seeds that left symbol errors before lock on the noiseless gap channel (22, 24 and 29 of seeds 1 to 40 on the bit-exact model at P = 48) are clean, and top_qam_gap_still_s22 passes. Seed 35 still gives 71 symbols in error after the 30,000 settling symbols. Its outputs stay mixed for four windows (dispersion count 105 to 111) and drift toward one polarization until a rebuild after the fourth window, at beat 576, and the errors fall on beats 625 to 773, while the equalizer converges after the rebuild and before the first decision that follows it. LOCK is low through all of them and is set at beat 1,057. At P = 4 the seed is clean, because the settling length is 7,500 beats there. No requirement sets a 16QAM acquisition time, and the seed has no row in the test list. |
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
-| Size of the carrier recovery | The frequency estimate is laid out as a slice for each polarization (`nnq_freq_est_pol`, 23,876 cells synthesized alone) and its own logic (`nnq_freq_est_glue`, 17,309 cells), 65,061 cells in all against 62,749 for the unit before the split, each synthesized alone. The two slices repeat the table of the symbol phases and the border is registered, so the estimate holds 6,501 registers against 6,054. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. The estimate's delay of F ahead of the CORDIC gave up one of its stages to the border registers and keeps six. |
+| Size of the carrier recovery | The frequency estimate is laid out as a slice for each polarization (`nnq_freq_est_pol`, 23,876 cells synthesized alone), a slice of its sub-block term (`nnq_freq_est_fine`, 9,963 cells) and its own logic (`nnq_freq_est_glue`, 7,287 cells), 65,002 cells in all against 62,749 for the unit before the split, each synthesized alone. The two polarization slices repeat the table of the symbol phases and the border is registered, so the estimate holds 6,497 registers against 6,054. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. The estimate's delay of F ahead of the CORDIC gave up one of its stages to the border registers and keeps six. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | The 43 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout). The routed nnq_freq_est_glue is not proved equal to its RTL. On its netlist under the earlier reset budget (19,594 cells routed, setup and hold met) the equivalence checker gave no answer (exit 2) and found no relation between the registers after 3,353 s of its 3,600 s budget, and a second run on that layout was stopped after about 800 s. The proof of the layout in the table was stopped unfinished after 1,200 s, still searching. A third proof of that layout, started from two cycles of reset as the supervisor's glue is, also ended with no answer and no relation between the registers after 3,439 s of its 3,600 s budget. A glue that took the eight steer products of 33 by 18 bits in halves of 17 by 18 bits, laid out at 20,700 cells with setup and hold met, gave no answer after 1,800 s either and was not kept. nnq_freq_est_pol is proved, and the unit and top-level simulations at P = 4 pass bit-exact on the RTL of the split. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests ran on this revision's RTL and passed (section Layout). |
+| Layout under the composed port budgets | The 44 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and every routed netlist is proved equal to its RTL. The frequency estimate's glue was proved only after two changes. Its sub-block term (the applied-frequency phasor, the steer products and their sum) moved into a slice of its own, `nnq_freq_est_fine`, which cuts the loop from F through the CORDIC and the steer products back to the accumulator. Its flops, and those of the CORDIC, were also cut to the bits that can change. Synthesis had removed the flops of constant bits (the first angle stages of the CORDIC, its folded x and the upper mask below the shift) and merged flops of equal bits (the end bits of that mask with the one-hot shift, the sign extensions of the step and steer products), and the equivalence checker found no partner for the reference's own flops of those bits. Before the changes no proof of the glue gave an answer within the 3,600 s budget (no relation between the registers, or stopped unfinished), also from two cycles of reset and with the steer products taken in halves. With the slice alone, before the flops were cut, the proof ended the same way after about two minutes. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests ran on the RTL before these changes and were not run again (section Layout). |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long-tier figures | Every row of the long tier passed on the RTL of this revision, but of the figures that the results table gives for it only those of top_qam_polstep, top_qam_polstep_walk and top_timing_loop were read from that run. The others were measured on earlier revisions. |
