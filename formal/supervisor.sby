@@ -22,9 +22,9 @@ prove_window: abc pdr
 cover160:     smtbmc bitwuzla
 
 [script]
-prove:        read_slang --keep-hierarchy rtl/nnq_pkg.sv rtl/butterfly/nnq_bf_csa.sv -f rtl/supervisor/supervisor.f nnq_sup_formal.sv --top nnq_sup_formal
-prove_window: read_slang --keep-hierarchy -D NNQ_FORMAL_WINDOW rtl/nnq_pkg.sv rtl/butterfly/nnq_bf_csa.sv -f rtl/supervisor/supervisor.f nnq_sup_formal.sv --top nnq_sup_formal
-cover160:     read_slang --keep-hierarchy rtl/nnq_pkg.sv rtl/butterfly/nnq_bf_csa.sv -f rtl/supervisor/supervisor.f nnq_sup_formal.sv --top nnq_sup_formal
+prove:        read_slang --keep-hierarchy rtl/nnq_pkg.sv -f rtl/supervisor/supervisor.f nnq_sup_formal.sv --top nnq_sup_formal
+prove_window: read_slang --keep-hierarchy -D NNQ_FORMAL_WINDOW rtl/nnq_pkg.sv -f rtl/supervisor/supervisor.f nnq_sup_formal.sv --top nnq_sup_formal
+cover160:     read_slang --keep-hierarchy rtl/nnq_pkg.sv -f rtl/supervisor/supervisor.f nnq_sup_formal.sv --top nnq_sup_formal
 hierarchy -top nnq_sup_formal
 cutpoint t:nnq_sup_beat* t:nnq_sup_taps* t:nnq_sup_ratio* t:nnq_sup_quot* t:nnq_sup_disp* t:nnq_sup_grid*
 hierarchy -top nnq_sup_formal

@@ -43,7 +43,8 @@ module nnq_sup_grid
   localparam int unsigned NormW = 16;
   localparam int unsigned KeepW = NormW - 1;
   localparam int unsigned FracBits = 10;
-  localparam int unsigned ProdW = LIMIT_W + KeepW;
+  localparam int unsigned HalfW = LIMIT_W / 2;
+  localparam int unsigned PartW = HalfW + KeepW;
   localparam int unsigned DiffW = KeepW + FracBits + 1;
 
   // Window sums are kept in two parts, each one add stage wide
@@ -221,26 +222,27 @@ module nnq_sup_grid
   // Products (cycle t + 62)
   // ---------------------------------------------------------------------------
 
-  // Each limit times D' is left as a carry-save pair, whose two rows the
-  // compare adds. The product fits ProdW bits, so no carry leaves the rows.
-  typedef logic [LIMIT_W-1:0][ProdW-1:0] rows_t;
-  typedef logic [1:0][ProdW-1:0] pair_t;
+  // Each limit times D' is registered as the products of the limit's two
+  // halves, which the compare adds. A carry-save pair in their place was
+  // rebuilt by synthesis into another split of the same sum, which the
+  // equivalence proof cannot follow from an unknown start.
+  typedef struct packed {
+    logic [PartW-1:0] high;
+    logic [PartW-1:0] low;
+  } halves_t;
 
-  function automatic rows_t product_rows(logic [LIMIT_W-1:0] limit, logic [KeepW-1:0] dec);
-    rows_t rows;
-    for (int i = 0; i < LIMIT_W; i++) begin
-      rows[i] = limit[i] ? ProdW'(dec) << i : '0;
-    end
-    return rows;
+  function automatic halves_t product_halves(logic [LIMIT_W-1:0] limit, logic [KeepW-1:0] dec);
+    halves_t halves;
+    halves.high = PartW'(limit[LIMIT_W-1:HalfW]) * PartW'(dec);
+    halves.low  = PartW'(limit[HalfW-1:0]) * PartW'(dec);
+    return halves;
   endfunction
 
-  logic  [NNQ_POLS-1:0][KeepW-1:0] err_norm;
-  logic  [NNQ_POLS-1:0][KeepW-1:0] dec_norm;
-  pair_t [NNQ_POLS-1:0]            good_pair;
-  pair_t [NNQ_POLS-1:0]            keep_pair;
-  pair_t [NNQ_POLS-1:0]            good_pair_q;
-  pair_t [NNQ_POLS-1:0]            keep_pair_q;
-  logic  [NNQ_POLS-1:0][KeepW-1:0] err_norm_q;
+  logic    [NNQ_POLS-1:0][KeepW-1:0] err_norm;
+  logic    [NNQ_POLS-1:0][KeepW-1:0] dec_norm;
+  halves_t [NNQ_POLS-1:0]            good_prod_q;
+  halves_t [NNQ_POLS-1:0]            keep_prod_q;
+  logic    [NNQ_POLS-1:0][KeepW-1:0] err_norm_q;
 
   always_comb begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
@@ -249,30 +251,12 @@ module nnq_sup_grid
     end
   end
 
-  for (genvar pol = 0; pol < NNQ_POLS; pol++) begin : g_product
-    nnq_bf_csa #(
-        .ROWS_IN (LIMIT_W),
-        .ROWS_OUT(2),
-        .WIDTH   (ProdW)
-    ) u_good_csa (
-        .rows_i(product_rows(good_limit_q, dec_norm[pol])),
-        .rows_o(good_pair[pol])
-    );
-
-    nnq_bf_csa #(
-        .ROWS_IN (LIMIT_W),
-        .ROWS_OUT(2),
-        .WIDTH   (ProdW)
-    ) u_keep_csa (
-        .rows_i(product_rows(keep_limit_q, dec_norm[pol])),
-        .rows_o(keep_pair[pol])
-    );
-  end
-
   always_ff @(posedge clk) begin
-    good_pair_q <= good_pair;
-    keep_pair_q <= keep_pair;
-    err_norm_q  <= err_norm;
+    for (int pol = 0; pol < NNQ_POLS; pol++) begin
+      good_prod_q[pol] <= product_halves(good_limit_q, dec_norm[pol]);
+      keep_prod_q[pol] <= product_halves(keep_limit_q, dec_norm[pol]);
+    end
+    err_norm_q <= err_norm;
   end
 
   // ---------------------------------------------------------------------------
@@ -281,9 +265,10 @@ module nnq_sup_grid
 
   // 1024 E' > limit * D' exactly when 1024 E' - limit * D' - 1 is not
   // negative, so each compare is one three-operand add and its sign
-  function automatic logic above(logic [KeepW-1:0] err, pair_t product);
+  function automatic logic above(logic [KeepW-1:0] err, halves_t product);
     logic signed [DiffW-1:0] diff;
-    diff = DiffW'({err, FracBits'(0)}) - DiffW'(product[0]) - DiffW'(product[1]) - DiffW'(1);
+    diff = DiffW'({err, FracBits'(0)}) - (DiffW'(product.high) << HalfW) - DiffW'(product.low) -
+        DiffW'(1);
     return !diff[DiffW-1];
   endfunction
 
@@ -294,8 +279,8 @@ module nnq_sup_grid
 
   always_comb begin
     for (int pol = 0; pol < NNQ_POLS; pol++) begin
-      off_good[pol] = above(err_norm_q[pol], good_pair_q[pol]);
-      off_keep[pol] = above(err_norm_q[pol], keep_pair_q[pol]);
+      off_good[pol] = above(err_norm_q[pol], good_prod_q[pol]);
+      off_keep[pol] = above(err_norm_q[pol], keep_prod_q[pol]);
     end
   end
 
