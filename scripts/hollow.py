@@ -508,6 +508,7 @@ def cut(options):
     mapping = {
         "module": top.name,
         "glue": glue_name,
+        "cells": len(glue_cells),
         "ports": ports,
         "glue_ports": [{"name": name, "direction": direction,
                         "port_bit": bit_text(bit) if bit else None}
@@ -575,10 +576,13 @@ def fill(options):
     for wire in sorted(declared):
         lines.append(f"  wire {wire};")
 
-    lines.append(f"  {mapping['glue']} u_glue (")
-    lines.append(",\n".join(f"    .{port['name']}({port['port_bit'] or port['name']})"
-                            for port in mapping["glue_ports"]))
-    lines.append("  );")
+    # A unit without cells of its own is only wiring between its boxes, and
+    # the wrapper holds no glue
+    if mapping.get("cells", 1):
+        lines.append(f"  {mapping['glue']} u_glue (")
+        lines.append(",\n".join(f"    .{port['name']}({port['port_bit'] or port['name']})"
+                                for port in mapping["glue_ports"]))
+        lines.append("  );")
 
     for box in mapping["boxes"]:
         connections = []
@@ -600,7 +604,8 @@ def fill(options):
 
     with open(options.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"hollow fill {mapping['module']}: {len(mapping['boxes'])} boxes around {mapping['glue']}")
+    around = mapping["glue"] if mapping.get("cells", 1) else "no glue"
+    print(f"hollow fill {mapping['module']}: {len(mapping['boxes'])} boxes around {around}")
     return 0
 
 

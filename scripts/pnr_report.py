@@ -70,6 +70,21 @@ def read_results(path):
     return passed, failed
 
 
+def glue_cells(path):
+    """Cells of the glue whose proof is at path, None for a whole unit."""
+    map_path = os.path.join(os.path.dirname(path), "map.json")
+    if not os.path.exists(map_path):
+        return None
+    with open(map_path) as handle:
+        return json.load(handle).get("cells")
+
+
+def check_proof(unit, report):
+    if report["exit_code"] != 0 or report["verdict"] != "EQUIVALENT":
+        return [f"{unit}: equivalence {report['verdict']}"]
+    return []
+
+
 def check(unit, figures, report):
     faults = []
     if int(figures["cells"]) >= CELL_LIMIT:
@@ -80,9 +95,7 @@ def check(unit, figures, report):
     for name in ("setup_slack_WC", "hold_slack_BC"):
         if float(figures[name]) < 0:
             faults.append(f"{name} {figures[name]} ps")
-    if report["exit_code"] != 0 or report["verdict"] != "EQUIVALENT":
-        faults.append(f"equivalence {report['verdict']}")
-    return [f"{unit}: {fault}" for fault in faults]
+    return [f"{unit}: {fault}" for fault in faults] + check_proof(unit, report)
 
 
 def main():
@@ -104,8 +117,12 @@ def main():
         signoff = os.path.join(work, "reports", "asap7", top, "base", "6_signoff.rpt")
         equivalence = os.path.join(work, "eq", "report.json")
         try:
-            figures = read_signoff(signoff)
             report = read_equivalence(equivalence)
+            if glue_cells(equivalence) == 0:
+                faults += check_proof(unit, report)
+                rows.append(f"| {top} | no cells, not laid out | | | | | | | {report['verdict'].lower()} |")
+                continue
+            figures = read_signoff(signoff)
         except (OSError, ValueError) as error:
             faults.append(f"{unit}: {error}")
             rows.append(f"| {top} | missing | | | | | | | |")
