@@ -44,6 +44,10 @@ PNR_GLUE_DIR   = $(PNR_SYN_DIR)/glue
 PNR_LAYOUT_TOP = $(if $(PNR_BOXES),$(PNR_NAME),$(PNR_MODULE))
 PNR_LAYOUT_NET = $(if $(PNR_BOXES),$(PNR_GLUE_DIR)/glue.v,$(PNR_NETLIST))
 PNR_BOX_WORD   = $(subst $(space),$(comma),$(PNR_BOXES))
+# A unit whose own logic is only the wiring between its boxes has a glue of
+# no cells, which is not laid out. Its proof takes the wrapper alone.
+PNR_GLUE_EMPTY = $(if $(PNR_BOXES),$(filter 0,$(shell python3 -c 'import json, sys; \
+                   print(json.load(open(sys.argv[1])).get("cells", 1))' $(PNR_GLUE_DIR)/map.json 2>/dev/null)))
 REF_BOXES      = $(if $(PNR_BOXES),$(addprefix --blackbox ,$(PNR_BOXES)) --boxes-by-parameters)
 REF_RUN        = gatesyn ref --top $(PNR_MODULE) -D $(SYN_MACRO)=$(UNIT_BUILD) $(addprefix -G ,$(PNR_PARAMS)) \
                    $(REF_BOXES) -f $(SYN_FILELIST)
@@ -106,7 +110,7 @@ empty :=
 space := $(empty) $(empty)
 comma := ,
 
-.PHONY: pnr pnr-unit pnr-netlist pnr-layout pnr-eq pnr-retime pnr-report
+.PHONY: pnr pnr-unit pnr-netlist pnr-layout pnr-layout-none pnr-layout-flow pnr-eq pnr-retime pnr-report
 
 pnr-netlist:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit or slice, UNIT=timing"; exit 1; }
@@ -122,7 +126,13 @@ ifneq ($(PNR_BOXES),)
 	  $(if $(PNR_KEEP),--kept-out $(PNR_GLUE_DIR)/kept.v)
 endif
 
-pnr-layout:
+pnr-layout: $(if $(PNR_GLUE_EMPTY),pnr-layout-none,pnr-layout-flow)
+
+pnr-layout-none:
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	@echo "pnr $(PNR_NAME): the glue holds no cells, nothing to lay out"
+
+pnr-layout-flow:
 	@test -f $(PNR_LAYOUT_NET) || { echo "pnr $(PNR_NAME): no netlist $(PNR_LAYOUT_NET)"; exit 1; }
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS)
 	@cp $(PNR_LAYOUT_NET) $(PNR_RESULTS)/1_2_yosys.v
@@ -137,14 +147,15 @@ pnr-layout:
 # layout is checked inside a wrapper that fill writes from the map of the cut,
 # with the unit's name and ports, so a wrong map fails the proof.
 pnr-eq:
-	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr $(PNR_NAME): no routed netlist"; exit 1; }
+	@test -n "$(PNR_GLUE_EMPTY)" || test -f $(PNR_RESULTS)/6_final.v || { echo "pnr $(PNR_NAME): no routed netlist"; exit 1; }
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	@$(REF_RUN) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/findings.txt \
 	  > $(EQ_DIR)/ref.log 2>&1 || { echo "pnr $(PNR_NAME): reference FAILED"; exit 1; }
 ifneq ($(PNR_BOXES),)
 	@cp $(PNR_GLUE_DIR)/map.json $(EQ_DIR)/map.json
 	@python3 scripts/hollow.py fill --map $(EQ_DIR)/map.json --out $(EQ_DIR)/wrapper.v
-	@cat $(EQ_DIR)/wrapper.v $(if $(PNR_KEEP),$(PNR_GLUE_DIR)/kept.v) $(PNR_RESULTS)/6_final.v > $(EQ_DIR)/in/net.v
+	@cat $(EQ_DIR)/wrapper.v $(if $(PNR_KEEP),$(PNR_GLUE_DIR)/kept.v) $(if $(PNR_GLUE_EMPTY),,$(PNR_RESULTS)/6_final.v) \
+	  > $(EQ_DIR)/in/net.v
 else
 	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
 endif
