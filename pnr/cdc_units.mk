@@ -12,7 +12,7 @@ PNR_UNITS += cdc_fft_s1 cdc_fft_s2 cdc_ifft_s1 cdc_ifft_s2 cdc_split \
 # Slices of the multiply and the monitor, then the own logic of each sliced
 # unit and of the top level
 PNR_UNITS += cdc_combine_low cdc_combine_high cdc_monitor_slice cdc_mult_slice
-PNR_UNITS += cdc_combine_glue cdc_mult_glue cdc_monitor_glue cdc_top_glue
+PNR_UNITS += cdc_combine_glue cdc_mult_glue cdc_monitor_glue cdc_reset_sync cdc_top_glue
 
 # -----------------------------------------------------------------------------
 # Transform stages
@@ -65,12 +65,15 @@ PNR_BOXES_nnq_cdc_mult_glue      = nnq_cdc_mult_slice
 PNR_MODULE_nnq_cdc_monitor_glue  = nnq_cdc_monitor
 PNR_BOXES_nnq_cdc_monitor_glue   = nnq_cdc_monitor_slice
 
-# The reset synchronizer and the ready flop. Units given types by the top
-# level cannot be boxes and are kept as modules, with the stages and slices
-# inside them as boxes.
+# The reset synchronizer is laid out alone, as in the equalizer, and the top
+# glue keeps the ready flop. Units given types by the top level cannot be
+# boxes and are kept as modules, with the stages and slices inside them as
+# boxes.
+PNR_MODULE_nnq_cdc_reset_sync    = nnq_reset_sync
+PNR_PARAMS_nnq_cdc_reset_sync    =
 PNR_MODULE_nnq_cdc_top_glue      = nnq_cdc_top
-PNR_BOXES_nnq_cdc_top_glue       = nnq_cdc_engine nnq_cdc_bank nnq_cdc_split nnq_cdc_fft_stage \
-                                   nnq_cdc_mult_slice nnq_cdc_monitor_slice nnq_cdc_ifft_stage \
-                                   nnq_cdc_combine_slice
+PNR_BOXES_nnq_cdc_top_glue       = nnq_reset_sync nnq_cdc_engine nnq_cdc_bank nnq_cdc_split \
+                                   nnq_cdc_fft_stage nnq_cdc_mult_slice nnq_cdc_monitor_slice \
+                                   nnq_cdc_ifft_stage nnq_cdc_combine_slice
 PNR_KEEP_nnq_cdc_top_glue        = nnq_cdc_regs nnq_cdc_framer nnq_cdc_fft nnq_cdc_mult \
                                    nnq_cdc_monitor nnq_cdc_ifft nnq_cdc_output

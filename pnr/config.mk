@@ -39,7 +39,8 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # for the pins on its edges rather than for its cells. The supervisor's glue,
 # the top-level glue of both blocks and the compensator's combine glue hold a
 # few cells only, and their cores are kept wide enough for the power grid and
-# the hold buffers of their outputs.
+# the hold buffers of their outputs. So are the cores of the reset
+# synchronizer's two flops.
 GLUE_UTILIZATION_nnq_sup_taps_glue    = 35
 GLUE_UTILIZATION_nnq_butterfly_glue   = 20
 GLUE_UTILIZATION_nnq_tap_update_glue  = 18
@@ -48,6 +49,8 @@ GLUE_UTILIZATION_nnq_top_glue         = 2
 GLUE_UTILIZATION_nnq_cdc_mult_glue    = 25
 GLUE_UTILIZATION_nnq_cdc_top_glue     = 2
 GLUE_UTILIZATION_nnq_cdc_combine_glue = 2
+GLUE_UTILIZATION_nnq_reset_sync       = 2
+GLUE_UTILIZATION_nnq_cdc_reset_sync   = 2
 
 # The compensator's output stage carries a pin for every bit of a time
 # block, more than its cells' edges hold at the usual density
@@ -104,10 +107,10 @@ HOLD_BUFFER_CELLS_nnq_cdc_ifft_s1     = HB*xp67_ASAP7_75t_R
 HOLD_BUFFER_CELLS_nnq_cdc_ifft_s2     = HB*xp67_ASAP7_75t_R
 export HOLD_BUFFER_CELLS ?= $(HOLD_BUFFER_CELLS_$(PNR_NAME))
 
-# The compensator's stages and glue, and the equalizer's top-level glue,
-# pad nearly every output, more than one repair may insert, so their repair
-# runs in rounds
-ifneq ($(filter nnq_cdc_% nnq_top_glue,$(PNR_NAME)),)
+# The compensator's stages and glue, and the equalizer's top-level glue and
+# reset synchronizer, pad nearly every output, more than one repair may
+# insert, so their repair runs in rounds
+ifneq ($(filter nnq_cdc_% nnq_top_glue nnq_reset_sync,$(PNR_NAME)),)
 export HOLD_REPAIR_ROUNDS   = 4
 endif
 

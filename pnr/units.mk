@@ -12,7 +12,7 @@ PNR_UNITS ?= timing decision prbs_check snr_est regs error \
 # Slices that the glue layouts leave, then the own logic of each sliced unit
 PNR_UNITS += sup_energy_tap sup_energy_band sup_metrics
 PNR_UNITS += sup_taps_glue butterfly_glue ingest_glue supervisor_glue \
-             tap_update_glue freq_est_glue carrier_glue top_glue
+             tap_update_glue freq_est_glue carrier_glue reset_sync top_glue
 
 # -----------------------------------------------------------------------------
 # Slices with parameters of their own
@@ -106,14 +106,17 @@ PNR_MODULE_nnq_carrier_glue      = nnq_carrier
 PNR_BOXES_nnq_carrier_glue       = nnq_freq_est nnq_nco nnq_rotator nnq_phase_vv nnq_bps_cost \
                                    nnq_bps_search
 
-# The reset synchronizer and the ready flop. The units with type parameters
-# cannot be boxes and are kept as modules of their own instead, with their
-# own slices as boxes to keep the proof small.
+# The ready flop. The reset synchronizer is laid out alone and is a box
+# here, because the equivalence checker pairs no flop of the reference that
+# drives clears inside the same proof. The units with type parameters cannot
+# be boxes and are kept as modules of their own instead, with their own
+# slices as boxes to keep the proof small.
+PNR_PARAMS_nnq_reset_sync        =
 PNR_MODULE_nnq_top_glue          = nnq_top
-PNR_BOXES_nnq_top_glue           = nnq_timing nnq_butterfly nnq_error nnq_tap_update \
-                                   nnq_carrier nnq_snr_est nnq_prbs_check nnq_supervisor \
-                                   nnq_ingest_lane nnq_skew_engine nnq_regs_taps \
-                                   nnq_regs_counters
+PNR_BOXES_nnq_top_glue           = nnq_reset_sync nnq_timing nnq_butterfly nnq_error \
+                                   nnq_tap_update nnq_carrier nnq_snr_est nnq_prbs_check \
+                                   nnq_supervisor nnq_ingest_lane nnq_skew_engine \
+                                   nnq_regs_taps nnq_regs_counters
 PNR_KEEP_nnq_top_glue            = nnq_regs nnq_ingest nnq_decision
 
 # -----------------------------------------------------------------------------

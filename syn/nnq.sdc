@@ -65,29 +65,34 @@ set_load         4.0 $data_outputs
 
 # At either top level, rst_n only reaches the clear pins of the reset
 # synchronizer. It is asserted at any time and its release is re-timed by the
-# synchronizer's two flops, so no path from the port is timed. The top glue
-# layouts hold that synchronizer and take the same port.
-set top_designs {nnq_top nnq_cdc_top nnq_top_glue nnq_cdc_top_glue}
+# synchronizer's two flops, so no path from the port is timed. The
+# synchronizer is laid out alone and takes the same port as rst_ni.
+set top_designs {nnq_top nnq_cdc_top}
 set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "nnq_top"}]
 if {$design in $top_designs} {
   set_false_path -from [get_ports rst_n]
+} elseif {$design eq "nnq_reset_sync"} {
+  set_false_path -from [get_ports rst_ni]
 }
 
-# The synchronized reset leaves the top glue from a flop and fans out to every
-# other layout through a buffer tree of the top level, far longer than a wire
-# between neighbours. Its release gets a budget of its own that composes in
-# the same way, with the tree in place of the wire:
+# The synchronized reset leaves the synchronizer from a flop and fans out to
+# every other layout through a buffer tree of the top level, far longer than
+# a wire between neighbours. Its release gets a budget of its own that
+# composes in the same way, with the tree in place of the wire:
 #   reset_out_max + reset_in_max >= period - setup uncertainty + tree + skew
-# The top glue keeps 735 ps from its flop to the port and every other layout
-# 690 ps for its own tree to the clear pins. The top glue needs the larger
-# share because its reset outputs must also hold for out_min at BC, and a
-# chain of hold buffers is about 2.4 times slower at WC.
+# The synchronizer keeps 735 ps from its flop to the port and every other
+# layout 690 ps for its own tree to the clear pins. The synchronizer needs the
+# larger share because its output must also hold for out_min at BC, and a
+# chain of hold buffers is about 2.4 times slower at WC. The top glue takes
+# the synchronized reset on a port named after the synchronizer's output.
 set reset_tree             400.0
 set reset_out_max         1100.0
 set reset_in_max [expr {$clk_period - $clk_setup_uncertainty + $reset_tree + $border_skew - $reset_out_max}]
 
-if {$design in {nnq_top_glue nnq_cdc_top_glue}} {
-  set_output_delay -clock clk -max $reset_out_max [get_ports -quiet *_rst_n_*]
+if {$design eq "nnq_reset_sync"} {
+  set_output_delay -clock clk -max $reset_out_max [get_ports rst_no]
+} elseif {$design in {nnq_top_glue nnq_cdc_top_glue}} {
+  set_input_delay -clock clk -max $reset_in_max [get_ports -quiet *_rst_no_*]
 } elseif {$design ni $top_designs} {
   set_input_delay -clock clk -max $reset_in_max [get_ports -quiet rst_n]
 }
