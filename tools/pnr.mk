@@ -70,17 +70,7 @@ PNR_FLOW = cd $(PNR_WORK) && env -u MAKEFLAGS -u MAKELEVEL \
     -o $(PNR_RESULTS)/1_2_yosys.v \
     -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-# Reference of the RTL and job of the equivalence check. The top level's
-# glue of either block holds the reset synchronizer, whose second flop
-# drives every clear of the block. eqcheck finds no partner of its own for
-# that flop in the reference (control-hazard, exit 2), also with the glue
-# written into the wrapper under the names of the reference and with
-# controls: plain, so its job drops the control rule, and pulses on the
-# clears go unchecked there. The compensator's top glue ends the same way.
-# In the supervisor's glue the decision error sums have no reset, and from
-# any power-up state eqcheck pairs their bits with the wrong ones of the
-# reference and ends with no relation found (exit 2), so that proof starts
-# from two cycles of rst_n low.
+# Reference of the RTL and job of the equivalence check
 define EQ_JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -97,14 +87,8 @@ threads: $(PNR_CORES)
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 $(if $(wildcard $(PNR_STAGES)),hints: ['$(PNR_STAGES)'])
-$(if $(filter $(EQ_CONTROL_OFF),$(PNR_NAME)),control_rule: off)
-$(if $(filter $(EQ_FROM_RESET),$(PNR_NAME)),reset: {rst_n: 0})
-$(if $(filter $(EQ_FROM_RESET),$(PNR_NAME)),reset_cycles: 2)
 endef
 export EQ_JOB
-
-EQ_CONTROL_OFF := nnq_top_glue nnq_cdc_top_glue
-EQ_FROM_RESET  := nnq_supervisor_glue
 
 empty :=
 space := $(empty) $(empty)
