@@ -1060,16 +1060,18 @@ of the new budgets and from the first layouts under them.
        between neighbours, so its release was outside the composition.
      - medium
      - The reset has a budget of its own with 400 ps for that tree: 1100 ps
-       at the top glue's output and 1185 ps at every other layout's input.
-       The top glue takes the larger share because its reset outputs are
-       also padded for hold at BC, and a chain of buffers is about 2.4 times
-       slower at WC. The tree itself is a task of the block's integration.
+       at the output of the reset synchronizer's layout and 1185 ps at every
+       other layout's input. The synchronizer takes the larger share because
+       its output is also padded for hold at BC, and a chain of buffers is
+       about 2.4 times slower at WC. The tree itself is a task of the block's
+       integration.
      - Recovery and removal in every layout.
    * - 70
      - The top glue layouts timed their raw asynchronous rst_n as data.
      - low
-     - The false path from rst_n covers the top glue layouts.
-     - Layouts of nnq_top_glue and nnq_cdc_top_glue.
+     - The reset synchronizer of either block is laid out alone, and the
+       false path from its raw reset input covers that layout.
+     - Layouts of nnq_reset_sync and nnq_cdc_reset_sync.
    * - 71
      - With an input minimum delay of 0, every receiver padded its input
        paths behind its own clock tree of about 150 ps. The tap filter grew
