@@ -8,7 +8,9 @@ fails the run, and so does any figure that misses its limit."""
 
 import argparse
 import json
+import math
 import os
+import re
 import sys
 import xml.etree.ElementTree as ET
 
@@ -16,6 +18,10 @@ CORNERS = ("WC", "BC")
 SLACKS = tuple(f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold"))
 FIGURES = ("design", "cells", "unrouted_nets", "drc_violations", "port_delay_warnings") + SLACKS
 CELL_LIMIT = 40000
+PERIOD_PS = 1875.0
+
+# Job keys that would let a proof claim less than the others
+EASED_KEYS = ("control_rule", "reset", "reset_cycles", "constants", "settle_ticks")
 
 
 def read_signoff(path):
@@ -31,12 +37,28 @@ def read_signoff(path):
     return figures
 
 
+def read_period(path):
+    """Clock period of the constraints that the sign-off ran under"""
+    with open(path) as handle:
+        periods = re.findall(r"^create_clock\s.*-period\s+(\S+)", handle.read(), re.M)
+    if len(periods) != 1:
+        raise ValueError(f"{path}: {len(periods)} clocks")
+    return float(periods[0])
+
+
 def read_equivalence(path):
     with open(path) as handle:
         report = json.load(handle)
     for key in ("verdict", "exit_code"):
         if key not in report:
             raise ValueError(f"{path}: no {key}")
+
+    # Every proof runs the same job, with nothing let off
+    job_path = os.path.join(os.path.dirname(path), "job.yaml")
+    with open(job_path) as handle:
+        eased = [line.split(":", 1)[0] for line in handle if line.split(":", 1)[0].strip() in EASED_KEYS]
+    if eased:
+        raise ValueError(f"{job_path}: eased by {', '.join(eased)}")
 
     # A glue layout is proved inside the wrapper of its map, and the proof
     # must have compared every box of the map at its pins. Modules kept in
@@ -85,15 +107,20 @@ def check_proof(unit, report):
     return []
 
 
-def check(unit, figures, report):
+def check(unit, figures, report, period):
     faults = []
+    if period != PERIOD_PS:
+        faults.append(f"clock of {period} ps")
     if int(figures["cells"]) >= CELL_LIMIT:
         faults.append(f"{figures['cells']} cells")
     for name in ("unrouted_nets", "drc_violations", "port_delay_warnings"):
         if int(figures[name]) != 0:
             faults.append(f"{name} {figures[name]}")
+    # A slack rounded to -0.0 is negative, and one that is not finite or
+    # exceeds the period comes from a register without a clock
     for name in SLACKS:
-        if float(figures[name]) < 0:
+        slack = float(figures[name])
+        if figures[name].startswith("-") or not math.isfinite(slack) or slack > period:
             faults.append(f"{name} {figures[name]} ps")
     return [f"{unit}: {fault}" for fault in faults] + check_proof(unit, report)
 
@@ -123,11 +150,12 @@ def main():
                 rows.append(f"| {top} | no cells, not laid out | | | | | | | {report['verdict'].lower()} |")
                 continue
             figures = read_signoff(signoff)
+            period = read_period(os.path.join(os.path.dirname(signoff), "6_signoff.sdc"))
         except (OSError, ValueError) as error:
             faults.append(f"{unit}: {error}")
             rows.append(f"| {top} | missing | | | | | | | |")
             continue
-        faults += check(unit, figures, report)
+        faults += check(unit, figures, report, period)
         rows.append(f"| {top} | {int(figures['cells']):,} | {figures['setup_slack_WC']} "
                     f"| {figures['hold_slack_BC']} | {figures['setup_slack_BC']} | {figures['hold_slack_WC']} "
                     f"| {figures['unrouted_nets']} | {figures['drc_violations']} | {report['verdict'].lower()} |")
