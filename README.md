@@ -17,11 +17,15 @@ lock test, so that lock is neither kept nor gained on an output that has
 converged to a wrong combination of the inputs, and port budgets that
 compose across the borders of the layouts, with RTL changes that take the
 logic off the borders of the tap update, butterfly, carrier recovery,
-register file, supervisor state machine, top level and compensator layouts. The features below are built and tested
+register file, supervisor state machine, top level and compensator layouts.
+The frequency estimate's sub-block term and the reset synchronizer of each
+block are now layouts of their own, so that every layout of both blocks is
+proved equal to its RTL. The features below are built and tested
 at the top level, every target of the requirements stands beside its
 measured figure and the make target that measured it, and the known issues
-are listed at the end of the equalizer's part. The layouts of the changed
-budgets are not all run yet (section Layout).
+are listed at the end of the equalizer's part. `make synth` and `make pnr`
+pass on this revision for both blocks, and every layout is proved equal to
+its RTL under the same rules (section Layout).
 
 The repository also holds the first companion block, the chromatic-dispersion
 compensator `nnq_cdc_top` ([CD compensator](#cd-compensator)), which can run
@@ -153,8 +157,10 @@ the other six CPUs, and the machine was otherwise idle.
 | `make coverage` | The coverage list under Verilator, failing below 90% of lines or branches or on a cover point of the test plan not hit |
 | `make formal` | The supervisor and tap update proofs (see `formal/README.rst`) |
 | `make synth-layout` | Synthesis of the layout build |
-| `make synth` | Synthesis of the default build (a long run) |
-| `make pnr` | Layout and equivalence of every unit and slice of `pnr/units.mk`, netlist tests, results table (a long run outside CI) |
+| `make synth` | Synthesis of the default builds of both blocks (a long run outside CI) |
+| `make synth-default` | Synthesis of the equalizer's default build alone |
+| `make pnr` | `make pnr-block` for the equalizer, then for the compensator (a long run outside CI) |
+| `make pnr-block` | Layout and equivalence of every unit and slice of `pnr/units.mk`, a new netlist of the layout build, netlist tests, results table |
 
 The tools behind each target, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
@@ -201,8 +207,10 @@ load), so they measure the register reset values.
 | Cover points of the test plan | every one hit | 87 of 87 | `make coverage` |
 | Formal properties | proved | 22 supervisor properties (3 of them helpers of the window count) and 4 tap update properties proved unbounded, each also a concurrent assertion run in every simulation | `make formal` |
 | Mutants (deliberate test bugs) | 30 or more, each caught, proved equivalent or waived (two waivers at most) | 48 rows, 25 of them in control logic: 39 caught by their test, 7 proved equivalent, 2 waived | `make mutants` |
-| Layout build (P = 4), slow corner, 1875 ps | met | 1,085,296 cells, met with 5 ps to spare by the synthesizer's estimate of the layout (high effort), on the RTL of commit e0cec1b, which differs from this revision only by assertions that synthesis does not read | `make synth-layout` |
-| Default build (P = 48), slow corner, 1875 ps | met | 5,963,450 cells, missed by 17 ps by the synthesizer's estimate (high effort) | `make synth` |
+| Layout build (P = 4), slow corner, 1875 ps | met | 1,088,457 cells, met with 20 ps to spare by the synthesizer's estimate of the layout (high effort) | `make synth-layout` (part of `make pnr`) |
+| Layout of the layout build, unit by unit and slice by slice, under port budgets that compose between layouts | every net routed, no router DRC, no negative setup or hold slack at WC or BC, each routed netlist proved equal | all 45 layouts (section Layout): every net routed, no router DRC, no negative slack, three of them with the platform's hold buffers; all 45 proved equal | `make pnr` |
+| Netlist of the layout build | leaves reset from X with every control output known, passes one top-level test | both, on the netlist of this revision: gate_reset_x and gate_model_p4 | `make pnr` (`make pnr-gate`) |
+| Default build (P = 48), slow corner, 1875 ps | met | 7,172,398 cells, missed by 21 ps by the synthesizer's estimate (high effort), latest path from the ingest lane's loss-of-signal low flag to its output | `make synth-default` (part of `make synth`) |
 | Build without 16QAM (P = 48) | synthesizes, 1875 ps | 4,627,120 cells, missed by 15 ps by the estimate (medium effort) | `make synth-no16qam SYN_EFFORT=medium` |
 | Build without the PRBS checker (P = 48) | synthesizes, 1875 ps | 6,097,053 cells, missed by 23 ps by the estimate (medium effort) | `make synth-noprbs SYN_EFFORT=medium` |
 | Paths across slice borders (P = 48), 1875 ps | met | butterfly alone met with 162 ps to spare; in the ingest and the tap update alone the border paths meet but for the rebuild path between two tap filters (-6 ps), and the units as a whole miss by 91 ps (skew engine) and 33 ps (gradient slice) (medium effort) | `make synth-borders SYN_EFFORT=medium` |
@@ -230,7 +238,7 @@ second at P = 48.
 
 ## Layout
 
-The layout build (P = 4, `NNQ_CFG_LAYOUT`) has 1,085,296 cells by
+The layout build (P = 4, `NNQ_CFG_LAYOUT`) has 1,088,457 cells by
 `make synth-layout`, far more than one layout may hold (40,000 cells), so
 `make pnr` lays it out unit by unit and the larger units slice by slice.
 Each unit or slice is synthesized alone with the parameters it has in the
@@ -247,11 +255,11 @@ delays (992.5 ps each) add up to the period less the setup uncertainty plus
 them, which leaves each side 842.5 ps. For hold the sender holds its outputs
 237.5 ps past the edge and the receiver takes its inputs as changing 187.5
 ps after it, which leaves the same 50 ps of skew. A path from an input
-straight to an output cannot meet these budgets, and the known issues list
-the layouts that still have one. The synchronized reset crosses the top
-level's buffer tree from the top glue to every other layout and has a budget
-of its own, with 400 ps for that tree (1100 ps at the top glue's output, 1185
-ps at every other layout's `rst_n`). The wiring, the skew and the reset tree
+straight to an output cannot meet these budgets, and no layout has one.
+The synchronized reset crosses the top level's buffer tree from the reset
+synchronizer's layout to every other layout and has a budget of its own,
+with 400 ps for that tree (1100 ps at the synchronizer's output, 1185 ps at
+the reset input of every other layout). The wiring, the skew and the reset tree
 are budgets for the block's integration, which no layout of this repository
 measures. The units, slices and their parameters are listed in
 `pnr/units.mk`, and `make pnr-unit UNIT=NAME` runs one of them.
@@ -261,13 +269,13 @@ build. Cells in the build are those of `make synth-layout`.
 
 | Unit | Cells in the build | Laid out (instances) | Not laid out |
 |---|---|---|---|
-| Timing, decision, PRBS checker, SNR estimate, registers, error | 68,963 | each whole unit (1) | nothing |
-| Ingest | 65,191 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1), `nnq_ingest_glue` (1) | nothing |
-| Butterfly | 181,723 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
-| Tap update | 312,725 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
-| Supervisor | 122,136 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_metrics` (1), `nnq_sup_taps_glue` with the bank copy, the DC gains and the band filter (1), `nnq_supervisor_glue` (1) | nothing |
-| Carrier recovery | 334,513 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_fine`, its sub-block term (1), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
-| Top level and reset synchronizer | 45 | `nnq_top_glue` (1) | nothing |
+| Timing, decision, PRBS checker, SNR estimate, registers, error | 69,089 | each whole unit (1) | nothing |
+| Ingest | 65,492 | `nnq_ingest_lane` (4), `nnq_skew_engine` (1), `nnq_ingest_glue` (1) | nothing |
+| Butterfly | 182,547 | `nnq_bf_slice`, one symbol (8), `nnq_butterfly_glue` (1) | nothing |
+| Tap update | 312,947 | `nnq_grad_slice` of 7 and of 8 taps (4 each), `nnq_tap_filter` with and without the center spike (2 each), `nnq_grad_select` (1), `nnq_tap_update_glue` with the tap bank's own logic (1) | nothing |
+| Supervisor | 121,894 | `nnq_sup_beat`, `nnq_sup_accum`, `nnq_sup_ratio`, `nnq_sup_fsm` (1 each), `nnq_sup_quot` of the correlation, determinant and walk tests (1 each), `nnq_sup_disp` (2), `nnq_sup_energy` of the raw and of the in-band taps (1 each), `nnq_sup_metrics` (1), `nnq_sup_taps_glue` with the bank copy, the DC gains and the band filter (1), `nnq_supervisor_glue` (1) | nothing |
+| Carrier recovery | 336,443 | `nnq_freq_est_pol`, one polarization of the frequency estimate (2), `nnq_freq_est_fine`, its sub-block term (1), `nnq_freq_est_glue` (1), `nnq_nco` (1), `nnq_phase_vv` (2), `nnq_rotator` for the frequency and for the phase (1 each), `nnq_bps_cost` of each group of test phases (2 each), `nnq_bps_search` (2), `nnq_carrier_glue` with `nnq_unwrap` (2), the delay lines and the phase search's own registers (1) | nothing |
+| Top level and reset synchronizer | 45 | `nnq_reset_sync` (1), `nnq_top_glue` (1) | nothing |
 
 A unit built from slices is laid out as its slices and its own logic, the
 glue layout `nnq_UNIT_glue`. The unit is synthesized with its slice modules
@@ -285,9 +293,11 @@ wrapper from the map with the unit's name and ports, which instantiates the
 routed glue and the boxes, and the equivalence checker proves it equal to
 the unit's RTL with the same boxes, compared at their pins. A wrong map
 therefore fails the proof. The registers, ingest and decision units take
-type parameters and cannot be boxes, so the top level's glue (the reset
-synchronizer and the ready flop) is proved together with their own logic as
-synthesized, with their slices as boxes. A sliced unit can itself be a box
+type parameters and cannot be boxes, so the top level's glue (the ready
+flop) is proved together with their own logic as synthesized, with their
+slices as boxes. The reset synchronizer is laid out alone and is a box of the
+top glue, because the equivalence checker finds no partner in the reference
+for a flop that drives the clears inside the same proof. A sliced unit can itself be a box
 of another glue layout. The frequency estimate is a box of the carrier
 recovery's glue, and its own glue layout holds its logic around its two
 polarization slices and its sub-block slice (`nnq_freq_est_fine`), so each
@@ -308,92 +318,83 @@ in-band energy slice need more delay per buffer than the plain buffers give,
 and their repair may use the platform's hold buffers (HB1xp67 to HB4xp67),
 which the platform's list of barred cells otherwise excludes. Their router
 DRC is 0, but the choice is a setting of this repository that the platform's
-owner should confirm. The top level's glue holds a few cells only, so its
-core is kept wide and its repair runs in rounds, as the compensator's do.
+owner should confirm. The top level's glue and the reset synchronizer hold
+a few cells only, so their cores are kept wide and their repair runs in
+rounds, as the compensator's do.
 
-The results are listed below. Each row was run by `make pnr-unit
-UNIT=NAME` (its own synthesis, the layout and the equivalence proof), at
-most two at a time, and timed again by `make pnr-retime UNIT=NAME` under the
-budgets above. `make pnr` was not run as one command. Each figure is
-measured on the routed design with extracted parasitics, at 1875 ps, at the
-WC corner (0.63 V, 100 C) and the BC corner (0.77 V, 25 C). Setup is
-required at WC and hold at BC, and the other two columns are given for
-reference. Cells are the logic cells after layout, without fillers and taps,
-hold buffers included. Every row has 0 unrouted nets and 0 router DRC
-violations, and every routed netlist was proved equal to its RTL, that of
-nnq_supervisor_glue from two cycles of reset (known issues). Every row meets
-setup at WC and hold at BC.
+The results are listed below. They come from one run of `make synth` and
+then `make pnr` on a clean checkout of revision 83ac70b on 8 CPUs, which
+took 37 and 107 minutes for both blocks. Its RTL, constraints and layout
+settings are those of this revision. The checks of the table script were
+tightened after that run, and the new script passed over the same results
+of both blocks. `make pnr` fails if any unit is missing
+from the table or any figure misses its limit: a clock other than 1875 ps,
+a cell count of 40,000 or more, an unrouted net, a router DRC violation, a
+port without a minimum or a maximum delay, negative setup or hold slack at
+either corner, a proof that is not equivalent or whose job lets anything
+off, or a netlist test that fails. Each figure is measured on the routed
+design with extracted parasitics, at 1875 ps, at the WC corner (0.63 V,
+100 C) and the BC corner (0.77 V, 25 C). Cells are the logic cells after
+layout, without fillers and taps, hold buffers included. Every row has 0
+unrouted nets and 0 router DRC violations, and every routed netlist is
+proved equal to its RTL from any power-up state under the same job.
 
-The layouts of nnq_tap_filter_spike, nnq_tap_filter_zero,
-nnq_butterfly_glue, nnq_bf_slice, nnq_sup_ratio,
-nnq_sup_quot_corr, nnq_sup_energy_tap, nnq_sup_energy_band,
-nnq_bps_cost_g0 to g3 and nnq_grad_select ran on the RTL of revision
-86b8b42 under an earlier reset budget (1600 and 685 ps). Their RTL, with
-every module and package under it, is unchanged in this revision but for
-declarations that none of them uses, and `make pnr-retime` gave the figures
-of their own sign-off again, but for setup at BC of nnq_butterfly_glue
-(531.8 ps before). Synthesized again on this revision, each of their netlists
-was the same, byte for byte, as the one its layout began from.
+| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Unrouted nets | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| nnq_timing | 5,574 | 186.4 | 23.5 | 527.9 | 62.7 | 0 | 0 | equivalent |
+| nnq_decision | 4,075 | 44.6 | 22.0 | 467.4 | 67.9 | 0 | 0 | equivalent |
+| nnq_prbs_check | 1,848 | 207.7 | 24.6 | 545.1 | 72.4 | 0 | 0 | equivalent |
+| nnq_snr_est | 22,201 | 206.0 | 21.1 | 535.6 | 55.5 | 0 | 0 | equivalent |
+| nnq_regs | 36,551 | 194.6 | 9.3 | 515.7 | 46.3 | 0 | 0 | equivalent |
+| nnq_error | 27,820 | 61.9 | 9.4 | 489.5 | 42.2 | 0 | 0 | equivalent |
+| nnq_sup_quot_walk | 644 | 27.0 | 26.3 | 449.7 | 77.8 | 0 | 0 | equivalent |
+| nnq_sup_quot_det | 642 | 36.6 | 26.1 | 454.3 | 70.9 | 0 | 0 | equivalent |
+| nnq_sup_quot_corr | 676 | 32.0 | 26.3 | 442.3 | 73.4 | 0 | 0 | equivalent |
+| nnq_nco | 2,037 | 234.7 | 23.8 | 558.7 | 73.6 | 0 | 0 | equivalent |
+| nnq_skew_engine | 1,510 | 147.0 | 23.0 | 513.7 | 65.3 | 0 | 0 | equivalent |
+| nnq_sup_fsm | 1,750 | 20.5 | 29.2 | 446.4 | 75.2 | 0 | 0 | equivalent |
+| nnq_sup_disp | 1,535 | 31.3 | 23.3 | 453.0 | 69.8 | 0 | 0 | equivalent |
+| nnq_grad_select | 15,698 | 16.5 | 3.8 | 435.3 | 103.4 | 0 | 0 | equivalent |
+| nnq_phase_vv | 8,058 | 73.1 | 21.7 | 475.7 | 68.2 | 0 | 0 | equivalent |
+| nnq_sup_ratio | 9,538 | 80.4 | 20.2 | 483.1 | 34.0 | 0 | 0 | equivalent |
+| nnq_sup_accum | 14,868 | 29.6 | 18.7 | 442.1 | 55.6 | 0 | 0 | equivalent |
+| nnq_rotator_phase | 12,675 | 247.5 | 20.0 | 557.4 | 65.3 | 0 | 0 | equivalent |
+| nnq_rotator_freq | 13,505 | 252.0 | 20.5 | 559.4 | 46.7 | 0 | 0 | equivalent |
+| nnq_ingest_lane | 17,435 | 158.7 | 21.5 | 516.5 | 38.3 | 0 | 0 | equivalent |
+| nnq_freq_est_pol | 26,142 | 111.3 | 15.9 | 504.4 | 42.5 | 0 | 0 | equivalent |
+| nnq_freq_est_fine | 11,419 | 157.1 | 24.0 | 512.1 | 50.9 | 0 | 0 | equivalent |
+| nnq_tap_filter_spike | 39,191 | 48.0 | 8.6 | 435.8 | 42.9 | 0 | 0 | equivalent |
+| nnq_tap_filter_zero | 38,538 | 45.9 | 5.1 | 441.2 | 41.6 | 0 | 0 | equivalent |
+| nnq_bf_slice | 28,394 | 70.9 | 26.2 | 472.6 | 65.2 | 0 | 0 | equivalent |
+| nnq_sup_beat | 32,803 | 184.5 | 13.3 | 522.6 | 46.7 | 0 | 0 | equivalent |
+| nnq_grad_slice_t7 | 30,245 | 239.3 | 20.9 | 543.3 | 37.4 | 0 | 0 | equivalent |
+| nnq_grad_slice_t8 | 34,664 | 251.2 | 15.3 | 549.0 | 43.8 | 0 | 0 | equivalent |
+| nnq_sup_energy_tap | 32,426 | 113.2 | 7.0 | 493.2 | 56.7 | 0 | 0 | equivalent |
+| nnq_sup_energy_band | 39,032 | 34.3 | 1.4 | 468.5 | 57.0 | 0 | 0 | equivalent |
+| nnq_sup_metrics | 26,102 | 63.7 | 8.2 | 476.2 | 53.4 | 0 | 0 | equivalent |
+| nnq_sup_taps_glue | 26,000 | 211.5 | 10.1 | 534.2 | 47.2 | 0 | 0 | equivalent |
+| nnq_butterfly_glue | 21,609 | 204.7 | 8.5 | 528.0 | 42.9 | 0 | 0 | equivalent |
+| nnq_ingest_glue | 6,459 | 59.1 | 20.1 | 465.5 | 59.6 | 0 | 0 | equivalent |
+| nnq_supervisor_glue | 5,293 | 262.5 | 17.2 | 564.0 | 47.1 | 0 | 0 | equivalent |
+| nnq_tap_update_glue | 24,706 | 272.0 | 7.3 | 546.8 | 55.9 | 0 | 0 | equivalent |
+| nnq_freq_est_glue | 8,574 | 81.3 | 22.5 | 486.5 | 48.4 | 0 | 0 | equivalent |
+| nnq_carrier_glue | 28,898 | 259.3 | 13.5 | 549.0 | 45.9 | 0 | 0 | equivalent |
+| nnq_reset_sync | 21 | 155.9 | 26.7 | 461.4 | 83.4 | 0 | 0 | equivalent |
+| nnq_top_glue | 17 | 219.2 | 24.4 | 561.7 | 151.4 | 0 | 0 | equivalent |
+| nnq_bps_search | 33,587 | 151.0 | 19.2 | 498.3 | 40.2 | 0 | 0 | equivalent |
+| nnq_bps_cost_g0 | 24,529 | 79.6 | 18.4 | 481.7 | 61.6 | 0 | 0 | equivalent |
+| nnq_bps_cost_g1 | 24,013 | 93.2 | 18.0 | 491.8 | 63.7 | 0 | 0 | equivalent |
+| nnq_bps_cost_g2 | 22,674 | 139.3 | 17.0 | 509.9 | 61.3 | 0 | 0 | equivalent |
+| nnq_bps_cost_g3 | 24,584 | 126.4 | 15.1 | 496.5 | 64.4 | 0 | 0 | equivalent |
 
-| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Equivalence |
-|---|---|---|---|---|---|---|
-| nnq_tap_filter_spike | 38,217 | 50.0 | 6.8 | 430.3 | 42.6 | equivalent |
-| nnq_tap_filter_zero | 38,615 | 38.0 | 10.2 | 431.7 | 38.6 | equivalent |
-| nnq_tap_update_glue | 24,706 | 272.0 | 7.3 | 546.8 | 55.9 | equivalent |
-| nnq_butterfly_glue | 22,045 | 206.0 | 6.4 | 512.2 | 44.0 | equivalent |
-| nnq_carrier_glue | 28,894 | 256.8 | 10.9 | 553.1 | 41.1 | equivalent |
-| nnq_bf_slice | 28,394 | 70.9 | 26.2 | 472.6 | 65.2 | equivalent |
-| nnq_phase_vv | 8,058 | 73.1 | 21.7 | 475.7 | 68.2 | equivalent |
-| nnq_sup_ratio | 9,533 | 65.3 | 22.0 | 477.2 | 48.2 | equivalent |
-| nnq_sup_quot_corr | 676 | 34.6 | 24.5 | 439.9 | 73.4 | equivalent |
-| nnq_sup_energy_tap | 32,426 | 113.2 | 7.0 | 493.2 | 56.7 | equivalent |
-| nnq_sup_energy_band | 39,032 | 34.3 | 1.4 | 468.5 | 57.0 | equivalent |
-| nnq_sup_metrics | 26,102 | 63.7 | 8.2 | 476.2 | 53.4 | equivalent |
-| nnq_sup_taps_glue | 26,000 | 211.5 | 10.1 | 534.2 | 47.2 | equivalent |
-| nnq_bps_cost_g0 | 24,529 | 79.6 | 18.4 | 481.7 | 61.6 | equivalent |
-| nnq_bps_cost_g1 | 24,013 | 93.2 | 18.0 | 491.8 | 63.7 | equivalent |
-| nnq_bps_cost_g2 | 22,674 | 139.3 | 17.0 | 509.9 | 61.3 | equivalent |
-| nnq_bps_cost_g3 | 24,584 | 126.4 | 15.1 | 496.5 | 64.4 | equivalent |
-| nnq_grad_select | 15,698 | 16.5 | 3.8 | 435.3 | 103.4 | equivalent |
-| nnq_grad_slice_t7 | 30,245 | 239.3 | 20.9 | 543.3 | 37.4 | equivalent |
-| nnq_grad_slice_t8 | 34,664 | 251.2 | 15.3 | 549.0 | 43.8 | equivalent |
-| nnq_sup_beat | 32,612 | 178.1 | 15.1 | 512.7 | 55.3 | equivalent |
-| nnq_error | 27,820 | 61.9 | 9.4 | 489.5 | 42.2 | equivalent |
-| nnq_rotator_phase | 12,675 | 247.5 | 20.0 | 557.4 | 65.3 | equivalent |
-| nnq_rotator_freq | 13,505 | 252.0 | 20.5 | 559.4 | 46.7 | equivalent |
-| nnq_bps_search | 33,189 | 139.1 | 18.6 | 437.0 | 45.7 | equivalent |
-| nnq_timing | 5,530 | 185.1 | 23.3 | 529.4 | 58.1 | equivalent |
-| nnq_decision | 4,048 | 43.7 | 21.7 | 468.4 | 66.1 | equivalent |
-| nnq_prbs_check | 1,849 | 209.9 | 23.9 | 542.6 | 72.1 | equivalent |
-| nnq_sup_quot_walk | 652 | 31.8 | 25.8 | 451.9 | 77.5 | equivalent |
-| nnq_sup_quot_det | 642 | 36.6 | 26.1 | 454.3 | 70.9 | equivalent |
-| nnq_nco | 2,037 | 234.7 | 23.8 | 558.7 | 73.6 | equivalent |
-| nnq_skew_engine | 1,510 | 147.0 | 23.0 | 513.7 | 65.3 | equivalent |
-| nnq_sup_disp | 1,535 | 31.3 | 23.3 | 453.0 | 69.8 | equivalent |
-| nnq_snr_est | 22,201 | 206.0 | 21.1 | 535.6 | 55.5 | equivalent |
-| nnq_regs | 36,412 | 189.5 | 9.9 | 512.3 | 47.7 | equivalent |
-| nnq_sup_fsm | 1,750 | 20.5 | 29.2 | 446.4 | 75.2 | equivalent |
-| nnq_ingest_lane | 17,394 | 160.4 | 20.0 | 515.5 | 38.5 | equivalent |
-| nnq_ingest_glue | 6,370 | 49.1 | 21.7 | 461.8 | 61.7 | equivalent |
-| nnq_top_glue | 39 | 129.0 | 27.6 | 455.4 | 85.3 | equivalent |
-| nnq_sup_accum | 14,868 | 29.6 | 18.7 | 442.1 | 55.6 | equivalent |
-| nnq_supervisor_glue | 5,405 | 260.2 | 18.1 | 567.1 | 48.5 | equivalent from reset |
-| nnq_freq_est_pol | 26,458 | 130.8 | 18.6 | 497.1 | 41.8 | equivalent |
-| nnq_freq_est_fine | 11,419 | 157.1 | 24.0 | 512.1 | 50.9 | equivalent |
-| nnq_freq_est_glue | 8,574 | 81.3 | 22.5 | 486.5 | 48.4 | equivalent |
-
-nnq_freq_est_pol was laid out under the reset budget before this
-revision's (885 ps at `rst_n`), `make pnr-retime` gave the figures of its
-own sign-off again, and synthesized again on this revision its netlist was
-the same, byte for byte. nnq_phase_vv, nnq_freq_est_fine and
-nnq_freq_est_glue were laid out on the RTL of this revision, because the
-CORDIC that the phase estimator shares with the frequency estimate keeps
-flops only for the bits of a stage that can change (see the known issue on
-the layout budgets). The decision error unit nnq_sup_grid lies in the
-supervisor's glue layout. Synthesized alone under these budgets, no unit or
-slice of the table has a path from an input to an output. The rows were run
-in several build folders, and `make pnr-report` was run over each folder's
-rows but not over all of them at once.
+The decision error unit nnq_sup_grid lies in the supervisor's glue layout.
+Synthesized alone under these budgets, no unit or slice of the table has a
+path from an input to an output. The lists of `pnr/units.mk` and
+`pnr/cdc_units.mk` are kept by hand: `make pnr` checks the layouts they name,
+not that they cover the hierarchy of the build. A comparison by hand with
+the hierarchy of both layout builds and the parameters of every box found
+every instance covered, on the lists before nnq_freq_est_fine and the reset
+synchronizers were added.
 
 The netlist of `make synth-layout` runs in the simulator on the platform's
 cell models (`make pnr-gate`, `dv/gate/testlist`). Started from an unknown
@@ -402,16 +403,10 @@ state, with unknown data inputs, it must leave reset with `out_valid_o`,
 known for 200 clocks (gate_reset_x). It must also pass top_model_p4
 bit-exact against the reference model at a scale of 0.05 (gate_model_p4),
 shorter than the CI's 0.25 because the netlist runs at about 0.8 seconds
-per clock. Both tests ran, one at a time by the recipe of `make pnr-gate`,
-on the netlist that `make synth-layout` gave from the RTL of commit e0cec1b.
-The RTL of this revision differs from it by assertions that synthesis does
-not read, and by the frequency estimate's sub-block slice and the CORDIC's
-stage flops (known issues), which leave the outputs of the carrier recovery
-unchanged in the unit and top-level tests. The netlist tests were not run
-again on this revision. gate_model_p4 took 22 minutes for 5,069 ns of
-simulated time. One simulation of the netlist takes up to 19 GB of memory
-while the netlist is elaborated and about 9 GB after, so the two tests run
-one at a time. The results are listed below.
+per clock. `make pnr` synthesizes the layout build anew and runs both
+tests, one at a time, because one simulation of the netlist takes up to 19
+GB of memory while the netlist is elaborated. The results of that run are
+listed below.
 
 | Netlist test | Result |
 |---|---|
@@ -427,18 +422,17 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 
 | Item | State |
 |---|---|
-| Timing of the P = 48 builds | After two rounds of fixes the default build misses 1875 ps by 17 ps by the estimate (high effort), and the builds without 16QAM and without the PRBS checker by 15 and 23 ps (medium effort). Every remaining path crosses the border of a kept unit: the status outputs of the SNR estimate, supervisor and timing loop into the register file (-10 to -23 ps), and the configuration outputs of the register file into the timing loop, supervisor, ingest lanes and tap filters (-2 to -10 ps). The fix needs a register on the far side of each crossing, in those units. The layout build (P = 4) meets 1875 ps. A further round registered every status word inside the register file, registered the configuration at the input of the ingest lanes, timing loop, tap update and supervisor (each field read one cycle earlier), and moved the rebuild to the last select of the accumulators. On that RTL the default build missed by 19 ps (6,045,956 cells, high effort): the ingest lane's low flag of the loss-of-signal detector (-18.7 ps), the lane's coefficient fan-out into the fractional-delay products (-13.2 ps), configuration into the timing loop (-9.2 ps), the status select in front of the read data (-7.5 ps), the active set into the configuration outputs (-6.4 ps) and the rebuild between two tap filters (-5.8 ps). Because that round moved visible cycles without closing timing, only its pipelined skew engine, which moves none, is part of this revision. |
+| Timing of the P = 48 builds | On this revision the default build misses 1875 ps by 21 ps by the estimate (7,172,398 cells, high effort, `make synth`), with its latest path from the ingest lane's loss-of-signal low flag to the lane's output. `make synth` reports the miss and does not fail on it. On the release revision it missed by 17 ps (high effort), and the builds without 16QAM and without the PRBS checker by 15 and 23 ps (medium effort). Every remaining path crosses the border of a kept unit: the status outputs of the SNR estimate, supervisor and timing loop into the register file (-10 to -23 ps), and the configuration outputs of the register file into the timing loop, supervisor, ingest lanes and tap filters (-2 to -10 ps). The fix needs a register on the far side of each crossing, in those units. The layout build (P = 4) meets 1875 ps. A further round registered every status word inside the register file, registered the configuration at the input of the ingest lanes, timing loop, tap update and supervisor (each field read one cycle earlier), and moved the rebuild to the last select of the accumulators. On that RTL the default build missed by 19 ps (6,045,956 cells, high effort): the ingest lane's low flag of the loss-of-signal detector (-18.7 ps), the lane's coefficient fan-out into the fractional-delay products (-13.2 ps), configuration into the timing loop (-9.2 ps), the status select in front of the read data (-7.5 ps), the active set into the configuration outputs (-6.4 ps) and the rebuild between two tap filters (-5.8 ps). Because that round moved visible cycles without closing timing, only its pipelined skew engine, which moves none, is part of this revision. |
 | Slice borders at P = 48 | In the tap update built alone the rebuild path between two tap filters missed by 6 ps and the gradient slice sum by 33 ps. The skew engine is now pipelined (operand split into two half products, three coefficients interleaved, a run still done well before the swap at t_a + 128): alone at P = 4 it meets with 208 ps to spare (`make synth-unit UNIT=skew_engine`, medium effort). The ingest alone at P = 48 was not synthesized again on this RTL. With the configuration registers of the second round it missed by 8 ps (was 91), on the fan-out of the lane's gain register into its multiply. The tap update alone was not synthesized again. |
-| Proofs of two glue layouts | The equivalence checker finds no partner for the reset synchronizer's second flop of the top level's glue and gives no answer under its rule against pulses on clears, so that one proof runs without the rule and does not check pulses on the reset net. In the supervisor's glue the decision error sums have no reset, and from any power-up state the checker paired their bits with the wrong ones of the RTL and found no relation (no answer), so that proof starts from two cycles of reset and says nothing of the cycles before. |
 | 16QAM rotation step under lock | top_qam_polstep_p4 and top_qam_polstep run seed 1 and a 20-degree step. On the model, with the 16QAM error radius-directed from the first good window, none of the 24 runs (seeds 1 to 4, steps of 15, 20 and 25 degrees, P = 4 and 48) exceeds a bit error ratio of 1e-3 in a window after the relock, and every run drops lock 1.5 windows after the step and relocks within 3,840 symbols at P = 4 and 39,936 at P = 48 without a restart. Under the constant-modulus error up to lock, 4 of the 12 runs at P = 4 did, in one window right after the relock (0.18 to 0.28 %), and no limit of the decision error separates such windows from clean ones. After a step of 10 degrees, 3 of 4 seeds at P = 4 keep lock and re-converge under it through windows of 0.05 to 0.94 % bit errors (seeds 2 to 4, three to eight windows), which no test row covers. The 10-degree step at P = 48 and 16QAM below 18 dB were not measured. The walk test never fired during a relock on this channel at the reset T_WALK (the walk centroid stays below 0.04 tap in the windows after the step of seeds 1 to 20, against 0.75 tap), so the rows with a re-center in the relock force it with a T_WALK write, and a relock in which it fires on its own was not seen. A decision that re-centers and gains lock sets LOCK in the cycle of the re-center, so when that re-center wraps, the first beat under lock carries its one-symbol slip, flagged in its tag (specification section 6.4). On the model 14 of the 24 forced runs at 20 degrees and 13 of 24 at 35 degrees had bit errors after the relock (146 and 130 in all), below the bound of 1e-3 in every window, and in the run that was traced they all fell in that first beat. |
 | Noiseless 16QAM gap channel, slow seed | The 16QAM error is radius-directed from the first good window (specification section 6.3), so the seeds that left symbol errors before lock on the noiseless gap channel (22, 24 and 29 of seeds 1 to 40 on the bit-exact model at P = 48) are clean, and top_qam_gap_still_s22 passes. Seed 35 still gives 71 symbols in error after the 30,000 settling symbols. Its outputs stay mixed for four windows (dispersion count 105 to 111) and drift toward one polarization until a rebuild after the fourth window, at beat 576, and the errors fall on beats 625 to 773, while the equalizer converges after the rebuild and before the first decision that follows it. LOCK is low through all of them and is set at beat 1,057. At P = 4 the seed is clean, because the settling length is 7,500 beats there. No requirement sets a 16QAM acquisition time, and the seed has no row in the test list. |
 | 16QAM frequency estimate | The sub-block term is taken only once lock has held for 2^FREQ_SHIFT updates, so until then 16QAM has the wander of the ring-pair term (14 to 36 units peak). While the sub-block term is in use, a step of the carrier frequency larger than 1/(16L) turn per symbol is not followed until lock is lost, a restart or FREQ_EN clears F, and no test covers that limit. The 10-bit table of the final rotation biases the estimate by up to 1.4 units of dphi, depending on the frequency (specification section 6.5). Only offsets of 0 and 1 GHz were measured. The floating-point twin takes the equalizer as locked from the start. |
 | Size of the carrier recovery | The frequency estimate is laid out as a slice for each polarization (`nnq_freq_est_pol`, 23,876 cells synthesized alone), a slice of its sub-block term (`nnq_freq_est_fine`, 9,963 cells) and its own logic (`nnq_freq_est_glue`, 7,287 cells), 65,002 cells in all against 62,749 for the unit before the split, each synthesized alone. The two polarization slices repeat the table of the symbol phases and the border is registered, so the estimate holds 6,497 registers against 6,054. Its area at P = 48, and the area and timing of the phase search's correlation sums and six-stage refinement, were not measured. In the layout build the phase estimator now has no spare stage. The estimate's delay of F ahead of the CORDIC gave up one of its stages to the border registers and keeps six. |
 | Loss-of-signal detector on a live signal | A beat that is low in some lane is held from its DC, gain, tap and frequency updates even when no loss of signal follows: about 1% of the beats of the directed cover stimulus at P = 4, and 12% at 3 LSB rms (specification section 6.1). The supervisor counts such beats, so its windows no longer move with them. The first LOS_COUNT - 1 beats of a dead input are counted too, and a window that they close is aborted only if the beat that sets the loss reaches the supervisor before the window's decision. That holds at the reset LOS_COUNT of 16 without a gap, and not for a long LOS_COUNT or a run with gaps (specification section 6.8). |
-| Layout under the composed port budgets | The 44 layouts of `pnr/units.mk` ran under the budgets of this revision (section Layout), and every routed netlist is proved equal to its RTL. The frequency estimate's glue was proved only after two changes. Its sub-block term (the applied-frequency phasor, the steer products and their sum) moved into a slice of its own, `nnq_freq_est_fine`, which cuts the loop from F through the CORDIC and the steer products back to the accumulator. Its flops, and those of the CORDIC, were also cut to the bits that can change. Synthesis had removed the flops of constant bits (the first angle stages of the CORDIC, its folded x and the upper mask below the shift) and merged flops of equal bits (the end bits of that mask with the one-hot shift, the sign extensions of the step and steer products), and the equivalence checker found no partner for the reference's own flops of those bits. Before the changes no proof of the glue gave an answer within the 3,600 s budget (no relation between the registers, or stopped unfinished), also from two cycles of reset and with the steer products taken in halves. With the slice alone, before the flops were cut, the proof ended the same way after about two minutes. Three layouts meet hold only with the platform's hold buffers. `make synth-layout` and the netlist tests ran on the RTL before these changes and were not run again (section Layout). |
+| Hold buffers and the checks of `make pnr` | nnq_butterfly_glue, nnq_sup_taps_glue and nnq_sup_energy_band meet hold only with the platform's hold buffers, whose use the platform's owner should confirm. `make pnr` checks the layouts that `pnr/units.mk` and `pnr/cdc_units.mk` name, and does not check that they cover the hierarchy of each build. The sign-off counts a port delay given once, without `-min` or `-max`, as both (the constraints give the two separately on every port), and counts as unrouted only a net with no wire at all. |
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
-| Long-tier figures | Every row of the long tier passed on the RTL of this revision, but of the figures that the results table gives for it only those of top_qam_polstep, top_qam_polstep_walk and top_timing_loop were read from that run. The others were measured on earlier revisions. |
+| Long-tier figures | Every row of the long tier passed on the RTL of this revision, but the figures that the results table gives for it were measured on earlier revisions. |
 | CI time on two CPUs | The equalizer's steps took 27.0 minutes of the 45 allowed on two CPUs of an 8-core machine, and used 3,625 CPU seconds for the whole run (section Running the checks). On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for them, so a slower machine can still exceed the limit. This revision was not run on such a machine. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
@@ -516,7 +510,7 @@ listed below.
 | `make cdc-mutants` | The block's rows of the mutant table (deliberate test bugs) |
 | `make synth-cdc` | Synthesis of the default build (a long run outside CI) |
 | `make synth-cdc-reduced` | Synthesis of the reduced build |
-| `make cdc-pnr` | Layout and equivalence of every unit and slice of `pnr/cdc_units.mk` (reduced build), netlist tests, results table (a long run outside CI) |
+| `make cdc-pnr` | Layout and equivalence of every unit and slice of `pnr/cdc_units.mk` (reduced build), a new netlist of the reduced build, netlist tests, results table (the compensator's half of `make pnr`) |
 | `make cdc-pnr-unit UNIT=NAME` | Synthesis, layout and equivalence of one of them |
 | `make cdc-pnr-gate` | Netlist tests of `dv/cdc/gate/testlist` |
 
@@ -539,14 +533,14 @@ of the plan.
 | Cover points of the test plan | every one hit | 59 of 59 | `make cdc-coverage` |
 | Formal properties at N = 32 | proved | staging owner, swap only with an even half and one stamp per block, two output beats per block at the fixed latency, blocks in flight bounded, engine done within N + 8 clocks; all unbounded | `make cdc-formal` |
 | Mutants (deliberate test bugs) | 30 rows, each caught, proved equivalent or waived (two at most) | 30 rows, 15 in control logic: 27 caught, 2 proved equivalent, 1 waived | `make cdc-mutants` |
-| Synthesis of the default build, slow corner, 1875 ps | met | 2,130,870 cells, 335,387 registers, met with 10 ps to spare by the synthesizer's estimate of the layout (high effort, on the RTL before the multiply, monitor and combine were cut into slices and before the shared APB4 port) | `make synth-cdc` |
+| Synthesis of the default build, slow corner, 1875 ps | met | 2,096,584 cells, 335,404 registers, met with 3 ps to spare by the synthesizer's estimate of the layout (high effort) | `make synth-cdc` (part of `make synth`) |
 | Synthesis of the reduced build | synthesizes | 216,870 cells, 34,091 registers, met with 2 ps to spare by the estimate | `make synth-cdc-reduced` |
-| Layout of the reduced build, unit by unit and slice by slice, under port budgets that compose between layouts | every net routed, no router DRC, no negative setup at WC or hold at BC, each routed netlist proved equal | all 22 layouts (section Layout below): every net routed, no router DRC, no negative setup at WC or hold at BC, five of them with the platform's hold buffers; all 22 proved equal | `make cdc-pnr-unit UNIT=NAME` for each |
+| Layout of the reduced build, unit by unit and slice by slice, under port budgets that compose between layouts | every net routed, no router DRC, no negative setup or hold slack at WC or BC, each routed netlist proved equal | all 22 layouts and the cell-less top glue (section Layout below): every net routed, no router DRC, no negative slack, five of them with the platform's hold buffers; all 23 proved equal | `make pnr` (or `make cdc-pnr`) |
 | Netlist of the reduced build | leaves reset from X with every control output known, passes one top-level test | both, on the netlist of this revision: cdc_gate_reset_x and cdc_gate_stream_n32 (stream_continuous, stream_gaps) | `make cdc-pnr-gate` |
 
 ### Layout
 
-The reduced build (N = 32) has 215,338 cells, far more than one layout may
+The reduced build (N = 32) has 216,870 cells, far more than one layout may
 hold, so `make cdc-pnr` lays it out unit by unit from `pnr/cdc_units.mk`,
 with the project's one layout config (`pnr/config.mk`) and the block's
 constraints, in the same way as the equalizer and under the same port
@@ -554,7 +548,10 @@ budgets (section Layout of the equalizer). The framer, bank, engine, output,
 split and registers are laid out whole, and so is each stage of both
 transforms. The multiply, the monitor and the combine are built from two
 slices of half their lanes, each laid out once for both places, and their
-own logic and that of the top level are glue layouts. Every border between
+own logic is a glue layout of each. The reset synchronizer is laid out alone
+and is a box of the top level's glue, which then holds no cell of its own.
+That glue is not laid out, and its proof takes the boxes and the kept units
+in the wrapper alone. Every border between
 them is driven from a flop or has its logic on one side: the bank registers
 its readback and no longer sends the swap and stamp, which the multiply and
 the register file form from the bank's count and the pending flag, the APB
@@ -575,43 +572,37 @@ within its 60 minutes and took 33 minutes on nnq_cdc_combine_high. Built this
 way the slices have 5% and 13% more area before layout, and their proofs
 took 41 s and 106 s on three threads.
 
-The rows below ran by `make cdc-pnr-unit UNIT=NAME`, one layout at a time, on
-the RTL of this revision. nnq_cdc_combine_low, nnq_cdc_combine_high,
-nnq_cdc_monitor_glue and nnq_cdc_top_glue were laid out under the
-constraints of this revision. The others were laid out on the same RTL and
-netlists under an earlier reset budget (a maximum of 885 ps at the reset
-input, 685 ps for nnq_cdc_bank, nnq_cdc_regs and nnq_cdc_ifft_s8) and timed
-again under the present constraints by `make cdc-pnr-retime UNIT=NAME`,
-which neither places nor routes. Of their figures only the setup slack at BC
-of nnq_cdc_bank moved (from 549.9 to 536.4 ps). Each figure is measured on
-the routed design with extracted parasitics at 1875 ps. Every row has 0
-unrouted nets and 0 router DRC violations. Cells are the logic cells after
-layout, and the platform's hold buffers among them are also given alone.
+The rows below come from the compensator's half of the same run of `make
+pnr` on this revision, under the same checks as the equalizer's rows. Each
+figure is measured on the routed design with extracted parasitics at 1875
+ps. Every row has 0 unrouted nets and 0 router DRC violations, and every
+routed netlist is proved equal to its RTL from any power-up state.
 
-| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Hold buffers | Equivalence |
-|---|---|---|---|---|---|---|---|
-| nnq_cdc_regs | 3,044 | 115.7 | 4.1 | 492.7 | 68.7 | 0 | equivalent |
-| nnq_cdc_engine | 2,672 | 189.2 | 23.7 | 533.2 | 66.4 | 0 | equivalent |
-| nnq_cdc_framer | 9,573 | 233.9 | 21.6 | 555.6 | 55.2 | 0 | equivalent |
-| nnq_cdc_bank | 13,432 | 230.7 | 19.5 | 536.4 | 67.9 | 0 | equivalent |
-| nnq_cdc_output | 10,970 | 119.9 | 20.1 | 499.0 | 64.6 | 0 | equivalent |
-| nnq_cdc_fft_s1 | 11,554 | 51.2 | 18.2 | 458.9 | 49.8 | 2,817 | equivalent |
-| nnq_cdc_fft_s2 | 11,669 | 49.7 | 18.4 | 457.3 | 49.9 | 3,072 | equivalent |
-| nnq_cdc_ifft_s1 | 12,228 | 47.3 | 19.3 | 458.8 | 47.5 | 2,857 | equivalent |
-| nnq_cdc_ifft_s2 | 12,210 | 41.7 | 14.0 | 451.1 | 53.2 | 3,250 | equivalent |
-| nnq_cdc_split | 25,163 | 140.1 | 19.5 | 502.2 | 60.1 | 0 | equivalent |
-| nnq_cdc_fft_s4 | 21,626 | 67.3 | 17.9 | 471.3 | 52.7 | 0 | equivalent |
-| nnq_cdc_fft_s8 | 22,919 | 41.1 | 17.3 | 456.2 | 60.9 | 0 | equivalent |
-| nnq_cdc_ifft_s4 | 22,572 | 28.1 | 16.3 | 452.8 | 46.6 | 0 | equivalent |
-| nnq_cdc_ifft_s8 | 23,800 | 26.1 | 15.3 | 456.9 | 36.3 | 0 | equivalent |
-| nnq_cdc_combine_low | 26,565 | 31.2 | 15.5 | 453.5 | 55.0 | 0 | equivalent |
-| nnq_cdc_combine_high | 28,826 | 15.0 | 18.1 | 449.8 | 51.8 | 0 | equivalent |
-| nnq_cdc_monitor_slice | 24,013 | 68.6 | 18.5 | 488.3 | 81.2 | 0 | equivalent |
-| nnq_cdc_mult_slice | 34,168 | 146.8 | 16.2 | 497.8 | 41.8 | 0 | equivalent |
-| nnq_cdc_combine_glue | 160 | 197.5 | 27.0 | 548.7 | 72.0 | 0 | equivalent |
-| nnq_cdc_mult_glue | 7,470 | 150.7 | 21.9 | 514.2 | 59.0 | 4,787 | equivalent |
-| nnq_cdc_monitor_glue | 9,530 | 62.3 | 21.0 | 481.6 | 52.4 | 0 | equivalent |
-| nnq_cdc_top_glue | 21 | 100.4 | 28.5 | 448.8 | 83.5 | 0 | equivalent |
+| Unit or slice | Cells | Setup WC (ps) | Hold BC (ps) | Setup BC (ps) | Hold WC (ps) | Unrouted nets | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| nnq_cdc_regs | 3,042 | 75.8 | 4.7 | 473.1 | 67.9 | 0 | 0 | equivalent |
+| nnq_cdc_engine | 2,668 | 184.0 | 23.3 | 529.9 | 66.3 | 0 | 0 | equivalent |
+| nnq_cdc_framer | 9,583 | 239.6 | 20.4 | 557.3 | 72.5 | 0 | 0 | equivalent |
+| nnq_cdc_bank | 13,478 | 230.3 | 20.8 | 550.8 | 69.4 | 0 | 0 | equivalent |
+| nnq_cdc_output | 11,285 | 126.0 | 18.5 | 501.4 | 72.9 | 0 | 0 | equivalent |
+| nnq_cdc_fft_s1 | 11,747 | 43.7 | 18.8 | 456.0 | 49.7 | 0 | 0 | equivalent |
+| nnq_cdc_fft_s2 | 11,776 | 47.2 | 18.3 | 457.4 | 52.6 | 0 | 0 | equivalent |
+| nnq_cdc_ifft_s1 | 12,242 | 40.5 | 17.7 | 456.5 | 54.9 | 0 | 0 | equivalent |
+| nnq_cdc_ifft_s2 | 12,450 | 38.8 | 17.2 | 452.8 | 54.8 | 0 | 0 | equivalent |
+| nnq_cdc_split | 25,270 | 137.9 | 18.5 | 506.4 | 63.9 | 0 | 0 | equivalent |
+| nnq_cdc_fft_s4 | 21,570 | 67.1 | 20.1 | 471.1 | 62.8 | 0 | 0 | equivalent |
+| nnq_cdc_fft_s8 | 22,927 | 57.5 | 18.1 | 464.2 | 48.0 | 0 | 0 | equivalent |
+| nnq_cdc_ifft_s4 | 22,486 | 33.7 | 16.7 | 455.8 | 44.7 | 0 | 0 | equivalent |
+| nnq_cdc_ifft_s8 | 24,163 | 29.2 | 16.7 | 457.9 | 43.1 | 0 | 0 | equivalent |
+| nnq_cdc_combine_low | 26,565 | 31.2 | 15.5 | 453.5 | 55.0 | 0 | 0 | equivalent |
+| nnq_cdc_combine_high | 28,826 | 15.0 | 18.1 | 449.8 | 51.8 | 0 | 0 | equivalent |
+| nnq_cdc_monitor_slice | 24,013 | 68.6 | 18.5 | 488.3 | 81.2 | 0 | 0 | equivalent |
+| nnq_cdc_mult_slice | 34,168 | 146.8 | 16.2 | 497.8 | 41.8 | 0 | 0 | equivalent |
+| nnq_cdc_combine_glue | 163 | 191.2 | 23.2 | 547.5 | 65.0 | 0 | 0 | equivalent |
+| nnq_cdc_mult_glue | 7,516 | 138.9 | 21.8 | 509.2 | 58.6 | 0 | 0 | equivalent |
+| nnq_cdc_monitor_glue | 9,530 | 62.3 | 21.0 | 481.6 | 52.4 | 0 | 0 | equivalent |
+| nnq_cdc_reset_sync | 21 | 155.9 | 26.7 | 461.4 | 83.4 | 0 | 0 | equivalent |
+| nnq_cdc_top_glue | no cells, not laid out | | | | | | | equivalent |
 
 With plain buffers alone, nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1,
 nnq_cdc_ifft_s2 and nnq_cdc_mult_glue missed hold at BC by 100 to 138 ps on
@@ -624,9 +615,8 @@ plain buffers.
 
 | Item | State |
 |---|---|
-| Layout | All 22 layouts meet setup at WC and hold at BC under the port budgets of this revision and are proved equal to their RTL (section Layout). nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1, nnq_cdc_ifft_s2 and nnq_cdc_mult_glue meet hold only with the platform's hold buffers, whose use the platform's owner should confirm. Eighteen of the figures come from layouts made under an earlier reset budget and timed again under the present constraints. |
+| Layout | nnq_cdc_fft_s1, nnq_cdc_fft_s2, nnq_cdc_ifft_s1, nnq_cdc_ifft_s2 and nnq_cdc_mult_glue meet hold only with the platform's hold buffers, whose use the platform's owner should confirm. The combine slices are synthesized without the rewrites that are hardest to prove, with 5% and 13% more area before layout. |
 | Timing of the units alone | Timed alone without wires under the port budgets, the input-to-register paths of the transform stages, the combine slices, the output stage and the monitor glue needed 31 to 165 ps more than the 842.5 ps of their side, while the synthesizer's estimate met them by 0 to 6 ps. Every layout meets setup at WC, with 15.0 ps (nnq_cdc_combine_high) or more, so the margin of these paths lies in the layout's own sizing. |
-| Timing on the final RTL | `make synth-cdc` has not run on this revision's RTL. The slicing moves logic into submodules that synthesis flattens, but a rerun is needed to show it. |
 | Margin of the dispersion search | Each sweep point's result varies by 1.3% (one standard deviation) at T = 11, against a fall of 0.8 to 2.7% within 300 ps/nm of the peak, and the data (PRBS15) repeats about six times in a window, so a single noiseless record moves the peak by about 60 ps/nm. The peak offsets of the search hold for N = 256 and a roll-off of 0.1 only. Fifteen channel and seed results are a small sample. |
 | Random initial state under coverage | cdc_top_random_init_n32 runs on the simulator only. Under Verilator's random start the synchronized reset can start low and its flops keep random values until the first clock edge. |
 
