@@ -47,6 +47,7 @@ def read_period(path):
 
 
 def read_equivalence(path):
+    """Report of a proof, and the cells of its glue (None for a whole unit)"""
     with open(path) as handle:
         report = json.load(handle)
     for key in ("verdict", "exit_code"):
@@ -56,7 +57,8 @@ def read_equivalence(path):
     # Every proof runs the same job, with nothing let off
     job_path = os.path.join(os.path.dirname(path), "job.yaml")
     with open(job_path) as handle:
-        eased = [line.split(":", 1)[0] for line in handle if line.split(":", 1)[0].strip() in EASED_KEYS]
+        keys = [line.split(":", 1)[0].strip() for line in handle]
+    eased = [key for key in keys if key in EASED_KEYS]
     if eased:
         raise ValueError(f"{job_path}: eased by {', '.join(eased)}")
 
@@ -65,9 +67,11 @@ def read_equivalence(path):
     # the wrapper as synthesized are proved with the glue, and the boxes
     # inside them count.
     map_path = os.path.join(os.path.dirname(path), "map.json")
+    cells = None
     if os.path.exists(map_path):
         with open(map_path) as handle:
             mapping = json.load(handle)
+        cells = mapping.get("cells")
         boxes = sum(1 for box in mapping["boxes"] if not box.get("kept")) + mapping.get("kept_boxes", 0)
         compared = [text for text in report.get("assumes", []) if text.startswith("boxes, compared")]
         if not compared:
@@ -75,7 +79,7 @@ def read_equivalence(path):
         count = int(compared[0].rsplit(":", 1)[1])
         if count != boxes:
             raise ValueError(f"{path}: {count} boxes compared, {boxes} in the map")
-    return report
+    return report, cells
 
 
 def read_results(path):
@@ -90,15 +94,6 @@ def read_results(path):
     if passed + failed == 0:
         raise ValueError(f"{path}: no test case")
     return passed, failed
-
-
-def glue_cells(path):
-    """Cells of the glue whose proof is at path, None for a whole unit."""
-    map_path = os.path.join(os.path.dirname(path), "map.json")
-    if not os.path.exists(map_path):
-        return None
-    with open(map_path) as handle:
-        return json.load(handle).get("cells")
 
 
 def check_proof(unit, report):
@@ -144,8 +139,8 @@ def main():
         signoff = os.path.join(work, "reports", "asap7", top, "base", "6_signoff.rpt")
         equivalence = os.path.join(work, "eq", "report.json")
         try:
-            report = read_equivalence(equivalence)
-            if glue_cells(equivalence) == 0:
+            report, glue_cells = read_equivalence(equivalence)
+            if glue_cells == 0:
                 faults += check_proof(unit, report)
                 rows.append(f"| {top} | no cells, not laid out | | | | | | | {report['verdict'].lower()} |")
                 continue
