@@ -433,7 +433,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long-tier figures | Every row of the long tier passed on the RTL of this revision, but the figures that the results table gives for it were measured on earlier revisions. |
-| CI time on two CPUs | On revision c41292a the equalizer's steps took 27.0 minutes of the 45 allowed on two CPUs of an 8-core machine (section Running the checks). On revision 6c85a2b, whose code is that of this revision, `.ci/run` on a clean clone on two CPUs (`taskset -c 0,1`) passed in 47.4 minutes, with the equalizer's steps in 40.7 minutes (lint-elab 116 s, test 1,192 s, coverage 570 s, formal 76 s, mutants 489 s) and the compensator's in 6.7 minutes, close to the limit. On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for them, so a slower machine can exceed the limit. |
+| CI time on two CPUs | On revision c41292a the equalizer's steps took 27.0 minutes of the 45 allowed on two CPUs of an 8-core machine (section Running the checks). On revision 6c85a2b, whose code is that of this revision, `.ci/run` on a clean clone on two CPUs (`taskset -c 0,1`) passed in 47.4 minutes, with the equalizer's steps in 40.7 minutes (lint-elab 116 s, test 1,192 s, coverage 570 s, formal 76 s, mutants 489 s) and the compensator's in 6.7 minutes. A second run, on revision da37180 with the same code, passed in 51.2 minutes with the equalizer's steps in 44.2 minutes, under the limit by less than a minute. On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for them, so a slower machine can exceed the limit. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## CD compensator
