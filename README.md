@@ -123,28 +123,27 @@ counts only when the same row of `dv/testlist` ran there on the same sources
 and simulator and passed. The run of a faulty copy stops at its first failed
 test case, which already catches the fault.
 
-The times below were measured by running `.ci/run` on a clean clone with an
-empty HOME and `CI=true`. Revision c41292a, whose code is that of this
-revision, ran on two CPUs (`taskset -c 0,1`) of an 8-core machine, and its
-run passed in 32.5 minutes. For about its first half the long tier ran on
-the other six CPUs, and the machine was otherwise idle.
+The times below were measured by running `.ci/run` on a clean clone of
+revision 3f1fb1e, whose code is that of this revision, with an empty HOME
+and `CI=true`, on two CPUs (`taskset -c 0,1`) of an otherwise idle 8-core
+machine. The run passed in 47.3 minutes.
 
-| Step | 2 CPUs (c41292a) |
+| Step | 2 CPUs (3f1fb1e) |
 |---|---|
-| System and Python packages, tool check | 16 s |
-| `make lint-elab` (lint and elaboration of the four builds) | 90 s |
-| `make test` (65 tests of the CI tier and the model self-tests) | 769 s |
-| `make coverage` (33 tests under Verilator) | 387 s |
-| `make formal` | 49 s |
-| `make mutants` (48 rows, 13 runs without a fault taken from `make test`) | 326 s |
-| The equalizer's steps | 27.0 min |
-| `make cdc-lint-elab` | 22 s |
-| `make cdc-test` (19 tests and the model self-tests) | 70 s |
-| `make cdc-coverage` (8 runs under Verilator) | 120 s |
-| `make cdc-formal` | 30 s |
-| `make cdc-mutants` (30 rows) | 69 s |
-| The compensator's steps | 5.2 min |
-| `make ci` | 32.2 min |
+| System and Python packages, tool check | 17 s |
+| `make lint-elab` (lint and elaboration of the four builds) | 103 s |
+| `make test` (65 tests of the CI tier and the model self-tests) | 1,172 s |
+| `make coverage` (33 tests under Verilator) | 550 s |
+| `make formal` | 94 s |
+| `make mutants` (48 rows, 13 runs without a fault taken from `make test`) | 477 s |
+| The equalizer's steps | 39.9 min |
+| `make cdc-lint-elab` | 23 s |
+| `make cdc-test` (19 tests and the model self-tests) | 111 s |
+| `make cdc-coverage` (8 runs under Verilator) | 161 s |
+| `make cdc-formal` | 44 s |
+| `make cdc-mutants` (30 rows, 6 runs without a fault taken from `make cdc-test`) | 87 s |
+| The compensator's steps | 7.1 min |
+| `make ci` | 47.0 min |
 
 | Target | What it runs |
 |---|---|
@@ -433,7 +432,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long-tier figures | Every row of the long tier passed on the RTL of this revision, but the figures that the results table gives for it were measured on earlier revisions. |
-| CI time on two CPUs | On revision c41292a the equalizer's steps took 27.0 minutes of the 45 allowed on two CPUs of an 8-core machine (section Running the checks). On revision 6c85a2b, whose code is that of this revision, `.ci/run` on a clean clone on two CPUs (`taskset -c 0,1`) passed in 47.4 minutes, with the equalizer's steps in 40.7 minutes (lint-elab 116 s, test 1,192 s, coverage 570 s, formal 76 s, mutants 489 s) and the compensator's in 6.7 minutes. A second run, on revision da37180 with the same code, passed in 51.2 minutes with the equalizer's steps in 44.2 minutes, under the limit by less than a minute. On two CPUs of a slower machine, revision 08de6d6 took 69 minutes for them, so a slower machine can exceed the limit. |
+| CI time on two CPUs | The equalizer's steps take 39.9 of the 45 minutes allowed on two CPUs of an 8-core machine (section Running the checks), and other runs of the same code on that machine took up to 44.2 minutes for them, so the margin is thin. On two CPUs of a slower machine, the code of an earlier revision, 08de6d6, took 69 minutes for them, so a slower machine can exceed the limit. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## CD compensator
