@@ -432,7 +432,7 @@ leaves out a feature. Tests marked known in `dv/testlist` are reported by
 | Timing loop margins | At the reset gains the loop has a phase margin of 44 degrees at P = 48 and 37 at P = 4. A synthesizer with about twice the assumed gain, or with more delay, can make it ring. |
 | Bit errors at 12 dB | Zero bit errors after convergence is out of reach at 12 dB SNR (the ideal differential QPSK floor is about 7e-5). The tests check a bound of 1e-3 at 12 dB and zero errors at 20 dB. |
 | Long-tier figures | Every row of the long tier passed on the RTL of this revision, but the figures that the results table gives for it were measured on earlier revisions. |
-| CI time on two CPUs | The equalizer's steps take 39.9 of the 45 minutes allowed on two CPUs of an 8-core machine (section Running the checks), and other runs of the same code on that machine took up to 44.2 minutes for them, so the margin is thin. On two CPUs of a slower machine, the code of an earlier revision, 08de6d6, took 69 minutes for them, so a slower machine can exceed the limit. |
+| CI time on two CPUs | The equalizer's steps take most of the 45 minutes allowed on two CPUs of an 8-core machine (the step table of section Running the checks), and other runs of the same code on that machine took up to 44.2 minutes for them, so the margin is thin. On two CPUs of a slower machine, the code of an earlier revision, 08de6d6, took 69 minutes for them, so a slower machine can exceed the limit. |
 | Length of the netlist test | gate_model_p4 runs top_model_p4 at a scale of 0.05 instead of the CI's 0.25, because the netlist of the layout build runs at about 0.8 seconds per clock in the simulator. |
 
 ## CD compensator
